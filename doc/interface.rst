@@ -1,0 +1,483 @@
+Cumbrae-DDRC interface specification
+====================================
+
+Cumbrae-DDRC connects up to four AXI4 masters to one DDR5 RDIMM channel of two
+independent 40-bit subchannels. Toward the PHY it presents eight decoded command
+slots per controller cycle and one 640-bit data word per subchannel. This
+document gives everything that can be seen at the ports and registers. A
+testbench written from it, with no knowledge of the RTL, must be able to predict
+every response and check every command on the PHY side.
+
+A 64-byte line is the unit of storage. Every AXI access is cut into the lines it
+touches, and each line lives on one subchannel as one BL16 burst protected by
+eight RS(10,8) codewords.
+
+Builds
+------
+
+Both builds come from one source, selected by the top-level parameter ``Edge``.
+
+============================  ==========================  ==========================
+Item                          Server build (``Edge=0``)   Edge build (``Edge=1``)
+============================  ==========================  ==========================
+AXI ports                     4                           2
+DRAM devices per subchannel   10 x4                       5 x8
+Symbol mapping                x4 chipkill                 x8, one symbol per beat
+Failed device                 corrected                   detected (SLVERR), not corrected
+Read and write queue entries  32 and 32 per subchannel    16 and 16 per subchannel
+Banks per subchannel          32 (8 groups of 4)          32 (8 groups of 4)
+Column bits per line          7 (column 10:4)             6 (column 9:4)
+============================  ==========================  ==========================
+
+One controller clock ``clk`` runs at 333 MHz, one eighth of the DRAM clock, and
+APB shares it. Both shipped builds have one rank, and the rank field of every
+slot is zero.
+
+Top-level ports
+---------------
+
+``NumPorts`` is 4 in the server build and 2 in the edge build. Per-port signals
+are packed arrays indexed by port, and per-subchannel signals are indexed by
+subchannel (0 or 1).
+
+=======================  =========  ===================  ==============================================
+Port                     Direction  Width                Meaning
+=======================  =========  ===================  ==============================================
+``clk``                  in         1                    Controller clock
+``rst_n``                in         1                    Asynchronous reset, active low
+``s_axi_aw*``            in/out     per port             AW channel: valid, ready, id (8), addr (36),
+                                                         len (8), size (3), burst (2), lock, cache (4),
+                                                         prot (3), qos (4)
+``s_axi_w*``             in/out     per port             W channel: valid, ready, data (256), strb (32),
+                                                         last
+``s_axi_b*``             out/in     per port             B channel: valid, ready, id (8), resp (2)
+``s_axi_ar*``            in/out     per port             AR channel, same fields as AW
+``s_axi_r*``             out/in     per port             R channel: valid, ready, id (8), data (256),
+                                                         resp (2), last
+``psel`` ... ``pslverr``  in/out     APB4                 PSEL, PENABLE, PWRITE, PADDR (12), PWDATA (32),
+                                                         PSTRB (4), PPROT (3), PRDATA (32), PREADY,
+                                                         PSLVERR
+``phy_slot``             out        2 x 8 x ``cmb_slot_t``  Command slots of the cycle per subchannel
+``phy_wrdata``           out        2 x 640              Write word per subchannel
+``phy_wrdata_valid``     out        2                    Write word valid
+``phy_rddata``           in         2 x 640              Read word per subchannel
+``phy_rddata_valid``     in         2                    Read word valid
+``dram_reset_n``         out        1                    DRAM reset, driven by the command list
+``irq``                  out        1                    Interrupt, level (held low in this release)
+=======================  =========  ===================  ==============================================
+
+AXI behaviour
+-------------
+
+Every port is an AXI4 slave with a 256-bit data bus, 36-bit addresses and 8-bit
+IDs. AR and AW are accepted independently. The ready signals ``awready``,
+``wready`` and ``arready`` are low during reset and stay low until traffic is
+enabled (``CTRL.TRAFFIC_EN``), so no port accepts a transfer while the logic
+behind it is held.
+
+Bursts
+~~~~~~
+
+INCR (1 to 256 beats), WRAP (2, 4, 8 or 16 beats) and FIXED (1 to 16 beats)
+bursts of every size from 1 to 32 bytes are supported, including narrow and
+unaligned transfers. A burst is cut into the 64-byte lines it touches, in beat
+order. Byte lanes follow the AXI rules, so a narrow beat uses the lanes of its
+address within the 32-byte bus.
+
+* A FIXED write of N beats is written as one line in which later beats override
+  earlier ones, byte by byte.
+* A FIXED read reads its line once and returns that data on every beat.
+* Reserved burst type 3 is treated as INCR. A burst that crosses a 4 KB boundary
+  is not checked, and its addresses simply continue.
+* Exclusive accesses (``AxLOCK`` = 1) are treated as normal accesses and are
+  answered OKAY, never EXOKAY, so the master sees the exclusive fail.
+* ``AxCACHE`` and ``AxPROT`` are ignored. ``AxQOS`` is carried to the arbiter.
+
+Outstanding reads
+~~~~~~~~~~~~~~~~~
+
+Each port holds 32 return slots, one per outstanding read line. A read line is
+released toward a subchannel only after it has reserved a slot, so returning
+data always has a place and the read data path never stalls. A burst longer
+than the free slots simply waits for them. Writes are held in a 32-line write
+buffer per port.
+
+Responses
+~~~~~~~~~
+
+=============================================  ===============================================
+Case                                           Response
+=============================================  ===============================================
+Normal read line, clean or corrected           RRESP OKAY on every beat of that line
+Read line uncorrectable or poisoned            RRESP SLVERR on every beat of that line
+Read line at or above ``CAPACITY``             RRESP DECERR on every beat of that line, data 0
+Write burst with every line in range           BRESP OKAY
+Write burst with any line at or above          BRESP DECERR. Out-of-range lines are dropped
+``CAPACITY``                                   after their W beats are taken. In-range lines
+                                               of the same burst are written.
+=============================================  ===============================================
+
+The line index is ``addr[35:6]``, and a line is out of range when its index is
+at or above ``CAPACITY``. RLAST marks the last beat of each read burst. B is
+sent, in AW order per port, once every line of the burst has been accepted into
+a subchannel queue (or dropped as out of range).
+
+Ordering
+--------
+
+The point of order is the insertion of a line into its subchannel queue.
+Requests to one line are compared once there, against the newest queued write
+to that line.
+
+=================================================  ==============================================
+Requests that meet                                 Outcome
+=================================================  ==============================================
+Write then read, one line, one port or two ports   If the write's B came before the read's AR
+                                                   handshake, the read returns the written bytes
+                                                   (or newer ones). Otherwise the order is free.
+Read then write, one line                          Free. AXI does not order the read and write
+                                                   channels.
+Two writes to one line from one port               Take effect in AW order.
+Two writes to one line from two ports              In order of their queue insertion. If one
+                                                   burst's B came before the other's AW
+                                                   handshake, that one is first. Otherwise free.
+Partial writes to one line                         Merged one after another in insertion order.
+                                                   Each merges onto the bytes the previous left.
+Same-ID reads split across subchannels             R bursts and the lines inside them leave in
+                                                   AR order, whatever order the data returns in.
+Different-ID reads                                 Free. R beats of different IDs interleave only
+                                                   at line boundaries.
+B responses                                        In AW order per port.
+Patrol scrub against an AXI write                  A scrub never changes a value visible at AXI.
+                                                   It merges behind every earlier write to the
+                                                   line, and a later write is ordered after it.
+Refresh or RFM against traffic to one bank         Free. Refresh delays traffic, never reorders
+                                                   data.
+Reset in mid-burst                                 See Reset.
+=================================================  ==============================================
+
+Per-byte rule
+~~~~~~~~~~~~~
+
+The testbench checks each byte of each read beat with this rule. A read R may
+return the value written by write W (the initial memory contents count as a
+write that completed before time zero) only if both hold:
+
+1. W's AW handshake came before R's last R beat, and
+2. W is not superseded before R's AR handshake. W is superseded by another write
+   W' to the same byte when W' completed (its B handshake) before R's AR
+   handshake and W' is ordered after W, which means that W' started (its AW
+   handshake) after W's B handshake, or W' came from the same port as W with its
+   AW handshake after W's.
+
+A write W whose B came before R's AR therefore always supersedes the initial
+value, and two completed writes in sequence leave only the second acceptable. A
+read never returns a value that was never written, and writes from one port
+take effect in AW order.
+
+PHY interface
+-------------
+
+Command slots
+~~~~~~~~~~~~~
+
+Each cycle carries eight slots per subchannel, ``phy_slot[s][k]`` for slot k = 0
+to 7. Slot k is DRAM clock k of the cycle, so a command in slot k of cycle t
+happens at DRAM clock 8t + k. The slot struct ``cmb_slot_t`` is, from the most
+significant bit:
+
+=========  =====  ====================================================
+Field      Bits   Meaning
+=========  =====  ====================================================
+``valid``  1      A command starts in this slot
+``cmd``    5      Command type, see below
+``rank``   1      Rank, always 0
+``bg``     3      Bank group
+``ba``     2      Bank within the group
+``addr``   17     Row (ACT), {column 10:4, 4'b0000} (RD, WR), {MR
+                  address, operand} in bits 15:0 (MRW), opcode in bits
+                  7:0 (MPC)
+``ap``     1      Auto-precharge (RD, WR)
+=========  =====  ====================================================
+
+A command occupies ``OCC[cmd]`` consecutive slots. It sits in the first, with
+``valid`` set, and the slots it occupies after the first carry ``valid`` low. A
+command never straddles two cycles. All slots are invalid while reset is
+asserted.
+
+======  ===========  ===================================================
+Code    Command      Notes
+======  ===========  ===================================================
+0       NOP          Never sent
+1       ACT          Activate ``bg``, ``ba``, row ``addr``
+2       RD           BL16 read
+3       WR           BL16 write
+4       PRE          Precharge one bank
+5       PREA         Precharge all banks
+6       PRESB        Precharge the same bank in every group
+7       REFAB        All-bank refresh
+8       REFSB        Same-bank refresh (not used in this release)
+9       RFMAB        All-bank refresh management (not used in this release)
+10      RFMSB        Same-bank refresh management (not used in this release)
+11      MRW          Mode register write
+12      MPC          Multi-purpose command (ZQ calibration and others)
+13      SRE          Self-refresh entry
+14      SRX          Self-refresh exit. An awake device treats it as NOPs.
+15      PDE          Power-down entry
+16      PDX          Power-down exit. An awake device treats it as NOPs.
+======  ===========  ===================================================
+
+The controller issues ACT, RD, WR, PRE and REFAB by itself. Every other
+command comes only from the command list.
+
+Data
+~~~~
+
+A write word belongs to the WR that was on ``phy_slot`` exactly ``WR_DLY``
+cycles earlier, and ``phy_wrdata_valid`` marks it. Read words return with
+``phy_rddata_valid`` exactly ``RD_LAT`` cycles after their RD was on
+``phy_slot``, in the order of the RD commands of that subchannel. The block
+needs no tag from the PHY. ``RD_LAT`` covers CL and the PHY's own delay, and
+``WR_DLY`` covers CWL and the PHY's own delay. ``RD_LAT`` may be 1 to 31 and
+``WR_DLY`` 3 to 31. A read word that arrives with no RD pending is counted as
+a PHY protocol error and dropped.
+
+The 640-bit word holds 16 beats of 40 bits. Beat b is bits 40b+39 down to 40b,
+with DQ[31:0] in its low 32 bits and the check bits CB[7:0] above. Byte i of
+the line (0 to 63) travels in beat i/4 on DQ byte i mod 4, so AXI beat 0 of an
+aligned line is DRAM beats 0 to 7.
+
+ECC
+---
+
+The code is RS(10,8) over GF(2^8) with field polynomial 0x11D (x^8 + x^4 + x^3
++ x^2 + 1) and primitive element alpha = 0x02. A codeword has ten symbols at
+positions j = 0 to 9. Positions 0 and 1 hold the check symbols and positions 2
+to 9 the data symbols. The code is systematic with generator roots alpha^0 and
+alpha^1, so the syndromes
+
+* S0 = sum of c_j
+* S1 = sum of c_j alpha^j
+
+are both zero for a valid codeword. Each line is eight codewords, and codeword
+k (0 to 7) lives in beats 2k and 2k+1.
+
+Symbol mapping
+~~~~~~~~~~~~~~
+
+========================  =================================================  ===========
+Build                     Symbol at position j of codeword k                 Devices
+========================  =================================================  ===========
+Server, x4 chipkill       Device d gives one symbol: its nibble of beat 2k+1  d = 0..7 on
+                          (high) and of beat 2k (low). Data device d is at   DQ[4d+3:4d],
+                          position d+2, device 8 at position 0 and device 9   8 on CB[3:0],
+                          at position 1.                                      9 on CB[7:4]
+Edge, x8                  Position 2+i (i = 0..7) is line byte 8k+i, that is  d = 0..3 on
+                          beat 2k + i/4, DQ byte i mod 4. Position 0 is the   DQ bytes,
+                          CB byte of beat 2k and position 1 that of beat      4 on CB
+                          2k+1.
+========================  =================================================  ===========
+
+In the server build a whole failed device corrupts one symbol of every codeword
+and is corrected. In the edge build a failed x8 device corrupts two symbols of
+every codeword, so it is detected and the line returns SLVERR.
+
+Decoding
+~~~~~~~~
+
+Each codeword decodes to one of four results, checked in this order:
+
+1. Poisoned: (S0, S1) equals the poison syndrome.
+2. Clean: S0 = S1 = 0.
+3. Corrected: S0 is nonzero and S1 = alpha^j S0 for one position j. The symbol at
+   j is corrected by adding S0.
+4. Uncorrectable: any other syndrome.
+
+A line takes the worst result of its eight codewords, in the order poisoned,
+uncorrectable, corrected, clean. A corrected line returns OKAY and is logged. An
+uncorrectable or poisoned line returns SLVERR on every beat and is logged.
+
+Poison
+~~~~~~
+
+A line is written poisoned when it is a partial write whose merge read was
+uncorrectable or poisoned. Its data is discarded, and the eight codewords are
+written as eight fixed words W0 to W7. Each is a valid codeword of fixed data
+D_k with a fixed pattern (p0, p1) added to its two check symbols, so every
+codeword reads as poisoned. The words differ from each other so that no single
+device stuck at any constant value can turn all eight codewords into clean or
+corrected ones. The values and the exhaustive check that chose them are in the
+ECC vector generator, and the RTL holds them as a constant table in ``cmb_pkg``
+(``EccPoison*``). A full write of a poisoned line writes fresh check symbols and
+clears the poison.
+
+Registers
+---------
+
+The register block is an APB4 slave with 12-bit byte addresses and 32-bit
+registers. PREADY and PSLVERR work from the first cycle after reset. An access
+to an unmapped address completes with PSLVERR, writes nothing and reads 0.
+PSTRB is honoured and PPROT is ignored. Timing and map registers may be changed
+only while traffic is disabled. The software header is
+``include/cmb_ddrc_regs.h``.
+
+The full map with every field, reset value and access is in the register
+reference below (see :doc:`registers`).
+
+Command list
+~~~~~~~~~~~~
+
+Firmware brings the DRAM up, and recovers it after a reset, with a command list
+of 64 entries written through the window at 0x800. Entry i is two words, word 0
+at 0x800 + 8i and word 1 at 0x804 + 8i.
+
+=====  ========  ==========================================================
+Word   Bits      Field
+=====  ========  ==========================================================
+0      4:0       ``OP``: a command code (1 to 16), or a list operation
+0      6:5       ``SC_MASK``: subchannels that get the command
+0      7         ``AP``
+0      10:8      ``BG``
+0      12:11     ``BA``
+0      13        ``RANK``
+0      31:16     ``WAIT``: cycles to wait after the entry before the next
+1      16:0      ``ADDR``: slot address field
+=====  ========  ==========================================================
+
+=====  ===================================================================
+OP     Action
+=====  ===================================================================
+0      Wait only
+1-16   Send the command to each subchannel in ``SC_MASK``. The packer
+       places it at the first legal slot under the timings it keeps
+       (for example a REFAB waits out tRP and tRFC). Timings the engine does
+       not keep (tMRD, tZQCAL, tINIT) are covered by ``WAIT``.
+24     Drive ``dram_reset_n`` low
+25     Drive ``dram_reset_n`` high
+26     Enable traffic (sets ``CTRL.TRAFFIC_EN``)
+31     End of list
+=====  ===================================================================
+
+The list starts at entry 0 on a write of 1 to ``LIST_CTRL.START`` and ends at
+op 31 or after entry 63. While it runs, the schedulers issue nothing else and
+``STATUS.LIST_BUSY`` is set. ``STATUS.LIST_DONE`` is set at the end and stays set
+until the next start.
+
+Reset
+-----
+
+``rst_n`` is asserted asynchronously and released through a synchronizer. A
+reset clears every queue, slot, counter and register. All command slots are
+invalid from the moment reset is asserted. APB accepts transfers from the first
+cycle after the synchronized release. The AXI ready signals stay low until
+firmware enables traffic, either by writing ``CTRL.TRAFFIC_EN`` or by list op
+26.
+
+The DIMM is not reset by ``rst_n`` and keeps its contents. Writes that had not
+reached the DRAM are lost, even if their B was sent, and a line whose write
+burst the reset cut short is undefined (old data, new data or a mix). For
+checking, the testbench treats as undefined every byte written by a write whose
+AW handshake came after the last cycle in which it read ``STATUS.IDLE`` as set.
+
+Recovery after a reset that the DIMM did not see
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dram_reset_n`` resets low, so firmware must not run an initialization list
+that pulses it. The recovery list is:
+
+1. Drive ``dram_reset_n`` high (op 25).
+2. Send SRX and PDX to both subchannels, then wait tXS. The device may have
+   been in self-refresh or power-down when the controller was reset, and an
+   awake device treats both exits as NOPs, so the list never needs to know.
+3. Wait out the longest timing that commands before the reset could still be
+   owed (tRFC_ab is the longest).
+4. Send PREA to both subchannels.
+5. Send ``POSTPONE`` REFAB commands, tRFC_ab apart.
+6. Enable traffic (op 26) and end.
+
+The reset keeps DRAM contents when the time from reset assertion to the first
+recovery REFAB is at most (M - L) x tREFI, where L is the programmed
+postponement limit (``REFRESH.POSTPONE``) and M is the number of REFab
+commands the device allows to be postponed (4 in DDR5 normal refresh mode).
+With L = 2 and tREFI = 3.9 us this is 7.8 us. The controller never owes more
+than L refreshes, and at most M - L more intervals can pass before the
+recovery list pays L back.
+
+Throughput and latency
+----------------------
+
+The targets are measured with refresh on and the reference timing set (DDR5
+16 Gb x4, tCK 0.375 ns) over 50,000 cycles after warm-up. Peak is two lines per
+cycle (42.6 GB/s).
+
+=========================================  ======================
+Measure                                    Target (server build)
+=========================================  ======================
+Streaming reads from four ports            at least 90% of peak
+Uniformly random 64-byte reads             at least 65% of peak
+Random 2:1 read-write mix                  at least 55% of peak
+Idle page-hit read, AR handshake to first  at most 10 cycles
+R beat, minus ``RD_LAT``
+=========================================  ======================
+
+The edge build runs the same tests and reports against its two-port ceiling,
+which is half the channel peak.
+
+Reference timing set
+~~~~~~~~~~~~~~~~~~~~
+
+=============  =========  ==========
+Parameter      Value      In tCK
+=============  =========  ==========
+tRCD, tRP      16 ns      43
+tRAS           32 ns      86
+tRC            48 ns      128
+tRRD_S         8 tCK      8
+tRRD_L         5 ns       14
+tCCD_S         8 tCK      8
+tCCD_L         5 ns       14
+tWTR_S         2.5 ns     7
+tWTR_L         10 ns      27
+tFAW           13.333 ns  36
+tRTP           7.5 ns     20
+tWR            30 ns      80
+tRFC1          295 ns     787
+tRFCsb         130 ns     347
+tREFI          3.9 us     1300 cycles
+tREFIsb        1.95 us    650 cycles
+CL, CWL        44, 42     44, 42
+=============  =========  ==========
+
+Timings the DIMM model checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every timing is measured between the DRAM clocks of the two commands, and a
+burst lasts 8 tCK.
+
+==========================  ===================================  ============================
+From                        To                                   At least
+==========================  ===================================  ============================
+ACT                         RD or WR, same bank                  tRCD
+ACT                         ACT, same bank                       tRC
+ACT                         ACT, same bank group                 tRRD_L
+ACT                         ACT, other bank group                tRRD_S
+four ACTs                   fifth ACT                            tFAW after the first
+ACT                         PRE, same bank                       tRAS
+RD                          RD, same / other bank group          tCCD_L / tCCD_S
+WR                          WR, same / other bank group          tCCD_L / tCCD_S
+WR                          RD, same / other bank group          CWL + 8 + tWTR_L / tWTR_S
+RD                          WR, any bank                         tRTW
+RD                          PRE, same bank                       tRTP
+WR                          PRE, same bank                       CWL + 8 + tWR
+PRE                         ACT, same bank                       tRP
+PRE or auto-precharge       REFAB                                tRP, every bank closed
+REFAB                       any ACT or REFAB                     tRFC_ab
+SRX                         any valid command                    tXS
+PDX                         any valid command                    tXP
+==========================  ===================================  ============================
+
+A RD or WR with auto-precharge closes its bank at the earliest time a PRE would
+be legal there (tRTP after a RD, CWL + 8 + tWR after a WR, and no earlier than
+tRAS after the ACT). A CAS to a closed bank, an ACT to an open bank and a
+REFAB with any bank open are violations. Refresh debt is counted per
+subchannel, one REFab owed per tREFI, and it must never exceed ``POSTPONE``.

@@ -1,0 +1,312 @@
+// Cumbrae-DDRC top. Up to four AXI4 ports feed two DDR5 subchannels, each
+// with its own queues, scheduler, timing engine, packer and ECC data path.
+// The server build (Edge = 0) has four ports and x4 chipkill, the edge build
+// two ports, x8 symbol mapping and 16-entry queues.
+module cmb_ddrc
+  import cmb_pkg::*;
+#(
+    parameter bit Edge = 1'b0,
+    localparam int unsigned NumPorts = build_ports(Edge),
+    localparam int unsigned QueueDepth = build_queue_depth(Edge)
+) (
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+
+    // AXI4 write address
+    input  logic          [NumPorts-1:0]               s_axi_awvalid,
+    output logic          [NumPorts-1:0]               s_axi_awready,
+    input  logic          [NumPorts-1:0][  AxiIdW-1:0] s_axi_awid,
+    input  logic          [NumPorts-1:0][AxiAddrW-1:0] s_axi_awaddr,
+    input  logic          [NumPorts-1:0][ AxiLenW-1:0] s_axi_awlen,
+    input  logic          [NumPorts-1:0][         2:0] s_axi_awsize,
+    input  logic          [NumPorts-1:0][         1:0] s_axi_awburst,
+    input  logic          [NumPorts-1:0]               s_axi_awlock,
+    input  logic          [NumPorts-1:0][         3:0] s_axi_awcache,
+    input  logic          [NumPorts-1:0][         2:0] s_axi_awprot,
+    input  logic          [NumPorts-1:0][ AxiQosW-1:0] s_axi_awqos,
+
+    // AXI4 write data
+    input  logic          [NumPorts-1:0]               s_axi_wvalid,
+    output logic          [NumPorts-1:0]               s_axi_wready,
+    input  logic          [NumPorts-1:0][AxiDataW-1:0] s_axi_wdata,
+    input  logic          [NumPorts-1:0][AxiStrbW-1:0] s_axi_wstrb,
+    input  logic          [NumPorts-1:0]               s_axi_wlast,
+
+    // AXI4 write response
+    output logic          [NumPorts-1:0]               s_axi_bvalid,
+    input  logic          [NumPorts-1:0]               s_axi_bready,
+    output logic          [NumPorts-1:0][  AxiIdW-1:0] s_axi_bid,
+    output logic          [NumPorts-1:0][         1:0] s_axi_bresp,
+
+    // AXI4 read address
+    input  logic          [NumPorts-1:0]               s_axi_arvalid,
+    output logic          [NumPorts-1:0]               s_axi_arready,
+    input  logic          [NumPorts-1:0][  AxiIdW-1:0] s_axi_arid,
+    input  logic          [NumPorts-1:0][AxiAddrW-1:0] s_axi_araddr,
+    input  logic          [NumPorts-1:0][ AxiLenW-1:0] s_axi_arlen,
+    input  logic          [NumPorts-1:0][         2:0] s_axi_arsize,
+    input  logic          [NumPorts-1:0][         1:0] s_axi_arburst,
+    input  logic          [NumPorts-1:0]               s_axi_arlock,
+    input  logic          [NumPorts-1:0][         3:0] s_axi_arcache,
+    input  logic          [NumPorts-1:0][         2:0] s_axi_arprot,
+    input  logic          [NumPorts-1:0][ AxiQosW-1:0] s_axi_arqos,
+
+    // AXI4 read data
+    output logic          [NumPorts-1:0]               s_axi_rvalid,
+    input  logic          [NumPorts-1:0]               s_axi_rready,
+    output logic          [NumPorts-1:0][  AxiIdW-1:0] s_axi_rid,
+    output logic          [NumPorts-1:0][AxiDataW-1:0] s_axi_rdata,
+    output logic          [NumPorts-1:0][         1:0] s_axi_rresp,
+    output logic          [NumPorts-1:0]               s_axi_rlast,
+
+    // APB4
+    input  logic                                       psel,
+    input  logic                                       penable,
+    input  logic                                       pwrite,
+    input  logic          [ApbAddrW-1:0]               paddr,
+    input  logic          [ApbDataW-1:0]               pwdata,
+    input  logic          [ApbDataW/8-1:0]             pstrb,
+    input  logic          [         2:0]               pprot,
+    output logic          [ApbDataW-1:0]               prdata,
+    output logic                                       pready,
+    output logic                                       pslverr,
+
+    // PHY command slots and data, per subchannel
+    output cmb_slot_vec_t [   NumSc-1:0]               phy_slot,
+    output logic          [   NumSc-1:0][PhyDataW-1:0] phy_wrdata,
+    output logic          [   NumSc-1:0]               phy_wrdata_valid,
+    input  logic          [   NumSc-1:0][PhyDataW-1:0] phy_rddata,
+    input  logic          [   NumSc-1:0]               phy_rddata_valid,
+
+    output logic                                       dram_reset_n,
+    output logic                                       irq
+);
+
+  logic                                       rst_sync_n;
+  cmb_cfg_t                                   regs_cfg;
+  logic                                       cycle_parity_q;
+
+  // Port side
+  cmb_line_req_t   [NumPorts-1:0][NumSc-1:0]  port_arb_rd_req;
+  logic            [NumPorts-1:0][NumSc-1:0]  port_arb_rd_valid;
+  logic            [NumPorts-1:0][NumSc-1:0]  arb_port_rd_ready;
+  cmb_line_req_t   [NumPorts-1:0][NumSc-1:0]  port_arb_wr_req;
+  logic            [NumPorts-1:0][NumSc-1:0]  port_arb_wr_valid;
+  logic            [NumPorts-1:0][NumSc-1:0]  arb_port_wr_ready;
+  cmb_fetch_req_t  [NumPorts-1:0][NumSc-1:0]  dp_port_fetch_req;
+  cmb_fetch_data_t [NumPorts-1:0]             port_dp_fetch_data;
+  cmb_ret_t        [NumPorts-1:0][NumSc-1:0]  dp_port_ret;
+  logic            [NumPorts-1:0]             port_idle;
+
+  // Subchannel side, indexed by subchannel first
+  cmb_line_req_t   [NumSc-1:0][NumPorts-1:0]  sc_rd_req;
+  logic            [NumSc-1:0][NumPorts-1:0]  sc_rd_valid;
+  logic            [NumSc-1:0][NumPorts-1:0]  sc_rd_ready;
+  cmb_line_req_t   [NumSc-1:0][NumPorts-1:0]  sc_wr_req;
+  logic            [NumSc-1:0][NumPorts-1:0]  sc_wr_valid;
+  logic            [NumSc-1:0][NumPorts-1:0]  sc_wr_ready;
+  cmb_fetch_req_t  [NumSc-1:0][NumPorts-1:0]  sc_fetch_req;
+  cmb_ret_t        [NumSc-1:0]                sc_ret;
+
+  // Command list and status
+  logic                                       regs_init_list_start;
+  logic                                       regs_init_list_wr_en;
+  logic                                       regs_init_list_rd_en;
+  logic            [ListIdxW-1:0]             regs_init_list_idx;
+  logic                                       regs_init_list_word;
+  logic            [ApbDataW-1:0]             regs_init_list_wdata;
+  logic            [ApbDataW-1:0]             init_regs_list_rdata;
+  logic                                       init_regs_busy;
+  logic                                       init_regs_done;
+  logic                                       init_regs_traffic_on;
+  logic                                       init_sched_hold;
+  cmb_slot_t       [NumSc-1:0]                init_sched_cmd;
+  logic            [NumSc-1:0]                sched_init_cmd_done;
+  cmb_err_event_t  [NumSc-1:0]                dp_regs_err;
+  logic            [NumSc-1:0][RefDebtW-1:0]  ref_regs_debt;
+  logic            [NumSc-1:0]                sched_idle;
+  logic                                       idle;
+
+  cmb_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  // Cycle parity for the write fetch rule, shared by both subchannels
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      cycle_parity_q <= 1'b0;
+    end else begin
+      cycle_parity_q <= ~cycle_parity_q;
+    end
+  end
+
+  // Ports
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    cmb_axi_port #(
+        .PortIndex(p)
+    ) u_axi_port (
+        .clk               (clk),
+        .rst_n             (rst_sync_n),
+        .cfg               (regs_cfg),
+        .s_axi_awvalid     (s_axi_awvalid[p]),
+        .s_axi_awready     (s_axi_awready[p]),
+        .s_axi_awid        (s_axi_awid[p]),
+        .s_axi_awaddr      (s_axi_awaddr[p]),
+        .s_axi_awlen       (s_axi_awlen[p]),
+        .s_axi_awsize      (s_axi_awsize[p]),
+        .s_axi_awburst     (s_axi_awburst[p]),
+        .s_axi_awlock      (s_axi_awlock[p]),
+        .s_axi_awcache     (s_axi_awcache[p]),
+        .s_axi_awprot      (s_axi_awprot[p]),
+        .s_axi_awqos       (s_axi_awqos[p]),
+        .s_axi_wvalid      (s_axi_wvalid[p]),
+        .s_axi_wready      (s_axi_wready[p]),
+        .s_axi_wdata       (s_axi_wdata[p]),
+        .s_axi_wstrb       (s_axi_wstrb[p]),
+        .s_axi_wlast       (s_axi_wlast[p]),
+        .s_axi_bvalid      (s_axi_bvalid[p]),
+        .s_axi_bready      (s_axi_bready[p]),
+        .s_axi_bid         (s_axi_bid[p]),
+        .s_axi_bresp       (s_axi_bresp[p]),
+        .s_axi_arvalid     (s_axi_arvalid[p]),
+        .s_axi_arready     (s_axi_arready[p]),
+        .s_axi_arid        (s_axi_arid[p]),
+        .s_axi_araddr      (s_axi_araddr[p]),
+        .s_axi_arlen       (s_axi_arlen[p]),
+        .s_axi_arsize      (s_axi_arsize[p]),
+        .s_axi_arburst     (s_axi_arburst[p]),
+        .s_axi_arlock      (s_axi_arlock[p]),
+        .s_axi_arcache     (s_axi_arcache[p]),
+        .s_axi_arprot      (s_axi_arprot[p]),
+        .s_axi_arqos       (s_axi_arqos[p]),
+        .s_axi_rvalid      (s_axi_rvalid[p]),
+        .s_axi_rready      (s_axi_rready[p]),
+        .s_axi_rid         (s_axi_rid[p]),
+        .s_axi_rdata       (s_axi_rdata[p]),
+        .s_axi_rresp       (s_axi_rresp[p]),
+        .s_axi_rlast       (s_axi_rlast[p]),
+        .port_arb_rd_req   (port_arb_rd_req[p]),
+        .port_arb_rd_valid (port_arb_rd_valid[p]),
+        .arb_port_rd_ready (arb_port_rd_ready[p]),
+        .port_arb_wr_req   (port_arb_wr_req[p]),
+        .port_arb_wr_valid (port_arb_wr_valid[p]),
+        .arb_port_wr_ready (arb_port_wr_ready[p]),
+        .dp_port_fetch_req (dp_port_fetch_req[p]),
+        .port_dp_fetch_data(port_dp_fetch_data[p]),
+        .dp_port_ret       (dp_port_ret[p]),
+        .port_idle         (port_idle[p])
+    );
+  end
+
+  // Port and subchannel cross connections
+  for (genvar p = 0; p < NumPorts; p++) begin : g_cross_port
+    for (genvar s = 0; s < NumSc; s++) begin : g_cross_sc
+      assign sc_rd_req[s][p]         = port_arb_rd_req[p][s];
+      assign sc_rd_valid[s][p]       = port_arb_rd_valid[p][s];
+      assign arb_port_rd_ready[p][s] = sc_rd_ready[s][p];
+      assign sc_wr_req[s][p]         = port_arb_wr_req[p][s];
+      assign sc_wr_valid[s][p]       = port_arb_wr_valid[p][s];
+      assign arb_port_wr_ready[p][s] = sc_wr_ready[s][p];
+      assign dp_port_fetch_req[p][s] = sc_fetch_req[s][p];
+
+      always_comb begin
+        dp_port_ret[p][s]       = sc_ret[s];
+        dp_port_ret[p][s].valid = sc_ret[s].valid && (sc_ret[s].port == PortW'(p));
+      end
+    end
+  end
+
+  // Subchannels
+  for (genvar s = 0; s < NumSc; s++) begin : g_sc
+    cmb_subchannel #(
+        .NumPorts  (NumPorts),
+        .QueueDepth(QueueDepth),
+        .Edge      (Edge),
+        .ScIndex   (s)
+    ) u_subchannel (
+        .clk                (clk),
+        .rst_n              (rst_sync_n),
+        .cfg                (regs_cfg),
+        .cycle_parity       (cycle_parity_q),
+        .port_arb_rd_req    (sc_rd_req[s]),
+        .port_arb_rd_valid  (sc_rd_valid[s]),
+        .arb_port_rd_ready  (sc_rd_ready[s]),
+        .port_arb_wr_req    (sc_wr_req[s]),
+        .port_arb_wr_valid  (sc_wr_valid[s]),
+        .arb_port_wr_ready  (sc_wr_ready[s]),
+        .dp_port_fetch_req  (sc_fetch_req[s]),
+        .port_dp_fetch_data (port_dp_fetch_data),
+        .dp_port_ret        (sc_ret[s]),
+        .init_sched_hold    (init_sched_hold),
+        .init_sched_cmd     (init_sched_cmd[s]),
+        .sched_init_cmd_done(sched_init_cmd_done[s]),
+        .phy_slot           (phy_slot[s]),
+        .phy_wrdata         (phy_wrdata[s]),
+        .phy_wrdata_valid   (phy_wrdata_valid[s]),
+        .phy_rddata         (phy_rddata[s]),
+        .phy_rddata_valid   (phy_rddata_valid[s]),
+        .dp_regs_err        (dp_regs_err[s]),
+        .ref_regs_debt      (ref_regs_debt[s]),
+        .sched_idle         (sched_idle[s])
+    );
+  end
+
+  assign idle = (&port_idle) && (&sched_idle);
+
+  cmb_init_power u_init_power (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .cfg                  (regs_cfg),
+      .regs_init_list_start (regs_init_list_start),
+      .regs_init_list_wr_en (regs_init_list_wr_en),
+      .regs_init_list_rd_en (regs_init_list_rd_en),
+      .regs_init_list_idx   (regs_init_list_idx),
+      .regs_init_list_word  (regs_init_list_word),
+      .regs_init_list_wdata (regs_init_list_wdata),
+      .init_regs_list_rdata (init_regs_list_rdata),
+      .init_regs_busy       (init_regs_busy),
+      .init_regs_done       (init_regs_done),
+      .init_regs_traffic_on (init_regs_traffic_on),
+      .init_sched_hold      (init_sched_hold),
+      .init_sched_cmd       (init_sched_cmd),
+      .sched_init_cmd_done  (sched_init_cmd_done),
+      .dram_reset_n         (dram_reset_n)
+  );
+
+  cmb_regs #(
+      .Edge    (Edge),
+      .NumPorts(NumPorts)
+  ) u_regs (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .psel                (psel),
+      .penable             (penable),
+      .pwrite              (pwrite),
+      .paddr               (paddr),
+      .pwdata              (pwdata),
+      .pstrb               (pstrb),
+      .pprot               (pprot),
+      .prdata              (prdata),
+      .pready              (pready),
+      .pslverr             (pslverr),
+      .regs_cfg            (regs_cfg),
+      .regs_init_list_start(regs_init_list_start),
+      .regs_init_list_wr_en(regs_init_list_wr_en),
+      .regs_init_list_rd_en(regs_init_list_rd_en),
+      .regs_init_list_idx  (regs_init_list_idx),
+      .regs_init_list_word (regs_init_list_word),
+      .regs_init_list_wdata(regs_init_list_wdata),
+      .init_regs_list_rdata(init_regs_list_rdata),
+      .init_regs_busy      (init_regs_busy),
+      .init_regs_done      (init_regs_done),
+      .init_regs_traffic_on(init_regs_traffic_on),
+      .dram_reset_n        (dram_reset_n),
+      .dp_regs_err         (dp_regs_err),
+      .ref_regs_debt       (ref_regs_debt),
+      .idle                (idle),
+      .irq                 (irq)
+  );
+
+endmodule

@@ -1,0 +1,438 @@
+// Shared definitions of the Cumbrae-DDRC memory controller
+package cmb_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Sizes common to both builds
+  // ---------------------------------------------------------------------------
+
+  // AXI
+  localparam int unsigned AxiDataW = 256;
+  localparam int unsigned AxiStrbW = AxiDataW / 8;
+  localparam int unsigned AxiAddrW = 36;
+  localparam int unsigned AxiIdW = 8;
+  localparam int unsigned AxiLenW = 8;
+  localparam int unsigned AxiQosW = 4;
+  localparam int unsigned MaxPorts = 4;
+  localparam int unsigned PortW = 2;
+
+  // Lines
+  localparam int unsigned LineBytes = 64;
+  localparam int unsigned LineW = LineBytes * 8;
+  localparam int unsigned LineOffsetW = 6;
+  localparam int unsigned LineAddrW = AxiAddrW - LineOffsetW;
+  localparam int unsigned BeatsPerLine = LineW / AxiDataW;
+
+  // Port resources
+  localparam int unsigned ReturnSlots = 32;
+  localparam int unsigned ReturnSlotW = 5;
+  localparam int unsigned WriteBufLines = 32;
+  localparam int unsigned WriteBufW = 5;
+  localparam int unsigned StrobeEntries = 4;
+  localparam int unsigned StrobeIdxW = 2;
+
+  // DRAM organisation
+  localparam int unsigned NumSc = 2;
+  localparam int unsigned BgW = 3;
+  localparam int unsigned BaW = 2;
+  localparam int unsigned BankW = BgW + BaW;
+  localparam int unsigned NumBg = 1 << BgW;
+  localparam int unsigned NumBanks = 1 << BankW;
+  localparam int unsigned RowW = 17;
+  localparam int unsigned ColLineW = 7;
+  localparam int unsigned BurstColW = 4;
+  localparam int unsigned SlotAddrW = RowW;
+
+  // PHY word
+  localparam int unsigned SlotsPerCycle = 8;
+  localparam int unsigned SlotIdxW = 3;
+  localparam int unsigned DramBeats = 16;
+  localparam int unsigned DramBeatW = 40;
+  localparam int unsigned PhyDataW = DramBeats * DramBeatW;
+  localparam int unsigned BurstTck = 8;
+
+  // Queues
+  localparam int unsigned QueueMax = 32;
+  localparam int unsigned QueueIdxW = 5;
+  localparam int unsigned MergeBufs = 2;
+  localparam int unsigned MergeBufW = 1;
+
+  // Configuration widths
+  localparam int unsigned TckW = 11;
+  localparam int unsigned OccW = 4;
+  localparam int unsigned DelayW = 6;
+  localparam int unsigned MapSelW = 5;
+  localparam int unsigned RefIntervalW = 16;
+  localparam int unsigned RefDebtW = 4;
+  localparam int unsigned PageTimeoutW = 16;
+  localparam int unsigned CapW = 8;
+
+  // Command list
+  localparam int unsigned ListEntries = 64;
+  localparam int unsigned ListIdxW = 6;
+  localparam int unsigned ListEntryW = 49;
+  localparam int unsigned ListWaitW = 16;
+
+  // APB
+  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ApbDataW = 32;
+
+  // ---------------------------------------------------------------------------
+  // Build parameters
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned build_ports(bit edge_build);
+    return edge_build ? 2 : 4;
+  endfunction
+
+  function automatic int unsigned build_queue_depth(bit edge_build);
+    return edge_build ? 16 : 32;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // AXI response codes
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    RESP_OKAY   = 2'b00,
+    RESP_EXOKAY = 2'b01,
+    RESP_SLVERR = 2'b10,
+    RESP_DECERR = 2'b11
+  } cmb_resp_e;
+
+  typedef enum logic [1:0] {
+    BURST_FIXED = 2'b00,
+    BURST_INCR  = 2'b01,
+    BURST_WRAP  = 2'b10
+  } cmb_burst_e;
+
+  // ---------------------------------------------------------------------------
+  // DRAM command encoding of a slot
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [4:0] {
+    CMD_NOP   = 5'd0,
+    CMD_ACT   = 5'd1,
+    CMD_RD    = 5'd2,
+    CMD_WR    = 5'd3,
+    CMD_PRE   = 5'd4,
+    CMD_PREA  = 5'd5,
+    CMD_PRESB = 5'd6,
+    CMD_REFAB = 5'd7,
+    CMD_REFSB = 5'd8,
+    CMD_RFMAB = 5'd9,
+    CMD_RFMSB = 5'd10,
+    CMD_MRW   = 5'd11,
+    CMD_MPC   = 5'd12,
+    CMD_SRE   = 5'd13,
+    CMD_SRX   = 5'd14,
+    CMD_PDE   = 5'd15,
+    CMD_PDX   = 5'd16
+  } cmb_cmd_e;
+
+  localparam int unsigned NumCmdCodes = 17;
+
+  // A command in its first slot. Slots it occupies after the first carry valid low.
+  // addr is the row (ACT), {column line, 4'b0} (RD, WR) or {MR address, operand} (MRW, MPC).
+  typedef struct packed {
+    logic                 valid;
+    cmb_cmd_e             cmd;
+    logic                 rank;
+    logic [BgW-1:0]       bg;
+    logic [BaW-1:0]       ba;
+    logic [SlotAddrW-1:0] addr;
+    logic                 ap;
+  } cmb_slot_t;
+
+  typedef cmb_slot_t [SlotsPerCycle-1:0] cmb_slot_vec_t;
+
+  // ---------------------------------------------------------------------------
+  // Line requests: port to arbiter to queue
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [PortW-1:0]       port;
+    logic                   write;
+    logic                   partial;
+    logic                   scrub;
+    logic [WriteBufW-1:0]   wbuf;
+    logic [StrobeIdxW-1:0]  strobe_idx;
+    logic [ReturnSlotW-1:0] rslot;
+    logic [AxiQosW-1:0]     qos;
+    logic [BgW-1:0]         bg;
+    logic [BaW-1:0]         ba;
+    logic [RowW-1:0]        row;
+    logic [ColLineW-1:0]    col;
+  } cmb_line_req_t;
+
+  // Mapped address of a line inside a subchannel, as returned by the mapper
+  typedef struct packed {
+    logic                sc;
+    logic [BgW-1:0]      bg;
+    logic [BaW-1:0]      ba;
+    logic [RowW-1:0]     row;
+    logic [ColLineW-1:0] col;
+    logic                out_of_range;
+  } cmb_map_addr_t;
+
+  // ---------------------------------------------------------------------------
+  // Scheduler, timing engine and packer
+  // ---------------------------------------------------------------------------
+
+  // Per-bank command legality for the current cycle, from registered timing state
+  typedef struct packed {
+    logic [NumBanks-1:0] open;
+    logic [NumBanks-1:0] act_ok;
+    logic [NumBanks-1:0] rd_ok;
+    logic [NumBanks-1:0] wr_ok;
+    logic [NumBanks-1:0] pre_ok;
+    logic                refab_ok;
+  } cmb_bank_ready_t;
+
+  typedef logic [NumBanks-1:0][RowW-1:0] cmb_open_row_t;
+
+  // Pick slots of stage two, in packer order
+  typedef enum logic [1:0] {
+    PICK_CAS   = 2'd0,
+    PICK_ACT   = 2'd1,
+    PICK_PRE   = 2'd2,
+    PICK_MAINT = 2'd3
+  } cmb_pick_e;
+
+  localparam int unsigned NumPicks = 4;
+
+  // A placed command reported back to the timing engine
+  typedef struct packed {
+    logic                valid;
+    cmb_cmd_e            cmd;
+    logic [BgW-1:0]      bg;
+    logic [BaW-1:0]      ba;
+    logic [RowW-1:0]     row;
+    logic                ap;
+    logic [SlotIdxW-1:0] slot;
+  } cmb_issue_t;
+
+  // Refresh request to the scheduler
+  typedef struct packed {
+    logic           pending;
+    logic           urgent;
+    logic           same_bank;
+    logic [BaW-1:0] ba;
+  } cmb_ref_req_t;
+
+  // Queue entry (owned by the scheduler designer; fields may be extended)
+  typedef struct packed {
+    logic                  valid;
+    cmb_line_req_t         req;
+    logic                  row_hit;
+    logic                  dep_valid;
+    logic [QueueIdxW-1:0]  dep_idx;
+    logic                  latest;
+    logic                  merge;
+    logic                  mbuf_valid;
+    logic [MergeBufW-1:0]  mbuf;
+  } cmb_queue_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Data path
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    ECC_CLEAN         = 2'd0,
+    ECC_CORRECTED     = 2'd1,
+    ECC_UNCORRECTABLE = 2'd2,
+    ECC_POISONED      = 2'd3
+  } cmb_ecc_status_e;
+
+  typedef enum logic [1:0] {
+    DEST_PORT  = 2'd0,
+    DEST_MERGE = 2'd1,
+    DEST_SCRUB = 2'd2
+  } cmb_dest_e;
+
+  // Read tag pushed when a RD is placed
+  typedef struct packed {
+    logic                   valid;
+    cmb_dest_e              dest;
+    logic [PortW-1:0]       port;
+    logic [ReturnSlotW-1:0] rslot;
+    logic [MergeBufW-1:0]   mbuf;
+    logic [BgW-1:0]         bg;
+    logic [BaW-1:0]         ba;
+    logic [RowW-1:0]        row;
+    logic [ColLineW-1:0]    col;
+  } cmb_rd_tag_t;
+
+  // Write descriptor given when a WR is placed
+  typedef struct packed {
+    logic                  valid;
+    logic [PortW-1:0]      port;
+    logic [WriteBufW-1:0]  wbuf;
+    logic                  partial;
+    logic [StrobeIdxW-1:0] strobe_idx;
+    logic                  scrub;
+    logic [MergeBufW-1:0]  mbuf;
+  } cmb_wr_issue_t;
+
+  // Write data fetch from a port's write buffer
+  typedef struct packed {
+    logic                  valid;
+    logic [WriteBufW-1:0]  wbuf;
+    logic                  partial;
+    logic [StrobeIdxW-1:0] strobe_idx;
+  } cmb_fetch_req_t;
+
+  typedef struct packed {
+    logic [LineW-1:0]     data;
+    logic [LineBytes-1:0] strobe;
+  } cmb_fetch_data_t;
+
+  // Read line returned to a port's return bank
+  typedef struct packed {
+    logic                   valid;
+    logic [PortW-1:0]       port;
+    logic [ReturnSlotW-1:0] rslot;
+    cmb_resp_e              resp;
+    logic [LineW-1:0]       data;
+  } cmb_ret_t;
+
+  // Error event toward the register block
+  typedef enum logic [1:0] {
+    ERR_CORRECTED     = 2'd0,
+    ERR_UNCORRECTABLE = 2'd1,
+    ERR_POISONED      = 2'd2,
+    ERR_PHY_PROTOCOL  = 2'd3
+  } cmb_err_kind_e;
+
+  typedef struct packed {
+    logic                valid;
+    cmb_err_kind_e       kind;
+    logic [BgW-1:0]      bg;
+    logic [BaW-1:0]      ba;
+    logic [RowW-1:0]     row;
+    logic [ColLineW-1:0] col;
+    logic [3:0]          device;
+  } cmb_err_event_t;
+
+  // ---------------------------------------------------------------------------
+  // ECC section (owned by ECC designer)
+  // ---------------------------------------------------------------------------
+
+  // ---------------------------------------------------------------------------
+  // Configuration from the register block
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [TckW-1:0] rcd;
+    logic [TckW-1:0] rp;
+    logic [TckW-1:0] ras;
+    logic [TckW-1:0] rc;
+    logic [TckW-1:0] rrd_s;
+    logic [TckW-1:0] rrd_l;
+    logic [TckW-1:0] ccd_s;
+    logic [TckW-1:0] ccd_l;
+    logic [TckW-1:0] wtr_s;
+    logic [TckW-1:0] wtr_l;
+    logic [TckW-1:0] faw;
+    logic [TckW-1:0] rtp;
+    logic [TckW-1:0] wr;
+    logic [TckW-1:0] rfc_ab;
+    logic [TckW-1:0] rfc_sb;
+    logic [TckW-1:0] rtw;
+    logic [TckW-1:0] cwl;
+    logic [TckW-1:0] xs;
+    logic [TckW-1:0] xp;
+  } cmb_timing_cfg_t;
+
+  // Line address bit select per mapped bit. Values 30 and 31 give a constant zero.
+  typedef struct packed {
+    logic [MapSelW-1:0]                sc_sel;
+    logic [BgW-1:0][MapSelW-1:0]       bg_sel;
+    logic [BaW-1:0][MapSelW-1:0]       ba_sel;
+    logic [RowW-1:0][MapSelW-1:0]      row_sel;
+    logic [ColLineW-1:0][MapSelW-1:0]  col_sel;
+    logic [RowW-1:0]                   sc_xor;
+    logic [BgW-1:0][RowW-1:0]          bg_xor;
+    logic [BaW-1:0][RowW-1:0]          ba_xor;
+  } cmb_map_cfg_t;
+
+  typedef struct packed {
+    cmb_timing_cfg_t                     tim;
+    logic [NumCmdCodes-1:0][OccW-1:0]    occ;
+    logic [DelayW-1:0]                   rd_lat;
+    logic [DelayW-1:0]                   wr_dly;
+    cmb_map_cfg_t                        map;
+    logic [LineAddrW:0]                  capacity;
+    logic [QueueIdxW:0]                  wq_high;
+    logic [QueueIdxW:0]                  wq_low;
+    logic [CapW-1:0]                     starve_cap;
+    logic                                page_close;
+    logic [PageTimeoutW-1:0]             page_timeout;
+    logic [CapW-1:0]                     hit_cap;
+    logic                                ref_enable;
+    logic [RefIntervalW-1:0]             ref_interval;
+    logic [RefDebtW-1:0]                 ref_postpone;
+    logic [RefDebtW-1:0]                 ref_pullin;
+    logic                                traffic_enable;
+  } cmb_cfg_t;
+
+  // Command list entry. op is a cmb_cmd_e code or one of the list operations below.
+  typedef struct packed {
+    logic [SlotAddrW-1:0] addr;
+    logic [ListWaitW-1:0] wait_cycles;
+    logic [1:0]           reserved;
+    logic                 rank;
+    logic [BaW-1:0]       ba;
+    logic [BgW-1:0]       bg;
+    logic                 ap;
+    logic [NumSc-1:0]     sc_mask;
+    logic [4:0]           op;
+  } cmb_list_entry_t;
+
+  localparam logic [4:0] ListOpDramResetLow = 5'd24;
+  localparam logic [4:0] ListOpDramResetHigh = 5'd25;
+  localparam logic [4:0] ListOpTrafficOn = 5'd26;
+  localparam logic [4:0] ListOpEnd = 5'd31;
+
+  // ---------------------------------------------------------------------------
+  // Register map (byte addresses on APB)
+  // ---------------------------------------------------------------------------
+
+  localparam logic [ApbAddrW-1:0] RegId = 12'h000;
+  localparam logic [ApbAddrW-1:0] RegCtrl = 12'h004;
+  localparam logic [ApbAddrW-1:0] RegStatus = 12'h008;
+  localparam logic [ApbAddrW-1:0] RegListCtrl = 12'h00C;
+
+  localparam logic [ApbAddrW-1:0] RegTimBase = 12'h040;  // one timing per word, cmb_timing_cfg_t order from rcd
+  localparam int unsigned NumTimingRegs = 19;
+
+  localparam logic [ApbAddrW-1:0] RegOcc0 = 12'h0A0;  // codes 0..7, 4 bits each
+  localparam logic [ApbAddrW-1:0] RegOcc1 = 12'h0A4;  // codes 8..15
+  localparam logic [ApbAddrW-1:0] RegOcc2 = 12'h0A8;  // code 16
+  localparam logic [ApbAddrW-1:0] RegPhyDly = 12'h0B0;
+
+  localparam logic [ApbAddrW-1:0] RegMapSel0 = 12'h100;  // sc, bg0, bg1, bg2
+  localparam logic [ApbAddrW-1:0] RegMapSel1 = 12'h104;  // ba0, ba1
+  localparam logic [ApbAddrW-1:0] RegMapCol0 = 12'h108;  // col0..col3
+  localparam logic [ApbAddrW-1:0] RegMapCol1 = 12'h10C;  // col4..col6
+  localparam logic [ApbAddrW-1:0] RegMapRow0 = 12'h110;  // row0..row3, then four per word to 12'h120
+  localparam logic [ApbAddrW-1:0] RegXorSc = 12'h130;
+  localparam logic [ApbAddrW-1:0] RegXorBg0 = 12'h134;
+  localparam logic [ApbAddrW-1:0] RegXorBa0 = 12'h140;
+  localparam logic [ApbAddrW-1:0] RegCapacity = 12'h150;
+
+  localparam logic [ApbAddrW-1:0] RegSched = 12'h160;
+  localparam logic [ApbAddrW-1:0] RegPage = 12'h164;
+  localparam logic [ApbAddrW-1:0] RegRefresh = 12'h170;
+  localparam logic [ApbAddrW-1:0] RegRefInterval = 12'h174;
+
+  localparam logic [ApbAddrW-1:0] RegErrStatus = 12'h200;
+  localparam logic [ApbAddrW-1:0] RegErrCountCorr = 12'h204;
+  localparam logic [ApbAddrW-1:0] RegErrCountUncorr = 12'h208;
+  localparam logic [ApbAddrW-1:0] RegErrCountPoison = 12'h20C;
+  localparam logic [ApbAddrW-1:0] RegErrCountPhy = 12'h210;
+  localparam logic [ApbAddrW-1:0] RegErrLog0 = 12'h214;
+  localparam logic [ApbAddrW-1:0] RegErrLog1 = 12'h218;
+
+  localparam logic [ApbAddrW-1:0] RegListBase = 12'h800;  // 64 entries, two words each, to 12'h9FC
+
+endpackage
