@@ -20,7 +20,6 @@ package cmb_pkg;
   localparam int unsigned LineW = LineBytes * 8;
   localparam int unsigned LineOffsetW = 6;
   localparam int unsigned LineAddrW = AxiAddrW - LineOffsetW;
-  localparam int unsigned BeatsPerLine = LineW / AxiDataW;
 
   // Port resources
   localparam int unsigned ReturnSlots = 32;
@@ -39,7 +38,6 @@ package cmb_pkg;
   localparam int unsigned NumBanks = 1 << BankW;
   localparam int unsigned RowW = 17;
   localparam int unsigned ColLineW = 7;
-  localparam int unsigned BurstColW = 4;
   localparam int unsigned SlotAddrW = RowW;
 
   // PHY word
@@ -51,7 +49,6 @@ package cmb_pkg;
   localparam int unsigned BurstTck = 8;
 
   // Queues
-  localparam int unsigned QueueMax = 32;
   localparam int unsigned QueueIdxW = 5;
   localparam int unsigned MergeBufs = 2;
   localparam int unsigned MergeBufW = 1;
@@ -81,7 +78,7 @@ package cmb_pkg;
   // ---------------------------------------------------------------------------
 
   function automatic int unsigned build_ports(bit edge_build);
-    return edge_build ? 2 : 4;
+    return edge_build ? MaxPorts / 2 : MaxPorts;
   endfunction
 
   function automatic int unsigned build_queue_depth(bit edge_build);
@@ -230,6 +227,7 @@ package cmb_pkg;
     logic                  merge;
     logic                  mbuf_valid;
     logic [MergeBufW-1:0]  mbuf;
+    logic [QueueIdxW-1:0]  partner;
   } cmb_queue_entry_t;
 
   // ---------------------------------------------------------------------------
@@ -316,6 +314,56 @@ package cmb_pkg;
   // ---------------------------------------------------------------------------
   // ECC section (owned by ECC designer)
   // ---------------------------------------------------------------------------
+
+  localparam int unsigned EccSymW = 8;
+  localparam int unsigned EccSyms = 10;
+  localparam int unsigned EccDataSyms = 8;
+  localparam int unsigned EccCodewords = 8;
+  localparam int unsigned EccPosW = 4;
+  localparam int unsigned EccDeviceW = 4;
+
+  // Codeword index is the symbol position, data index i is position i + 2
+  typedef logic [EccSymW-1:0] cmb_ecc_sym_t;
+  typedef cmb_ecc_sym_t [EccSyms-1:0] cmb_ecc_cw_t;
+  typedef cmb_ecc_sym_t [EccDataSyms-1:0] cmb_ecc_data_t;
+
+  // GF(2^8) with field polynomial 0x11D and alpha = 2
+  localparam cmb_ecc_sym_t EccFieldPolyLow = 8'h1d;
+  localparam cmb_ecc_sym_t EccInvOnePlusAlpha = 8'hf4;
+
+  // Meant for a constant operand b, which reduces it to an XOR network
+  function automatic cmb_ecc_sym_t ecc_gf_mul(cmb_ecc_sym_t a, cmb_ecc_sym_t b);
+    cmb_ecc_sym_t product;
+    cmb_ecc_sym_t shifted;
+    product = '0;
+    shifted = a;
+    for (int i = 0; i < EccSymW; i++) begin
+      if (b[i]) product ^= shifted;
+      shifted = {shifted[EccSymW-2:0], 1'b0} ^ (shifted[EccSymW-1] ? EccFieldPolyLow : '0);
+    end
+    return product;
+  endfunction
+
+  function automatic cmb_ecc_sym_t ecc_alpha_pow(int unsigned j);
+    cmb_ecc_sym_t power;
+    power = 8'h01;
+    for (int unsigned i = 0; i < j; i++) power = ecc_gf_mul(power, 8'h02);
+    return power;
+  endfunction
+
+  // Poison constants chosen and checked by dv/ecc/gen_ecc_vectors.py
+  localparam cmb_ecc_sym_t EccPoisonS0 = 8'h60;
+  localparam cmb_ecc_sym_t EccPoisonS1 = 8'h02;
+  localparam cmb_ecc_cw_t [EccCodewords-1:0] EccPoisonWord = '{
+    '{8'h28, 8'h5f, 8'hdc, 8'hf6, 8'hfa, 8'h5d, 8'h48, 8'h39, 8'h16, 8'hfd},
+    '{8'hb9, 8'haf, 8'ha6, 8'h17, 8'h58, 8'h89, 8'hb9, 8'haf, 8'ha6, 8'ha6},
+    '{8'h83, 8'ha2, 8'hab, 8'h4b, 8'hab, 8'h78, 8'h11, 8'he5, 8'he4, 8'h62},
+    '{8'hce, 8'h0e, 8'hd8, 8'h64, 8'hfd, 8'h72, 8'hc6, 8'h32, 8'h49, 8'h2e},
+    '{8'hdb, 8'hbc, 8'h4d, 8'h89, 8'hdf, 8'he7, 8'h1f, 8'h46, 8'hca, 8'h68},
+    '{8'h40, 8'hf2, 8'hd1, 8'h65, 8'hbc, 8'h66, 8'hd8, 8'h95, 8'hb7, 8'h46},
+    '{8'h7d, 8'hc4, 8'h01, 8'h50, 8'h7c, 8'h08, 8'hc8, 8'hc2, 8'h69, 8'h9f},
+    '{8'had, 8'hae, 8'h45, 8'hc7, 8'hd6, 8'hb1, 8'h56, 8'h8a, 8'h1b, 8'h41}
+  };
 
   // ---------------------------------------------------------------------------
   // Configuration from the register block
