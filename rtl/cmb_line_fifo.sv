@@ -1,0 +1,59 @@
+// Small flop FIFO for line requests; the head is registered
+module cmb_line_fifo #(
+    parameter  int unsigned Width  = 8,
+    parameter  int unsigned Depth  = 2,
+    localparam int unsigned PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CountW = $clog2(Depth + 1)
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             push,
+    input  logic [Width-1:0] push_data,
+    output logic             full,
+    output logic             pop_valid,
+    output logic [Width-1:0] pop_data,
+    input  logic             pop_ready,
+    output logic             empty
+);
+
+  logic [Width-1:0] data_q[Depth];
+  logic [PtrW-1:0] read_ptr_q;
+  logic [PtrW-1:0] write_ptr_q;
+  logic [CountW-1:0] count_q;
+  logic pop;
+
+  function automatic logic [PtrW-1:0] advance(logic [PtrW-1:0] ptr);
+    return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign pop = pop_valid && pop_ready;
+  assign pop_valid = count_q != '0;
+  assign pop_data = data_q[read_ptr_q];
+  assign full = count_q == CountW'(Depth);
+  assign empty = count_q == '0;
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      data_q[write_ptr_q] <= push_data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_ptr_q  <= '0;
+      write_ptr_q <= '0;
+      count_q     <= '0;
+    end else begin
+      if (push) begin
+        write_ptr_q <= advance(write_ptr_q);
+      end
+      if (pop) begin
+        read_ptr_q <= advance(read_ptr_q);
+      end
+      if (push != pop) begin
+        count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
+      end
+    end
+  end
+
+endmodule
