@@ -87,6 +87,12 @@ address within the 32-byte bus.
 * A FIXED write of N beats is written as one line in which later beats override
   earlier ones, byte by byte.
 * A FIXED read reads its line once and returns that data on every beat.
+* A WRAP burst that starts in the middle of a line and spans more than one line
+  touches its start line twice, first and last, and each run of beats is its
+  own line request.
+* W beats are accepted only after their burst's AW handshake, and the number of
+  W beats comes from AWLEN. WLAST is not checked, and strobes outside a narrow
+  beat's own byte lanes are ignored.
 * Reserved burst type 3 is treated as INCR. A burst that crosses a 4 KB boundary
   is not checked, and its addresses simply continue.
 * Exclusive accesses (``AxLOCK`` = 1) are treated as normal accesses and are
@@ -304,11 +310,31 @@ A line is written poisoned when it is a partial write whose merge read was
 uncorrectable or poisoned. Its data is discarded, and the eight codewords are
 written as eight fixed words W0 to W7. Each is a valid codeword of fixed data
 D_k with a fixed pattern (p0, p1) added to its two check symbols, so every
-codeword reads as poisoned. The words differ from each other so that no single
-device stuck at any constant value can turn all eight codewords into clean or
-corrected ones. The values and the exhaustive check that chose them are in the
-ECC vector generator, and the RTL holds them as a constant table in ``cmb_pkg``
-(``EccPoison*``). A full write of a poisoned line writes fresh check symbols and
+codeword reads as poisoned. The words differ from each other at every position,
+so that no single device stuck at any constant value can turn all eight
+codewords into clean or corrected ones. The pattern is (p0, p1) = (0xB5, 0xD5)
+and the poison syndrome (S0, S1) = (0x60, 0x02), which is not itself a
+correctable syndrome.
+
+=====  =============================================
+Word   Symbols at positions 0 to 9 (hex)
+=====  =============================================
+W0     41 1b 8a 56 b1 d6 c7 45 ae ad
+W1     9f 69 c2 c8 08 7c 50 01 c4 7d
+W2     46 b7 95 d8 66 bc 65 d1 f2 40
+W3     68 ca 46 1f e7 df 89 4d bc db
+W4     2e 49 32 c6 72 fd 64 d8 0e ce
+W5     62 e4 e5 11 78 ab 4b ab a2 83
+W6     a6 a6 af b9 89 58 17 a6 af b9
+W7     fd 16 39 48 5d fa f6 dc 5f 28
+=====  =============================================
+
+The ECC vector generator chose these words and checks exhaustively that a
+device stuck at any value (x4 or x8) leaves at least one codeword poisoned or
+uncorrectable, and that a single symbol error in one codeword leaves the line
+poisoned. The RTL holds them as a constant table in ``cmb_pkg``
+(``EccPoisonWord``). A poisoned line read with a failed device usually decodes
+as uncorrectable rather than poisoned, and returns SLVERR either way. A full write of a poisoned line writes fresh check symbols and
 clears the poison.
 
 Registers

@@ -1,0 +1,655 @@
+Registers
+=========
+
+The register block is an APB4 slave with a 12-bit byte address and 32-bit
+data. It holds every DRAM timing, the slot occupancy of each command, the PHY
+data delays, the address map, the scheduler and refresh settings, the error
+log and counters, and a window onto the command list. The units read the
+configuration as one struct, so a new value takes effect in the cycle after
+the write. Timing, map and delay registers must only be changed while traffic
+is disabled or the command list holds the schedulers. Software sees the same
+map in ``include/cmb_ddrc_regs.h``.
+
+Bus behaviour
+-------------
+
+PREADY is low while the block is in reset and high from the first cycle
+after reset is released, so firmware can load and start the command list
+before any traffic is enabled. Ordinary registers complete without wait
+states. Read data is taken in the setup phase, so a read returns the value
+the register held in that cycle.
+
+A read of the command list window takes one wait state. A list write with
+all four strobes set completes without a wait state. A list write with some
+strobes clear takes one wait state, because the block reads the word, merges
+the new bytes and writes it back.
+
+An access to any address not listed below, including an address that is not
+a multiple of four, completes with PSLVERR. A write there is ignored and a
+read returns zero. A write to a read-only register is ignored without an
+error. PSTRB selects the bytes written in every read-write register and in
+the list window. PPROT is ignored.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 12 54
+
+   * - Address
+     - Name
+     - Access
+     - Contents
+   * - 0x000
+     - ID
+     - RO
+     - Identification
+   * - 0x004
+     - CTRL
+     - RW
+     - Traffic enable
+   * - 0x008
+     - STATUS
+     - RO
+     - Command list, DRAM reset, idle and refresh debt
+   * - 0x00C
+     - LIST_CTRL
+     - WO
+     - Command list start
+   * - 0x040 + 4i
+     - TIM (i = 0 to 18)
+     - RW
+     - DRAM timings in tCK
+   * - 0x0A0, 0x0A4, 0x0A8
+     - OCC0 to OCC2
+     - RW
+     - Slot occupancy per command code
+   * - 0x0B0
+     - PHY_DLY
+     - RW
+     - PHY read latency and write delay
+   * - 0x100
+     - MAP_SEL0
+     - RW
+     - Subchannel and bank group bit selects
+   * - 0x104
+     - MAP_SEL1
+     - RW
+     - Bank bit selects
+   * - 0x108, 0x10C
+     - MAP_COL0, MAP_COL1
+     - RW
+     - Column bit selects
+   * - 0x110 to 0x120
+     - MAP_ROW0 to MAP_ROW4
+     - RW
+     - Row bit selects
+   * - 0x130
+     - XOR_SC
+     - RW
+     - Row bits hashed into the subchannel bit
+   * - 0x134, 0x138, 0x13C
+     - XOR_BG0 to XOR_BG2
+     - RW
+     - Row bits hashed into each bank group bit
+   * - 0x140, 0x144
+     - XOR_BA0, XOR_BA1
+     - RW
+     - Row bits hashed into each bank bit
+   * - 0x150
+     - CAPACITY
+     - RW
+     - Number of lines behind the controller
+   * - 0x160
+     - SCHED
+     - RW
+     - Write watermarks and starvation cap
+   * - 0x164
+     - PAGE
+     - RW
+     - Page policy
+   * - 0x170
+     - REFRESH
+     - RW
+     - Refresh enable and debt limits
+   * - 0x174
+     - REF_INTERVAL
+     - RW
+     - Refresh interval
+   * - 0x200
+     - ERR_STATUS
+     - W1C
+     - Error kinds seen
+   * - 0x204 to 0x210
+     - ERR_COUNT_CORR, ERR_COUNT_UNCORR, ERR_COUNT_POISON, ERR_COUNT_PHY
+     - RO, write clears
+     - Error counters
+   * - 0x214
+     - ERR_LOG0
+     - RO, write clears VALID
+     - First error since the log was cleared
+   * - 0x218
+     - ERR_LOG1
+     - RO
+     - Row of the logged error
+   * - 0x800 + 8i, 0x804 + 8i
+     - LIST (i = 0 to 63)
+     - RW
+     - Command list entry i, word 0 and word 1
+
+Fields
+------
+
+Bits not listed read as zero and ignore writes. Reset values differ between
+the server build (Edge = 0) and the edge build (Edge = 1) only where both are
+given.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 18 10 46
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - ID
+     - 31:16
+     - CODE
+     - 0x0DD5
+     - Block code
+   * - ID
+     - 15:8
+     - VERSION
+     - 0x01
+     - Register map version
+   * - ID
+     - 7:4
+     - PORTS
+     - 4 / 2
+     - Number of AXI ports (server / edge)
+   * - ID
+     - 0
+     - EDGE
+     - 0 / 1
+     - Set in the edge build
+   * - CTRL
+     - 0
+     - TRAFFIC_EN
+     - 0
+     - The AXI ports accept transfers while set. The TRAFFIC_ON list operation also sets it
+   * - STATUS
+     - 0
+     - LIST_BUSY
+     - 0
+     - The command list is running and the schedulers are held
+   * - STATUS
+     - 1
+     - LIST_DONE
+     - 0
+     - The last started list has finished. Cleared by the next start
+   * - STATUS
+     - 2
+     - DRAM_RESET_N
+     - 0
+     - Level of the ``dram_reset_n`` output
+   * - STATUS
+     - 3
+     - TRAFFIC_EN
+     - 0
+     - Copy of CTRL.TRAFFIC_EN
+   * - STATUS
+     - 4
+     - IDLE
+     - (input)
+     - No port or subchannel holds any work
+   * - STATUS
+     - 11:8
+     - REF_DEBT0
+     - 0
+     - Refresh debt of subchannel 0
+   * - STATUS
+     - 15:12
+     - REF_DEBT1
+     - 0
+     - Refresh debt of subchannel 1
+   * - LIST_CTRL
+     - 0
+     - START
+     - 0
+     - Writing 1 starts the list at entry 0. Ignored while the list runs. Reads 0
+
+DRAM timings
+~~~~~~~~~~~~
+
+Each timing has its own register at 0x040 + 4i with the value in bits 10:0,
+counted in DRAM clocks (tCK). The reset values are the reference timing set
+(DDR5 16 Gb x4 at tCK = 0.375 ns), rounded up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 18 12
+
+   * - i
+     - Address
+     - Timing
+     - Reset
+   * - 0
+     - 0x040
+     - tRCD
+     - 43
+   * - 1
+     - 0x044
+     - tRP
+     - 43
+   * - 2
+     - 0x048
+     - tRAS
+     - 86
+   * - 3
+     - 0x04C
+     - tRC
+     - 128
+   * - 4
+     - 0x050
+     - tRRD_S
+     - 8
+   * - 5
+     - 0x054
+     - tRRD_L
+     - 14
+   * - 6
+     - 0x058
+     - tCCD_S
+     - 8
+   * - 7
+     - 0x05C
+     - tCCD_L
+     - 14
+   * - 8
+     - 0x060
+     - tWTR_S
+     - 7
+   * - 9
+     - 0x064
+     - tWTR_L
+     - 27
+   * - 10
+     - 0x068
+     - tFAW
+     - 36
+   * - 11
+     - 0x06C
+     - tRTP
+     - 20
+   * - 12
+     - 0x070
+     - tWR
+     - 80
+   * - 13
+     - 0x074
+     - tRFC all-bank
+     - 787
+   * - 14
+     - 0x078
+     - tRFC same-bank
+     - 347
+   * - 15
+     - 0x07C
+     - Read to write turnaround
+     - 14
+   * - 16
+     - 0x080
+     - CWL
+     - 42
+   * - 17
+     - 0x084
+     - tXS
+     - 814
+   * - 18
+     - 0x088
+     - tXP
+     - 20
+
+Slot occupancy and PHY delays
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The occupancy of command code c is the 4-bit field at bits 4(c mod 8) + 3
+down to 4(c mod 8) of OCC0, OCC1 or OCC2 (word c / 8). For example, MRW
+(code 11) is OCC1 bits 15:12. ACT, RD, WR and MRW reset to 2 and every other
+code to 1, so OCC0 resets to 0x11112221, OCC1 to 0x11112111 and OCC2 to
+0x00000001. Only bits 3:0 of OCC2 exist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 18 10 46
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - PHY_DLY
+     - 5:0
+     - RD_LAT
+     - 8
+     - Cycles from a RD on the slot output to its read word (1 to 31)
+   * - PHY_DLY
+     - 13:8
+     - WR_DLY
+     - 6
+     - Cycles from a WR on the slot output to its write word (3 to 31)
+
+Address map
+~~~~~~~~~~~
+
+Every mapped bit takes one line address bit, named by a 5-bit select in its
+own byte lane (bits 4:0, 12:8, 20:16 or 28:24). The selects 30 and 31 give a
+constant zero. After the selection, the bits of each XOR mask pick row bits
+that are XORed into the subchannel, bank group or bank bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 22 12 12
+
+   * - Register
+     - Bits
+     - Field
+     - Server reset
+     - Edge reset
+   * - MAP_SEL0
+     - 4:0
+     - SC
+     - 0
+     - 0
+   * - MAP_SEL0
+     - 12:8, 20:16, 28:24
+     - BG0, BG1, BG2
+     - 8, 9, 10
+     - 7, 8, 9
+   * - MAP_SEL1
+     - 4:0, 12:8
+     - BA0, BA1
+     - 11, 12
+     - 10, 11
+   * - MAP_COL0
+     - 4:0 to 28:24
+     - COL0 to COL3
+     - 1, 2, 3, 4
+     - 1, 2, 3, 4
+   * - MAP_COL1
+     - 4:0 to 20:16
+     - COL4 to COL6
+     - 5, 6, 7
+     - 5, 6, 31
+   * - MAP_ROWn (n = 0 to 3)
+     - 4:0 to 28:24
+     - ROW4n to ROW4n+3
+     - 13 + row bit
+     - 12 + row bit
+   * - MAP_ROW4
+     - 4:0
+     - ROW16
+     - 31
+     - 31
+   * - XOR_SC, XOR_BG0 to XOR_BG2, XOR_BA0, XOR_BA1
+     - 16:0
+     - ROW_MASK
+     - 0
+     - 0
+
+As an example, the server reset value of MAP_ROW0 is 0x100F0E0D (row bits 0
+to 3 from line address bits 13 to 16).
+
+Capacity, scheduler and refresh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 18 16 40
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - CAPACITY
+     - 30:0
+     - LINES
+     - 2^29 / 2^28
+     - Lines behind the controller (server / edge). Higher line addresses are out of range
+   * - SCHED
+     - 5:0
+     - WQ_HIGH
+     - 24 / 12
+     - Write queue level that turns the scheduler to writes
+   * - SCHED
+     - 13:8
+     - WQ_LOW
+     - 8 / 4
+     - Write queue level that turns it back to reads
+   * - SCHED
+     - 23:16
+     - STARVE_CAP
+     - 32
+     - Longest batch while the other direction waits
+   * - PAGE
+     - 15:0
+     - PAGE_TIMEOUT
+     - 64
+     - Idle cycles before an open bank is closed, 0 for never
+   * - PAGE
+     - 23:16
+     - HIT_CAP
+     - 8
+     - Row hits served once a miss or refresh waits on the bank
+   * - PAGE
+     - 24
+     - PAGE_CLOSE
+     - 0
+     - Close-page mode
+   * - REFRESH
+     - 0
+     - REF_EN
+     - 0
+     - Refresh interval counting enabled
+   * - REFRESH
+     - 7:4
+     - POSTPONE
+     - 2
+     - Debt limit, at which the refresh becomes urgent
+   * - REFRESH
+     - 11:8
+     - PULLIN
+     - 2
+     - Refreshes that may be pulled in while idle
+   * - REF_INTERVAL
+     - 15:0
+     - INTERVAL
+     - 1300
+     - Refresh interval in controller cycles
+
+Errors
+~~~~~~
+
+The data paths of both subchannels report at most one event each per cycle.
+ERR_STATUS and the counters take every event, so two events of one kind in
+the same cycle add two. A write to a counter clears it, and events in the
+clearing cycle are counted after the clear. A counter stops at 0xFFFFFFFF.
+
+The log keeps the first event after it was cleared. A write of any value to
+ERR_LOG0 clears VALID, and an event in that same cycle is logged. When both
+subchannels report in one cycle, subchannel 0 is logged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 14 10 48
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - ERR_STATUS
+     - 0
+     - CORR
+     - 0
+     - A corrected error was seen. Write 1 to clear
+   * - ERR_STATUS
+     - 1
+     - UNCORR
+     - 0
+     - An uncorrectable error was seen. Write 1 to clear
+   * - ERR_STATUS
+     - 2
+     - POISON
+     - 0
+     - A poisoned line was read. Write 1 to clear
+   * - ERR_STATUS
+     - 3
+     - PHY
+     - 0
+     - A read word came back with no read outstanding. Write 1 to clear
+   * - ERR_COUNT_*
+     - 31:0
+     - COUNT
+     - 0
+     - Saturating count of the kind
+   * - ERR_LOG0
+     - 31
+     - VALID
+     - 0
+     - The log holds an event
+   * - ERR_LOG0
+     - 29:28
+     - KIND
+     - 0
+     - 0 corrected, 1 uncorrectable, 2 poisoned, 3 PHY protocol
+   * - ERR_LOG0
+     - 24
+     - SC
+     - 0
+     - Subchannel
+   * - ERR_LOG0
+     - 19:16
+     - DEVICE
+     - 0
+     - Device of the first corrected codeword (corrected errors only)
+   * - ERR_LOG0
+     - 12:10
+     - BG
+     - 0
+     - Bank group (zero for PHY protocol events)
+   * - ERR_LOG0
+     - 9:8
+     - BA
+     - 0
+     - Bank
+   * - ERR_LOG0
+     - 6:0
+     - COL
+     - 0
+     - Column line
+   * - ERR_LOG1
+     - 16:0
+     - ROW
+     - 0
+     - Row
+
+Command list
+~~~~~~~~~~~~
+
+Entry i occupies two words. Word 0 is at 0x800 + 8i and word 1 at
+0x804 + 8i. The list RAM has no reset, so its contents survive a controller
+reset and are undefined after power-up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 16 62
+
+   * - Word
+     - Bits
+     - Field
+     - Description
+   * - 0
+     - 4:0
+     - OP
+     - DRAM command code (1 to 16) or list operation
+   * - 0
+     - 6:5
+     - SC_MASK
+     - Subchannels that receive the command
+   * - 0
+     - 7
+     - AP
+     - Auto-precharge bit of the command slot
+   * - 0
+     - 10:8
+     - BG
+     - Bank group
+   * - 0
+     - 12:11
+     - BA
+     - Bank
+   * - 0
+     - 13
+     - RANK
+     - Rank
+   * - 0
+     - 15:14
+     - (reserved)
+     - Stored and read back, no effect
+   * - 0
+     - 31:16
+     - WAIT
+     - Cycles to wait after the entry
+   * - 1
+     - 16:0
+     - ADDR
+     - Slot address (row, column or mode register address and operand)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - OP
+     - Name
+     - Action
+   * - 0
+     - NOP
+     - Waits only
+   * - 1 to 16
+     - DRAM command
+     - Sent to every subchannel in SC_MASK, and the list waits until each has placed it
+   * - 24
+     - DRAM_RESET_LOW
+     - Drives ``dram_reset_n`` low
+   * - 25
+     - DRAM_RESET_HIGH
+     - Drives ``dram_reset_n`` high
+   * - 26
+     - TRAFFIC_ON
+     - Sets CTRL.TRAFFIC_EN
+   * - 31
+     - END
+     - Ends the list without waiting
+   * - others
+     - (reserved)
+     - Treated as NOP
+
+A write of 1 to LIST_CTRL.START runs the list from entry 0. While it runs,
+STATUS.LIST_BUSY is set and the schedulers issue nothing else. Each entry is
+read, acted on, and then followed by WAIT idle cycles, so WAIT is a lower
+bound on the spacing of two list commands. The list ends at an END entry or
+after entry 63, and STATUS.LIST_DONE is then set. ``dram_reset_n`` is low
+from reset until a DRAM_RESET_HIGH entry runs.
+
+A typical power-up list drives the DRAM reset low, waits, releases it, waits
+again, writes the mode registers with MRW entries (SC_MASK 3), runs ZQ
+calibration with MPC entries, and ends with TRAFFIC_ON and END. The list can
+be read and rewritten through the window while it runs, and APB accesses
+take the RAM ahead of the sequencer.

@@ -1,0 +1,509 @@
+/* Register block test program, written against the software header */
+#include <stdio.h>
+#include <string.h>
+
+#include "cmb_ddrc_regs.h"
+#include "svdpi.h"
+
+/* Operations the testbench carries out on the APB bus and its models */
+enum {
+  OP_WRITE = 1,
+  OP_READ = 2,
+  OP_POLL = 3,
+  OP_EVENT = 4,
+  OP_OBSERVE = 5,
+  OP_RESET = 6,
+  OP_IDLE = 7
+};
+
+/* Testbench observations, matched by regs_tb.sv */
+enum {
+  OBS_RESET_RISE = 0,
+  OBS_RESET_FALL = 1,
+  OBS_CMD_COUNT = 2, /* + subchannel */
+  OBS_CMD_OUTSIDE_HOLD = 4,
+  OBS_HOLD_CYCLES = 5,
+  OBS_CMD_FIELDS = 16, /* + 8 * subchannel + n */
+  OBS_CMD_ADDR = 48    /* + 8 * subchannel + n */
+};
+
+/* Refresh debt and idle levels the testbench drives, or those of the idle
+   controller when the whole top is tested */
+#define TB_DEBT0 3u
+#define TB_DEBT1 5u
+#define TB_IDLE 1u
+static unsigned tb_debt0;
+static unsigned tb_debt1;
+static int tb_whole_top;
+
+typedef struct {
+  int kind;
+  unsigned addr;
+  unsigned data;
+  unsigned strb;
+  unsigned arg;
+  unsigned expect;
+  unsigned mask;
+  int expect_err;
+  char what[64];
+} fw_op_t;
+
+#define MAX_OPS 4096
+static fw_op_t ops[MAX_OPS];
+static int num_ops;
+static int next_op;
+static int passed;
+static int failed;
+
+static fw_op_t *add(int kind, unsigned addr, const char *what) {
+  fw_op_t *op = &ops[num_ops++];
+  memset(op, 0, sizeof(*op));
+  op->kind = kind;
+  op->addr = addr;
+  op->strb = 0xFu;
+  op->mask = 0xFFFFFFFFu;
+  snprintf(op->what, sizeof(op->what), "%s", what);
+  return op;
+}
+
+static void wr(unsigned addr, unsigned data, const char *what) {
+  add(OP_WRITE, addr, what)->data = data;
+}
+
+static void wr_strb(unsigned addr, unsigned data, unsigned strb, const char *what) {
+  fw_op_t *op = add(OP_WRITE, addr, what);
+  op->data = data;
+  op->strb = strb;
+}
+
+static void rd(unsigned addr, unsigned expect, unsigned mask, const char *what) {
+  fw_op_t *op = add(OP_READ, addr, what);
+  op->expect = expect & mask;
+  op->mask = mask;
+}
+
+static void poll(unsigned addr, unsigned expect, unsigned mask, unsigned tries, const char *what) {
+  fw_op_t *op = add(OP_POLL, addr, what);
+  op->expect = expect & mask;
+  op->mask = mask;
+  op->arg = tries;
+}
+
+static void observe(unsigned which, unsigned expect, const char *what) {
+  add(OP_OBSERVE, which, what)->expect = expect;
+}
+
+/* sc_mask selects the subchannels that report the event in the same cycle */
+static void event(unsigned sc_mask, unsigned kind, unsigned device, unsigned bg, unsigned ba,
+                  unsigned row, unsigned col) {
+  fw_op_t *op = add(OP_EVENT, sc_mask, "event");
+  op->data = (kind << CMB_ERR_LOG0_KIND_SHIFT) | (device << CMB_ERR_LOG0_DEVICE_SHIFT) |
+             (bg << CMB_ERR_LOG0_BG_SHIFT) | (ba << CMB_ERR_LOG0_BA_SHIFT) |
+             (col << CMB_ERR_LOG0_COL_SHIFT);
+  op->arg = row;
+}
+
+static unsigned log0(unsigned kind, unsigned sc, unsigned device, unsigned bg, unsigned ba,
+                     unsigned col) {
+  return CMB_ERR_LOG0_VALID_MASK | (kind << CMB_ERR_LOG0_KIND_SHIFT) |
+         (sc << CMB_ERR_LOG0_SC_SHIFT) | (device << CMB_ERR_LOG0_DEVICE_SHIFT) |
+         (bg << CMB_ERR_LOG0_BG_SHIFT) | (ba << CMB_ERR_LOG0_BA_SHIFT) |
+         (col << CMB_ERR_LOG0_COL_SHIFT);
+}
+
+/* Every register with its reset value and writable bits (0 for read-only) */
+typedef struct {
+  const char *name;
+  unsigned addr;
+  unsigned reset;
+  unsigned writable;
+} reg_t;
+
+static reg_t regs[64];
+static int num_regs;
+
+static void reg(const char *name, unsigned addr, unsigned reset, unsigned writable) {
+  reg_t *r = &regs[num_regs++];
+  r->name = name;
+  r->addr = addr;
+  r->reset = reset;
+  r->writable = writable;
+}
+
+static void build_reg_table(int edge) {
+  static const char *tim_names[CMB_TIM_COUNT] = {
+      "TIM_RCD",   "TIM_RP",    "TIM_RAS",   "TIM_RC",     "TIM_RRD_S",
+      "TIM_RRD_L", "TIM_CCD_S", "TIM_CCD_L", "TIM_WTR_S",  "TIM_WTR_L",
+      "TIM_FAW",   "TIM_RTP",   "TIM_WR",    "TIM_RFC_AB", "TIM_RFC_SB",
+      "TIM_RTW",   "TIM_CWL",   "TIM_XS",    "TIM_XP"};
+  static const unsigned tim_reset[CMB_TIM_COUNT] = {
+      CMB_TIM_RCD_RESET,   CMB_TIM_RP_RESET,    CMB_TIM_RAS_RESET,   CMB_TIM_RC_RESET,
+      CMB_TIM_RRD_S_RESET, CMB_TIM_RRD_L_RESET, CMB_TIM_CCD_S_RESET, CMB_TIM_CCD_L_RESET,
+      CMB_TIM_WTR_S_RESET, CMB_TIM_WTR_L_RESET, CMB_TIM_FAW_RESET,   CMB_TIM_RTP_RESET,
+      CMB_TIM_WR_RESET,    CMB_TIM_RFC_AB_RESET, CMB_TIM_RFC_SB_RESET, CMB_TIM_RTW_RESET,
+      CMB_TIM_CWL_RESET,   CMB_TIM_XS_RESET,    CMB_TIM_XP_RESET};
+  static const unsigned row_server[CMB_MAP_ROW_COUNT] = {
+      CMB_MAP_ROW0_RESET_SERVER, CMB_MAP_ROW1_RESET_SERVER, CMB_MAP_ROW2_RESET_SERVER,
+      CMB_MAP_ROW3_RESET_SERVER, CMB_MAP_ROW4_RESET_SERVER};
+  static const unsigned row_edge[CMB_MAP_ROW_COUNT] = {
+      CMB_MAP_ROW0_RESET_EDGE, CMB_MAP_ROW1_RESET_EDGE, CMB_MAP_ROW2_RESET_EDGE,
+      CMB_MAP_ROW3_RESET_EDGE, CMB_MAP_ROW4_RESET_EDGE};
+  static const char *row_names[CMB_MAP_ROW_COUNT] = {"MAP_ROW0", "MAP_ROW1", "MAP_ROW2",
+                                                     "MAP_ROW3", "MAP_ROW4"};
+  static const char *xor_bg_names[3] = {"XOR_BG0", "XOR_BG1", "XOR_BG2"};
+  static const char *xor_ba_names[2] = {"XOR_BA0", "XOR_BA1"};
+  unsigned i;
+
+  num_regs = 0;
+  reg("ID", CMB_REG_ID, edge ? CMB_ID_RESET_EDGE : CMB_ID_RESET_SERVER, 0);
+  reg("CTRL", CMB_REG_CTRL, CMB_CTRL_RESET, CMB_CTRL_TRAFFIC_EN_MASK);
+  reg("LIST_CTRL", CMB_REG_LIST_CTRL, CMB_LIST_CTRL_RESET, 0);
+  for (i = 0; i < CMB_TIM_COUNT; i++) {
+    reg(tim_names[i], CMB_REG_TIM(i), tim_reset[i], CMB_TIM_VALUE_MASK);
+  }
+  reg("OCC0", CMB_REG_OCC0, CMB_OCC0_RESET, 0xFFFFFFFFu);
+  reg("OCC1", CMB_REG_OCC1, CMB_OCC1_RESET, 0xFFFFFFFFu);
+  reg("OCC2", CMB_REG_OCC2, CMB_OCC2_RESET, CMB_OCC_MASK(CMB_CMD_PDX));
+  reg("PHY_DLY", CMB_REG_PHY_DLY, CMB_PHY_DLY_RESET,
+      CMB_PHY_DLY_RD_LAT_MASK | CMB_PHY_DLY_WR_DLY_MASK);
+  reg("MAP_SEL0", CMB_REG_MAP_SEL0, edge ? CMB_MAP_SEL0_RESET_EDGE : CMB_MAP_SEL0_RESET_SERVER,
+      CMB_MAP_SEL0_SC_MASK | CMB_MAP_SEL0_BG0_MASK | CMB_MAP_SEL0_BG1_MASK | CMB_MAP_SEL0_BG2_MASK);
+  reg("MAP_SEL1", CMB_REG_MAP_SEL1, edge ? CMB_MAP_SEL1_RESET_EDGE : CMB_MAP_SEL1_RESET_SERVER,
+      CMB_MAP_SEL1_BA0_MASK | CMB_MAP_SEL1_BA1_MASK);
+  reg("MAP_COL0", CMB_REG_MAP_COL0, CMB_MAP_COL0_RESET, CMB_MAP_COL0_WRITABLE);
+  reg("MAP_COL1", CMB_REG_MAP_COL1, edge ? CMB_MAP_COL1_RESET_EDGE : CMB_MAP_COL1_RESET_SERVER,
+      CMB_MAP_COL1_WRITABLE);
+  for (i = 0; i < CMB_MAP_ROW_COUNT; i++) {
+    reg(row_names[i], CMB_REG_MAP_ROW(i), edge ? row_edge[i] : row_server[i],
+        i == 4 ? CMB_MAP_ROW4_WRITABLE : CMB_MAP_ROW_WRITABLE);
+  }
+  reg("XOR_SC", CMB_REG_XOR_SC, CMB_XOR_RESET, CMB_XOR_ROW_MASK);
+  for (i = 0; i < 3; i++) reg(xor_bg_names[i], CMB_REG_XOR_BG(i), CMB_XOR_RESET, CMB_XOR_ROW_MASK);
+  for (i = 0; i < 2; i++) reg(xor_ba_names[i], CMB_REG_XOR_BA(i), CMB_XOR_RESET, CMB_XOR_ROW_MASK);
+  reg("CAPACITY", CMB_REG_CAPACITY, edge ? CMB_CAPACITY_RESET_EDGE : CMB_CAPACITY_RESET_SERVER,
+      CMB_CAPACITY_LINES_MASK);
+  reg("SCHED", CMB_REG_SCHED, edge ? CMB_SCHED_RESET_EDGE : CMB_SCHED_RESET_SERVER,
+      CMB_SCHED_WQ_HIGH_MASK | CMB_SCHED_WQ_LOW_MASK | CMB_SCHED_STARVE_CAP_MASK);
+  reg("PAGE", CMB_REG_PAGE, CMB_PAGE_RESET,
+      CMB_PAGE_TIMEOUT_MASK | CMB_PAGE_HIT_CAP_MASK | CMB_PAGE_CLOSE_MASK);
+  reg("REFRESH", CMB_REG_REFRESH, CMB_REFRESH_RESET,
+      CMB_REFRESH_EN_MASK | CMB_REFRESH_POSTPONE_MASK | CMB_REFRESH_PULLIN_MASK);
+  reg("REF_INTERVAL", CMB_REG_REF_INTERVAL, CMB_REF_INTERVAL_RESET, CMB_REF_INTERVAL_MASK);
+  reg("ERR_STATUS", CMB_REG_ERR_STATUS, CMB_ERR_STATUS_RESET, 0);
+  reg("ERR_COUNT_CORR", CMB_REG_ERR_COUNT_CORR, CMB_ERR_COUNT_RESET, 0);
+  reg("ERR_COUNT_UNCORR", CMB_REG_ERR_COUNT_UNCORR, CMB_ERR_COUNT_RESET, 0);
+  reg("ERR_COUNT_POISON", CMB_REG_ERR_COUNT_POISON, CMB_ERR_COUNT_RESET, 0);
+  reg("ERR_COUNT_PHY", CMB_REG_ERR_COUNT_PHY, CMB_ERR_COUNT_RESET, 0);
+  reg("ERR_LOG0", CMB_REG_ERR_LOG0, CMB_ERR_LOG0_RESET, 0);
+  reg("ERR_LOG1", CMB_REG_ERR_LOG1, CMB_ERR_LOG1_RESET, 0);
+}
+
+static void check_reset_values(const char *when) {
+  char what[64];
+  int i;
+  for (i = 0; i < num_regs; i++) {
+    snprintf(what, sizeof(what), "%s reset %s", when, regs[i].name);
+    rd(regs[i].addr, regs[i].reset, 0xFFFFFFFFu, what);
+  }
+  snprintf(what, sizeof(what), "%s reset STATUS", when);
+  rd(CMB_REG_STATUS,
+     (TB_IDLE << CMB_STATUS_IDLE_SHIFT) | (tb_debt0 << CMB_STATUS_REF_DEBT0_SHIFT) |
+         (tb_debt1 << CMB_STATUS_REF_DEBT1_SHIFT),
+     0xFFFFFFFFu, what);
+}
+
+static void check_read_write(void) {
+  char what[64];
+  int i;
+  for (i = 0; i < num_regs; i++) {
+    reg_t *r = &regs[i];
+    if (r->writable == 0) {
+      /* Read-only registers ignore writes without an error, except the
+         clearing registers, which are covered with the error log. */
+      if (r->addr == CMB_REG_ID) {
+        snprintf(what, sizeof(what), "write ignored %s", r->name);
+        wr(r->addr, 0xFFFFFFFFu, what);
+        rd(r->addr, r->reset, 0xFFFFFFFFu, what);
+      }
+      continue;
+    }
+    snprintf(what, sizeof(what), "ones %s", r->name);
+    wr(r->addr, 0xFFFFFFFFu, what);
+    rd(r->addr, r->writable, 0xFFFFFFFFu, what);
+    snprintf(what, sizeof(what), "zeros %s", r->name);
+    wr(r->addr, 0, what);
+    rd(r->addr, 0, 0xFFFFFFFFu, what);
+    snprintf(what, sizeof(what), "strobe byte 1 %s", r->name);
+    wr_strb(r->addr, 0xFFFFFFFFu, 0x2u, what);
+    rd(r->addr, r->writable & 0x0000FF00u, 0xFFFFFFFFu, what);
+    snprintf(what, sizeof(what), "strobe bytes 0 3 %s", r->name);
+    wr_strb(r->addr, 0xA5A5A5A5u, 0x9u, what);
+    rd(r->addr, r->writable & 0xA500FFA5u, 0xFFFFFFFFu, what);
+    snprintf(what, sizeof(what), "restore %s", r->name);
+    wr(r->addr, r->reset, what);
+    rd(r->addr, r->reset, 0xFFFFFFFFu, what);
+  }
+}
+
+static void check_unmapped(void) {
+  static const unsigned addrs[] = {0x010u, 0x03Cu, 0x08Cu, 0x09Cu, 0x0ACu, 0x0B4u, 0x0FCu,
+                                   0x124u, 0x12Cu, 0x148u, 0x154u, 0x168u, 0x178u, 0x1FCu,
+                                   0x21Cu, 0x7FCu, 0xA00u, 0xFFCu, 0x001u, 0x042u, 0x802u};
+  char what[64];
+  unsigned i;
+  for (i = 0; i < sizeof(addrs) / sizeof(addrs[0]); i++) {
+    fw_op_t *op;
+    snprintf(what, sizeof(what), "unmapped read 0x%03x", addrs[i]);
+    op = add(OP_READ, addrs[i], what);
+    op->expect = 0;
+    op->expect_err = 1;
+    snprintf(what, sizeof(what), "unmapped write 0x%03x", addrs[i]);
+    op = add(OP_WRITE, addrs[i], what);
+    op->data = 0xFFFFFFFFu;
+    op->expect_err = 1;
+  }
+  /* Neighbours keep their values */
+  rd(CMB_REG_TIM_RCD, CMB_TIM_RCD_RESET, 0xFFFFFFFFu, "unmapped write left TIM_RCD");
+  rd(CMB_REG_TIM_XP, CMB_TIM_XP_RESET, 0xFFFFFFFFu, "unmapped write left TIM_XP");
+  rd(CMB_REG_CTRL, CMB_CTRL_RESET, 0xFFFFFFFFu, "unmapped write left CTRL");
+}
+
+static unsigned list_pattern0(unsigned i) { return (i * 0x9E3779B1u) ^ 0x5A5A0000u; }
+static unsigned list_pattern1(unsigned i) { return (i * 0x85EBCA77u) ^ 0x0001A5A5u; }
+
+static void check_list_window(void) {
+  char what[64];
+  unsigned i;
+  for (i = 0; i < CMB_LIST_ENTRIES; i++) {
+    wr(CMB_REG_LIST_WORD0(i), list_pattern0(i), "list fill word 0");
+    wr(CMB_REG_LIST_WORD1(i), list_pattern1(i), "list fill word 1");
+  }
+  for (i = 0; i < CMB_LIST_ENTRIES; i++) {
+    snprintf(what, sizeof(what), "list entry %u word 0", i);
+    rd(CMB_REG_LIST_WORD0(i), list_pattern0(i), 0xFFFFFFFFu, what);
+    snprintf(what, sizeof(what), "list entry %u word 1", i);
+    rd(CMB_REG_LIST_WORD1(i), list_pattern1(i) & CMB_LIST_ADDR_MASK, 0xFFFFFFFFu, what);
+  }
+  wr_strb(CMB_REG_LIST_WORD0(5), 0x00C30000u, 0x4u, "list strobe byte 2");
+  rd(CMB_REG_LIST_WORD0(5), (list_pattern0(5) & 0xFF00FFFFu) | 0x00C30000u, 0xFFFFFFFFu,
+     "list strobe byte 2");
+  wr_strb(CMB_REG_LIST_WORD1(6), 0x00000077u, 0x1u, "list strobe word 1 byte 0");
+  rd(CMB_REG_LIST_WORD1(6), ((list_pattern1(6) & 0xFFFFFF00u) | 0x77u) & CMB_LIST_ADDR_MASK,
+     0xFFFFFFFFu, "list strobe word 1 byte 0");
+}
+
+static void list_entry(unsigned i, unsigned word0, unsigned addr) {
+  wr(CMB_REG_LIST_WORD0(i), word0, "list program word 0");
+  wr(CMB_REG_LIST_WORD1(i), addr, "list program word 1");
+}
+
+static void check_list_run(void) {
+  unsigned mrw = CMB_LIST_WORD0(CMB_CMD_MRW, 3, 0, 2, 1, 0, 2);
+  unsigned mpc = CMB_LIST_WORD0(CMB_CMD_MPC, 2, 1, 5, 3, 0, 1);
+  unsigned ref = CMB_LIST_WORD0(CMB_CMD_REFAB, 1, 0, 0, 0, 0, 30);
+  unsigned fields = CMB_LIST_OP_MASK | CMB_LIST_AP_MASK | CMB_LIST_BG_MASK | CMB_LIST_BA_MASK |
+                    CMB_LIST_RANK_MASK;
+
+  list_entry(0, CMB_LIST_WORD0(CMB_LIST_OP_DRAM_RESET_HIGH, 0, 0, 0, 0, 0, 2), 0);
+  list_entry(1, CMB_LIST_WORD0(CMB_LIST_OP_DRAM_RESET_LOW, 0, 0, 0, 0, 0, 3), 0);
+  list_entry(2, CMB_LIST_WORD0(CMB_LIST_OP_NOP, 0, 0, 0, 0, 0, 5), 0);
+  list_entry(3, CMB_LIST_WORD0(CMB_LIST_OP_DRAM_RESET_HIGH, 0, 0, 0, 0, 0, 4), 0);
+  list_entry(4, mrw, 0x0ABCDu);
+  list_entry(5, mpc, 0x00123u);
+  list_entry(6, ref, 0x1FFFFu);
+  list_entry(7, CMB_LIST_WORD0(CMB_LIST_OP_TRAFFIC_ON, 0, 0, 0, 0, 0, 0), 0);
+  list_entry(8, CMB_LIST_WORD0(CMB_LIST_OP_END, 0, 0, 0, 0, 0, 0), 0);
+  list_entry(9, CMB_LIST_WORD0(CMB_LIST_OP_DRAM_RESET_LOW, 0, 0, 0, 0, 0, 0), 0);
+
+  rd(CMB_REG_STATUS, 0, CMB_STATUS_LIST_BUSY_MASK | CMB_STATUS_LIST_DONE_MASK |
+                            CMB_STATUS_DRAM_RESET_N_MASK | CMB_STATUS_TRAFFIC_EN_MASK,
+     "list idle before start");
+  wr(CMB_REG_LIST_CTRL, CMB_LIST_CTRL_START_MASK, "list start");
+  rd(CMB_REG_STATUS, CMB_STATUS_LIST_BUSY_MASK,
+     CMB_STATUS_LIST_BUSY_MASK | CMB_STATUS_LIST_DONE_MASK, "list busy after start");
+  rd(CMB_REG_LIST_CTRL, 0, 0xFFFFFFFFu, "list control reads zero");
+  wr(CMB_REG_LIST_CTRL, CMB_LIST_CTRL_START_MASK, "list start while busy");
+  poll(CMB_REG_STATUS, CMB_STATUS_LIST_DONE_MASK, CMB_STATUS_LIST_DONE_MASK, 200, "list done");
+  rd(CMB_REG_STATUS,
+     CMB_STATUS_LIST_DONE_MASK | CMB_STATUS_DRAM_RESET_N_MASK | CMB_STATUS_TRAFFIC_EN_MASK,
+     CMB_STATUS_LIST_BUSY_MASK | CMB_STATUS_LIST_DONE_MASK | CMB_STATUS_DRAM_RESET_N_MASK |
+         CMB_STATUS_TRAFFIC_EN_MASK,
+     "status after list");
+  rd(CMB_REG_CTRL, CMB_CTRL_TRAFFIC_EN_MASK, 0xFFFFFFFFu, "traffic enabled by list");
+
+  observe(OBS_RESET_RISE, 2, "dram_reset_n rising edges");
+  observe(OBS_RESET_FALL, 1, "dram_reset_n falling edges");
+  observe(OBS_CMD_COUNT + 0, 2, "commands on subchannel 0");
+  observe(OBS_CMD_COUNT + 1, 2, "commands on subchannel 1");
+  if (!tb_whole_top) observe(OBS_CMD_OUTSIDE_HOLD, 0, "commands outside hold");
+  observe(OBS_CMD_FIELDS + 0, mrw & fields, "subchannel 0 command 0");
+  observe(OBS_CMD_ADDR + 0, 0x0ABCDu, "subchannel 0 command 0 address");
+  observe(OBS_CMD_FIELDS + 1, ref & fields, "subchannel 0 command 1");
+  observe(OBS_CMD_ADDR + 1, 0x1FFFFu, "subchannel 0 command 1 address");
+  observe(OBS_CMD_FIELDS + 8, mrw & fields, "subchannel 1 command 0");
+  observe(OBS_CMD_ADDR + 8, 0x0ABCDu, "subchannel 1 command 0 address");
+  observe(OBS_CMD_FIELDS + 9, mpc & fields, "subchannel 1 command 1");
+  observe(OBS_CMD_ADDR + 9, 0x00123u, "subchannel 1 command 1 address");
+
+  /* A list without END stops after entry 63 */
+  {
+    unsigned i;
+    wr(CMB_REG_CTRL, 0, "traffic off");
+    for (i = 0; i < CMB_LIST_ENTRIES; i++) {
+      unsigned op = (i == CMB_LIST_ENTRIES - 1) ? CMB_LIST_OP_TRAFFIC_ON : CMB_LIST_OP_NOP;
+      wr(CMB_REG_LIST_WORD0(i), CMB_LIST_WORD0(op, 0, 0, 0, 0, 0, 0), "full list word 0");
+    }
+    wr(CMB_REG_LIST_CTRL, CMB_LIST_CTRL_START_MASK, "full list start");
+    rd(CMB_REG_STATUS, CMB_STATUS_LIST_BUSY_MASK,
+       CMB_STATUS_LIST_BUSY_MASK | CMB_STATUS_LIST_DONE_MASK, "full list clears done");
+    poll(CMB_REG_STATUS, CMB_STATUS_LIST_DONE_MASK, CMB_STATUS_LIST_DONE_MASK, 400,
+         "full list done");
+    rd(CMB_REG_CTRL, CMB_CTRL_TRAFFIC_EN_MASK, 0xFFFFFFFFu, "entry 63 ran");
+    rd(CMB_REG_STATUS, CMB_STATUS_DRAM_RESET_N_MASK, CMB_STATUS_DRAM_RESET_N_MASK,
+       "full list kept dram_reset_n");
+  }
+}
+
+static void check_errors(void) {
+  unsigned all = CMB_ERR_STATUS_CORR_MASK | CMB_ERR_STATUS_UNCORR_MASK |
+                 CMB_ERR_STATUS_POISON_MASK | CMB_ERR_STATUS_PHY_MASK;
+
+  event(1, CMB_ERR_KIND_CORRECTED, 5, 2, 1, 0x1234u, 0x55u);
+  event(3, CMB_ERR_KIND_UNCORRECTABLE, 0, 6, 2, 0x1FFFFu, 0x7Fu);
+  event(2, CMB_ERR_KIND_POISONED, 0, 7, 3, 0x00001u, 0x01u);
+  event(1, CMB_ERR_KIND_PHY_PROTOCOL, 0, 0, 0, 0, 0);
+  event(2, CMB_ERR_KIND_CORRECTED, 9, 1, 0, 0x0F0F0u, 0x2Au);
+
+  rd(CMB_REG_ERR_STATUS, all, 0xFFFFFFFFu, "error status all kinds");
+  rd(CMB_REG_ERR_COUNT_CORR, 2, 0xFFFFFFFFu, "corrected count");
+  rd(CMB_REG_ERR_COUNT_UNCORR, 2, 0xFFFFFFFFu, "uncorrectable count (both subchannels)");
+  rd(CMB_REG_ERR_COUNT_POISON, 1, 0xFFFFFFFFu, "poisoned count");
+  rd(CMB_REG_ERR_COUNT_PHY, 1, 0xFFFFFFFFu, "phy protocol count");
+  rd(CMB_REG_ERR_LOG0, log0(CMB_ERR_KIND_CORRECTED, 0, 5, 2, 1, 0x55u), 0xFFFFFFFFu,
+     "log keeps first event");
+  rd(CMB_REG_ERR_LOG1, 0x1234u, 0xFFFFFFFFu, "log row");
+
+  wr(CMB_REG_ERR_STATUS, CMB_ERR_STATUS_CORR_MASK | CMB_ERR_STATUS_POISON_MASK, "w1c");
+  rd(CMB_REG_ERR_STATUS, CMB_ERR_STATUS_UNCORR_MASK | CMB_ERR_STATUS_PHY_MASK, 0xFFFFFFFFu,
+     "w1c leaves other bits");
+  wr(CMB_REG_ERR_COUNT_UNCORR, 0x12345678u, "clear uncorrectable count");
+  rd(CMB_REG_ERR_COUNT_UNCORR, 0, 0xFFFFFFFFu, "uncorrectable count cleared");
+  rd(CMB_REG_ERR_COUNT_CORR, 2, 0xFFFFFFFFu, "corrected count kept");
+
+  /* Log clear takes the next event, subchannel 0 first on a tie */
+  wr(CMB_REG_ERR_LOG0, 0, "log clear");
+  rd(CMB_REG_ERR_LOG0, 0, CMB_ERR_LOG0_VALID_MASK, "log cleared");
+  event(3, CMB_ERR_KIND_POISONED, 0, 4, 2, 0x0AAAAu, 0x33u);
+  rd(CMB_REG_ERR_LOG0, log0(CMB_ERR_KIND_POISONED, 0, 0, 4, 2, 0x33u), 0xFFFFFFFFu,
+     "log tie goes to subchannel 0");
+  rd(CMB_REG_ERR_LOG1, 0x0AAAAu, 0xFFFFFFFFu, "log tie row");
+  wr(CMB_REG_ERR_LOG0, 0, "log clear again");
+  event(2, CMB_ERR_KIND_CORRECTED, 7, 3, 3, 0x15555u, 0x12u);
+  event(1, CMB_ERR_KIND_UNCORRECTABLE, 0, 1, 1, 0x1u, 0x1u);
+  rd(CMB_REG_ERR_LOG0, log0(CMB_ERR_KIND_CORRECTED, 1, 7, 3, 3, 0x12u), 0xFFFFFFFFu,
+     "log subchannel 1");
+  rd(CMB_REG_ERR_LOG1, 0x15555u, 0xFFFFFFFFu, "log subchannel 1 row");
+  rd(CMB_REG_ERR_COUNT_POISON, 3, 0xFFFFFFFFu, "poisoned count after tie");
+  rd(CMB_REG_ERR_COUNT_CORR, 3, 0xFFFFFFFFu, "corrected count after log clear");
+  wr(CMB_REG_ERR_LOG1, 0xFFFFFFFFu, "log row write ignored");
+  rd(CMB_REG_ERR_LOG1, 0x15555u, 0xFFFFFFFFu, "log row kept");
+  wr(CMB_REG_ERR_STATUS, all, "w1c all");
+  rd(CMB_REG_ERR_STATUS, 0, 0xFFFFFFFFu, "error status cleared");
+}
+
+/* ---------------------------------------------------------------------------
+   DPI interface to the testbench
+   --------------------------------------------------------------------------- */
+
+/* The simulator build compiles this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+void fw_init(int edge, int whole_top);
+int fw_next(int *kind, int *addr, int *data, int *strb, int *arg, int *expect, int *mask);
+void fw_result(int rdata, int slverr, int waits);
+int fw_report(void);
+#ifdef __cplusplus
+}
+#endif
+
+void fw_init(int edge, int whole_top) {
+  num_ops = 0;
+  next_op = 0;
+  passed = 0;
+  failed = 0;
+  build_reg_table(edge);
+  tb_whole_top = whole_top;
+  tb_debt0 = whole_top ? 0 : TB_DEBT0;
+  tb_debt1 = whole_top ? 0 : TB_DEBT1;
+
+  /* Reset values, including the first access after reset */
+  add(OP_RESET, CMB_REG_ID, "first access after reset")->expect =
+      edge ? CMB_ID_RESET_EDGE : CMB_ID_RESET_SERVER;
+  check_reset_values("power-on");
+  check_read_write();
+  check_unmapped();
+  check_list_window();
+  check_list_run();
+  check_errors();
+
+  /* A second reset brings every register back */
+  add(OP_RESET, CMB_REG_ID, "first access after second reset")->expect =
+      edge ? CMB_ID_RESET_EDGE : CMB_ID_RESET_SERVER;
+  check_reset_values("second");
+  rd(CMB_REG_LIST_WORD1(4), 0x0ABCDu, 0xFFFFFFFFu, "list contents kept through reset");
+}
+
+/* Hands the next operation to the testbench, 0 when the program is over */
+int fw_next(int *kind, int *addr, int *data, int *strb, int *arg, int *expect, int *mask) {
+  fw_op_t *op;
+  if (next_op >= num_ops) return 0;
+  op = &ops[next_op];
+  *kind = op->kind;
+  *addr = (int)op->addr;
+  *data = (int)op->data;
+  *strb = (int)op->strb;
+  *arg = (int)op->arg;
+  *expect = (int)op->expect;
+  *mask = (int)op->mask;
+  return 1;
+}
+
+static void check(int ok, const fw_op_t *op, unsigned got) {
+  if (ok) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL %s: addr 0x%03x got 0x%08x expected 0x%08x (mask 0x%08x, pslverr %d)\n",
+           op->what, op->addr, got, op->expect, op->mask, op->expect_err);
+  }
+}
+
+/* Result of the current operation: read data, PSLVERR and wait states */
+void fw_result(int rdata, int slverr, int waits) {
+  const fw_op_t *op = &ops[next_op++];
+  unsigned got = (unsigned)rdata;
+  switch (op->kind) {
+    case OP_WRITE:
+      check(slverr == op->expect_err, op, got);
+      break;
+    case OP_READ:
+    case OP_POLL:
+      check(((got & op->mask) == op->expect) && (slverr == op->expect_err), op, got);
+      break;
+    case OP_OBSERVE:
+      check(got == op->expect, op, got);
+      break;
+    case OP_RESET:
+      /* The first transfer after reset completes without a wait state */
+      check((got == op->expect) && (slverr == 0) && (waits == 0), op, got);
+      break;
+    default:
+      break;
+  }
+}
+
+int fw_report(void) {
+  printf("regs: %d passed, %d failed\n", passed, failed);
+  return failed;
+}

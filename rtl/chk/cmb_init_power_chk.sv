@@ -1,0 +1,72 @@
+// Assertions of the command list sequencer
+// The assertions sample rst_n for disable iff, which Verilator counts as a
+// synchronous use of the asynchronous reset. The checker takes whole structs
+// and looks at a few of their fields.
+/* verilator lint_off SYNCASYNCNET */
+/* verilator lint_off UNUSEDSIGNAL */
+module cmb_init_power_chk
+  import cmb_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  regs_init_list_start,
+    input logic                  regs_init_list_wr_en,
+    input logic                  regs_init_list_rd_en,
+    input logic                  init_regs_busy,
+    input logic                  init_regs_done,
+    input logic                  init_regs_traffic_on,
+    input logic                  init_sched_hold,
+    input cmb_slot_t [NumSc-1:0] init_sched_cmd,
+    input logic      [NumSc-1:0] sched_init_cmd_done,
+    input logic      [NumSc-1:0] cmd_pending_q
+);
+
+  a_hold_is_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) init_sched_hold == init_regs_busy);
+  a_busy_or_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !(init_regs_busy && init_regs_done));
+  a_start_runs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_init_list_start |=> init_regs_busy && !init_regs_done);
+  a_traffic_on_in_list :
+  assert property (@(posedge clk) disable iff (!rst_n) init_regs_traffic_on |-> init_regs_busy);
+  a_apb_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(regs_init_list_wr_en && regs_init_list_rd_en));
+
+  for (genvar s = 0; s < NumSc; s++) begin : g_sc
+    a_cmd_in_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        init_sched_cmd[s].valid |-> init_sched_hold);
+    a_done_for_cmd :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sched_init_cmd_done[s] |-> init_sched_cmd[s].valid);
+    a_cmd_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        init_sched_cmd[s].valid && !sched_init_cmd_done[s] |=>
+        init_sched_cmd[s].valid && $stable(
+        init_sched_cmd[s]
+    ));
+    a_cmd_dropped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sched_init_cmd_done[s] |=> !cmd_pending_q[s]);
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on SYNCASYNCNET */
+
+bind cmb_init_power cmb_init_power_chk u_init_power_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .regs_init_list_start(regs_init_list_start),
+    .regs_init_list_wr_en(regs_init_list_wr_en),
+    .regs_init_list_rd_en(regs_init_list_rd_en),
+    .init_regs_busy      (init_regs_busy),
+    .init_regs_done      (init_regs_done),
+    .init_regs_traffic_on(init_regs_traffic_on),
+    .init_sched_hold     (init_sched_hold),
+    .init_sched_cmd      (init_sched_cmd),
+    .sched_init_cmd_done (sched_init_cmd_done),
+    .cmd_pending_q       (cmd_pending_q)
+);

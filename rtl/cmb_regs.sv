@@ -1,0 +1,531 @@
+// APB4 register block. It holds the configuration that every unit reads as
+// one struct, the status and error log, and a window onto the command list
+// RAM in the sequencer. Read data is taken in the setup phase and registered,
+// so ordinary registers answer without wait states. List accesses wait for
+// the RAM, and partial-strobe list writes read, merge and write back.
+module cmb_regs
+  import cmb_pkg::*;
+#(
+    parameter bit          Edge     = 1'b0,
+    parameter int unsigned NumPorts = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [  ApbAddrW-1:0] paddr,
+    input  logic [  ApbDataW-1:0] pwdata,
+    input  logic [ApbDataW/8-1:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic [  ApbDataW-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+
+    output cmb_cfg_t regs_cfg,
+
+    // Command list
+    output logic                regs_init_list_start,
+    output logic                regs_init_list_wr_en,
+    output logic                regs_init_list_rd_en,
+    output logic [ListIdxW-1:0] regs_init_list_idx,
+    output logic                regs_init_list_word,
+    output logic [ApbDataW-1:0] regs_init_list_wdata,
+    input  logic [ApbDataW-1:0] init_regs_list_rdata,
+    input  logic                init_regs_busy,
+    input  logic                init_regs_done,
+    input  logic                init_regs_traffic_on,
+    input  logic                dram_reset_n,
+
+    // Status and errors
+    input  cmb_err_event_t [NumSc-1:0]               dp_regs_err,
+    input  logic           [NumSc-1:0][RefDebtW-1:0] ref_regs_debt,
+    input  logic                                     idle,
+    output logic                                     irq
+);
+
+  localparam int unsigned ErrKinds = 4;
+  localparam logic [15:0] IdCode = 16'h0DD5;
+  localparam logic [7:0] IdVersion = 8'h01;
+
+  // ---------------------------------------------------------------------------
+  // Plain read-write registers
+  // ---------------------------------------------------------------------------
+
+  // Word indices of the table below. The timing words come first, in
+  // cmb_timing_cfg_t order from rcd.
+  localparam int unsigned RwOcc0 = NumTimingRegs;
+  localparam int unsigned RwPhyDly = RwOcc0 + 3;
+  localparam int unsigned RwMapSel0 = RwPhyDly + 1;
+  localparam int unsigned RwMapSel1 = RwMapSel0 + 1;
+  localparam int unsigned RwMapCol0 = RwMapSel1 + 1;
+  localparam int unsigned RwMapCol1 = RwMapCol0 + 1;
+  localparam int unsigned RwMapRow0 = RwMapCol1 + 1;
+  localparam int unsigned MapRowWords = 5;
+  localparam int unsigned RwXorSc = RwMapRow0 + MapRowWords;
+  localparam int unsigned RwXorBg0 = RwXorSc + 1;
+  localparam int unsigned RwXorBa0 = RwXorBg0 + BgW;
+  localparam int unsigned RwCapacity = RwXorBa0 + BaW;
+  localparam int unsigned RwSched = RwCapacity + 1;
+  localparam int unsigned RwPage = RwSched + 1;
+  localparam int unsigned RwRefresh = RwPage + 1;
+  localparam int unsigned RwRefInterval = RwRefresh + 1;
+  localparam int unsigned NumRw = RwRefInterval + 1;
+
+  typedef logic [ApbDataW-1:0] cmb_reg_word_t;
+  typedef cmb_reg_word_t [NumRw-1:0] cmb_reg_table_t;
+
+  function automatic logic [ApbAddrW-1:0] rw_addr(int unsigned i);
+    if (i < NumTimingRegs) return RegTimBase + ApbAddrW'(4 * i);
+    if (i == RwOcc0) return RegOcc0;
+    if (i == RwOcc0 + 1) return RegOcc1;
+    if (i == RwOcc0 + 2) return RegOcc2;
+    if (i == RwPhyDly) return RegPhyDly;
+    if (i == RwMapSel0) return RegMapSel0;
+    if (i == RwMapSel1) return RegMapSel1;
+    if (i == RwMapCol0) return RegMapCol0;
+    if (i == RwMapCol1) return RegMapCol1;
+    if (i < RwXorSc) return RegMapRow0 + ApbAddrW'(4 * (i - RwMapRow0));
+    if (i == RwXorSc) return RegXorSc;
+    if (i < RwXorBa0) return RegXorBg0 + ApbAddrW'(4 * (i - RwXorBg0));
+    if (i < RwCapacity) return RegXorBa0 + ApbAddrW'(4 * (i - RwXorBa0));
+    if (i == RwCapacity) return RegCapacity;
+    if (i == RwSched) return RegSched;
+    if (i == RwPage) return RegPage;
+    if (i == RwRefresh) return RegRefresh;
+    return RegRefInterval;
+  endfunction
+
+  function automatic cmb_reg_word_t rw_mask(int unsigned i);
+    if (i < NumTimingRegs) return cmb_reg_word_t'((1 << TckW) - 1);
+    if (i < RwOcc0 + 2) return '1;
+    if (i == RwOcc0 + 2) return cmb_reg_word_t'((1 << OccW) - 1);
+    if (i == RwPhyDly) return 32'h0000_3F3F;
+    if (i == RwMapSel1) return 32'h0000_1F1F;
+    if (i == RwMapCol1) return 32'h001F_1F1F;
+    if (i == RwMapRow0 + MapRowWords - 1) return 32'h0000_001F;
+    if (i < RwXorSc) return 32'h1F1F_1F1F;
+    if (i < RwCapacity) return cmb_reg_word_t'((1 << RowW) - 1);
+    if (i == RwCapacity) return 32'h7FFF_FFFF;
+    if (i == RwSched) return 32'h00FF_3F3F;
+    if (i == RwPage) return 32'h01FF_FFFF;
+    if (i == RwRefresh) return 32'h0000_0FF1;
+    return 32'h0000_FFFF;
+  endfunction
+
+  // Line address bit feeding each mapped bit after reset. Select 31 reads zero.
+  function automatic logic [MapSelW-1:0] map_row_reset(bit edge_build, int unsigned row);
+    if (row >= 16) return MapSelW'(31);
+    return MapSelW'(row + (edge_build ? 12 : 13));
+  endfunction
+
+  function automatic cmb_reg_word_t map_row_word(bit edge_build, int unsigned word);
+    cmb_reg_word_t value = '0;
+    for (int unsigned j = 0; j < 4; j++) begin
+      if (4 * word + j < RowW) begin
+        value[8*j+:MapSelW] = map_row_reset(edge_build, 4 * word + j);
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic cmb_reg_table_t rw_reset(bit edge_build);
+    cmb_reg_table_t value = '0;
+
+    // Reference timing set in tCK at 0.375 ns, rounded up
+    value[0]         = 32'd43;  // rcd
+    value[1]         = 32'd43;  // rp
+    value[2]         = 32'd86;  // ras
+    value[3]         = 32'd128;  // rc
+    value[4]         = 32'd8;  // rrd_s
+    value[5]         = 32'd14;  // rrd_l
+    value[6]         = 32'd8;  // ccd_s
+    value[7]         = 32'd14;  // ccd_l
+    value[8]         = 32'd7;  // wtr_s
+    value[9]         = 32'd27;  // wtr_l
+    value[10]        = 32'd36;  // faw
+    value[11]        = 32'd20;  // rtp
+    value[12]        = 32'd80;  // wr
+    value[13]        = 32'd787;  // rfc_ab
+    value[14]        = 32'd347;  // rfc_sb
+    value[15]        = 32'd14;  // rtw
+    value[16]        = 32'd42;  // cwl
+    value[17]        = 32'd814;  // xs
+    value[18]        = 32'd20;  // xp
+
+    // Slot occupancy: ACT, RD, WR and MRW take two slots
+    value[RwOcc0]    = 32'h1111_2221;
+    value[RwOcc0+1]  = 32'h1111_2111;
+    value[RwOcc0+2]  = 32'h0000_0001;
+    value[RwPhyDly]  = 32'h0000_0608;
+
+    // Address map
+    value[RwMapSel0] = edge_build ? 32'h0908_0700 : 32'h0A09_0800;
+    value[RwMapSel1] = edge_build ? 32'h0000_0B0A : 32'h0000_0C0B;
+    value[RwMapCol0] = 32'h0403_0201;
+    value[RwMapCol1] = edge_build ? 32'h001F_0605 : 32'h0007_0605;
+    for (int unsigned w = 0; w < MapRowWords; w++) begin
+      value[RwMapRow0+w] = map_row_word(edge_build, w);
+    end
+    value[RwCapacity]    = edge_build ? 32'h1000_0000 : 32'h2000_0000;
+
+    // Scheduler, page policy and refresh
+    value[RwSched]       = edge_build ? 32'h0020_040C : 32'h0020_0818;
+    value[RwPage]        = 32'h0008_0040;
+    value[RwRefresh]     = 32'h0000_0220;
+    value[RwRefInterval] = 32'd1300;
+    return value;
+  endfunction
+
+  localparam cmb_reg_table_t RwReset = rw_reset(Edge);
+
+  // ---------------------------------------------------------------------------
+  // APB phases and address decode
+  // ---------------------------------------------------------------------------
+
+  logic                apb_ready_q;
+  logic                apb_capture;
+  logic                apb_access;
+  logic                apb_write;
+  logic [ApbDataW-1:0] apb_bit_strobe;
+  logic                list_window;
+  logic                list_step_q;
+  logic                list_wait;
+  logic [   NumRw-1:0] rw_hit;
+  logic                addr_hit;
+
+  // The block answers from the first cycle after reset, and never during it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_ready_q <= 1'b0;
+    end else begin
+      apb_ready_q <= 1'b1;
+    end
+  end
+
+  assign apb_access  = psel && penable && apb_ready_q;
+
+  // List window: entry in paddr[8:3], word in paddr[2]
+  assign list_window = (paddr[ApbAddrW-1:9] == RegListBase[ApbAddrW-1:9]) && (paddr[1:0] == 2'b00);
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumRw; i++) begin
+      rw_hit[i] = (paddr == rw_addr(i));
+    end
+  end
+
+  always_comb begin
+    unique case (paddr)
+      RegId, RegCtrl, RegStatus, RegListCtrl, RegErrStatus, RegErrCountCorr, RegErrCountUncorr,
+          RegErrCountPoison, RegErrCountPhy, RegErrLog0, RegErrLog1: begin
+        addr_hit = 1'b1;
+      end
+      default: addr_hit = (|rw_hit) || list_window;
+    endcase
+  end
+
+  // A list read waits one cycle for the RAM, a partial list write one cycle
+  // for its read-modify-write. A full-strobe list write goes straight in.
+  assign list_wait = apb_access && list_window && !list_step_q && !(pwrite && (&pstrb));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_step_q <= 1'b0;
+    end else begin
+      list_step_q <= list_wait;
+    end
+  end
+
+  assign pready    = apb_ready_q && !list_wait;
+
+  // Read data is taken in the setup phase, and again in any cycle the access
+  // waits, so a transfer begun during reset still returns the current value.
+  assign apb_capture = psel && !(penable && pready);
+  assign apb_write = apb_access && pwrite && !list_wait;
+
+  always_comb begin
+    for (int b = 0; b < ApbDataW; b++) begin
+      apb_bit_strobe[b] = pstrb[b/8];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Configuration storage
+  // ---------------------------------------------------------------------------
+
+  cmb_reg_table_t rw_q;
+
+  // Flops only for the defined field bits, the rest read as zero
+  for (genvar i = 0; i < NumRw; i++) begin : g_rw
+    localparam cmb_reg_word_t Mask = rw_mask(i);
+
+    for (genvar b = 0; b < ApbDataW; b++) begin : g_bit
+      if (Mask[b]) begin : g_flop
+        logic bit_q;
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            bit_q <= RwReset[i][b];
+          end else if (apb_write && rw_hit[i] && apb_bit_strobe[b]) begin
+            bit_q <= pwdata[b];
+          end
+        end
+
+        assign rw_q[i][b] = bit_q;
+      end else begin : g_zero
+        assign rw_q[i][b] = 1'b0;
+      end
+    end
+  end
+
+  // Traffic enable, also set by the command list
+  logic traffic_en_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      traffic_en_q <= 1'b0;
+    end else if (init_regs_traffic_on || (apb_write && (paddr == RegCtrl) && pstrb[0])) begin
+      traffic_en_q <= init_regs_traffic_on || pwdata[0];
+    end
+  end
+
+  // Configuration struct
+  always_comb begin
+    regs_cfg            = '0;
+
+    regs_cfg.tim.rcd    = rw_q[0][TckW-1:0];
+    regs_cfg.tim.rp     = rw_q[1][TckW-1:0];
+    regs_cfg.tim.ras    = rw_q[2][TckW-1:0];
+    regs_cfg.tim.rc     = rw_q[3][TckW-1:0];
+    regs_cfg.tim.rrd_s  = rw_q[4][TckW-1:0];
+    regs_cfg.tim.rrd_l  = rw_q[5][TckW-1:0];
+    regs_cfg.tim.ccd_s  = rw_q[6][TckW-1:0];
+    regs_cfg.tim.ccd_l  = rw_q[7][TckW-1:0];
+    regs_cfg.tim.wtr_s  = rw_q[8][TckW-1:0];
+    regs_cfg.tim.wtr_l  = rw_q[9][TckW-1:0];
+    regs_cfg.tim.faw    = rw_q[10][TckW-1:0];
+    regs_cfg.tim.rtp    = rw_q[11][TckW-1:0];
+    regs_cfg.tim.wr     = rw_q[12][TckW-1:0];
+    regs_cfg.tim.rfc_ab = rw_q[13][TckW-1:0];
+    regs_cfg.tim.rfc_sb = rw_q[14][TckW-1:0];
+    regs_cfg.tim.rtw    = rw_q[15][TckW-1:0];
+    regs_cfg.tim.cwl    = rw_q[16][TckW-1:0];
+    regs_cfg.tim.xs     = rw_q[17][TckW-1:0];
+    regs_cfg.tim.xp     = rw_q[18][TckW-1:0];
+
+    for (int unsigned c = 0; c < NumCmdCodes; c++) begin
+      regs_cfg.occ[c] = rw_q[RwOcc0+c/8][4*(c%8)+:OccW];
+    end
+
+    regs_cfg.rd_lat = rw_q[RwPhyDly][DelayW-1:0];
+    regs_cfg.wr_dly = rw_q[RwPhyDly][8+:DelayW];
+
+    regs_cfg.map.sc_sel = rw_q[RwMapSel0][MapSelW-1:0];
+    for (int unsigned g = 0; g < BgW; g++) begin
+      regs_cfg.map.bg_sel[g] = rw_q[RwMapSel0][8*(g+1)+:MapSelW];
+    end
+    for (int unsigned a = 0; a < BaW; a++) begin
+      regs_cfg.map.ba_sel[a] = rw_q[RwMapSel1][8*a+:MapSelW];
+    end
+    for (int unsigned c = 0; c < ColLineW; c++) begin
+      regs_cfg.map.col_sel[c] = rw_q[RwMapCol0+c/4][8*(c%4)+:MapSelW];
+    end
+    for (int unsigned r = 0; r < RowW; r++) begin
+      regs_cfg.map.row_sel[r] = rw_q[RwMapRow0+r/4][8*(r%4)+:MapSelW];
+    end
+    regs_cfg.map.sc_xor = rw_q[RwXorSc][RowW-1:0];
+    for (int unsigned g = 0; g < BgW; g++) begin
+      regs_cfg.map.bg_xor[g] = rw_q[RwXorBg0+g][RowW-1:0];
+    end
+    for (int unsigned a = 0; a < BaW; a++) begin
+      regs_cfg.map.ba_xor[a] = rw_q[RwXorBa0+a][RowW-1:0];
+    end
+    regs_cfg.capacity       = rw_q[RwCapacity][LineAddrW:0];
+
+    regs_cfg.wq_high        = rw_q[RwSched][QueueIdxW:0];
+    regs_cfg.wq_low         = rw_q[RwSched][8+:QueueIdxW+1];
+    regs_cfg.starve_cap     = rw_q[RwSched][16+:CapW];
+    regs_cfg.page_timeout   = rw_q[RwPage][PageTimeoutW-1:0];
+    regs_cfg.hit_cap        = rw_q[RwPage][16+:CapW];
+    regs_cfg.page_close     = rw_q[RwPage][24];
+    regs_cfg.ref_enable     = rw_q[RwRefresh][0];
+    regs_cfg.ref_postpone   = rw_q[RwRefresh][4+:RefDebtW];
+    regs_cfg.ref_pullin     = rw_q[RwRefresh][8+:RefDebtW];
+    regs_cfg.ref_interval   = rw_q[RwRefInterval][RefIntervalW-1:0];
+
+    regs_cfg.traffic_enable = traffic_en_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error status, counters and log
+  // ---------------------------------------------------------------------------
+
+  logic [ErrKinds-1:0]               err_seen;
+  logic [ErrKinds-1:0][         1:0] err_events;
+  logic [ErrKinds-1:0]               err_status_q;
+  logic [ErrKinds-1:0][ApbDataW-1:0] err_count_q;
+  logic [ErrKinds-1:0]               err_count_clear;
+
+  always_comb begin
+    for (int k = 0; k < ErrKinds; k++) begin
+      err_events[k] = '0;
+      for (int s = 0; s < NumSc; s++) begin
+        if (dp_regs_err[s].valid && (dp_regs_err[s].kind == cmb_err_kind_e'(k))) begin
+          err_events[k] = err_events[k] + 2'd1;
+        end
+      end
+      err_seen[k] = (err_events[k] != 2'd0);
+    end
+  end
+
+  for (genvar k = 0; k < ErrKinds; k++) begin : g_err
+    logic [ApbDataW:0] count_sum;
+
+    assign err_count_clear[k] = apb_write && (paddr == RegErrCountCorr + ApbAddrW'(4 * k));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        err_status_q[k] <= 1'b0;
+      end else if (err_seen[k]) begin
+        err_status_q[k] <= 1'b1;
+      end else if (apb_write && (paddr == RegErrStatus) && pstrb[0] && pwdata[k]) begin
+        err_status_q[k] <= 1'b0;
+      end
+    end
+
+    // Saturating count. Events in the clearing cycle are counted after it.
+    assign count_sum = (err_count_clear[k] ? '0 : {1'b0, err_count_q[k]}) +
+        (ApbDataW + 1)'(err_events[k]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        err_count_q[k] <= '0;
+      end else if (err_seen[k] || err_count_clear[k]) begin
+        err_count_q[k] <= count_sum[ApbDataW] ? '1 : count_sum[ApbDataW-1:0];
+      end
+    end
+  end
+
+  // First event since the log was cleared. Subchannel 0 wins a tie.
+  cmb_err_event_t log_event_q;
+  logic           log_valid_q;
+  logic           log_sc_q;
+  logic           log_clear;
+  logic           log_capture;
+  logic           log_capture_sc;
+  logic           log_event;
+
+  assign log_event = dp_regs_err[0].valid || dp_regs_err[NumSc-1].valid;
+  assign log_clear = apb_write && (paddr == RegErrLog0);
+  assign log_capture = (!log_valid_q || log_clear) && log_event;
+  assign log_capture_sc = !dp_regs_err[0].valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_valid_q <= 1'b0;
+    end else if (log_capture || log_clear) begin
+      log_valid_q <= log_capture;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_event_q <= '0;
+      log_sc_q    <= 1'b0;
+    end else if (log_capture) begin
+      log_event_q <= dp_regs_err[log_capture_sc];
+      log_sc_q    <= log_capture_sc;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+
+  logic [ApbDataW-1:0] read_word;
+  logic [ApbDataW-1:0] prdata_q;
+  logic                pslverr_q;
+
+  always_comb begin
+    read_word = '0;
+    for (int unsigned i = 0; i < NumRw; i++) begin
+      if (rw_hit[i]) begin
+        read_word = rw_q[i];
+      end
+    end
+
+    unique case (paddr)
+      RegId:             read_word = {IdCode, IdVersion, 4'(NumPorts), 3'b000, Edge};
+      RegCtrl:           read_word[0] = traffic_en_q;
+      RegStatus: begin
+        read_word[0]     = init_regs_busy;
+        read_word[1]     = init_regs_done;
+        read_word[2]     = dram_reset_n;
+        read_word[3]     = traffic_en_q;
+        read_word[4]     = idle;
+        read_word[11:8]  = ref_regs_debt[0];
+        read_word[15:12] = ref_regs_debt[1];
+      end
+      RegErrStatus:      read_word[ErrKinds-1:0] = err_status_q;
+      RegErrCountCorr:   read_word = err_count_q[ERR_CORRECTED];
+      RegErrCountUncorr: read_word = err_count_q[ERR_UNCORRECTABLE];
+      RegErrCountPoison: read_word = err_count_q[ERR_POISONED];
+      RegErrCountPhy:    read_word = err_count_q[ERR_PHY_PROTOCOL];
+      RegErrLog0: begin
+        read_word[31]    = log_valid_q;
+        read_word[29:28] = log_event_q.kind;
+        read_word[24]    = log_sc_q;
+        read_word[19:16] = log_event_q.device;
+        read_word[12:10] = log_event_q.bg;
+        read_word[9:8]   = log_event_q.ba;
+        read_word[6:0]   = log_event_q.col;
+      end
+      RegErrLog1:        read_word[RowW-1:0] = log_event_q.row;
+      default:           ;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else if (apb_capture) begin
+      prdata_q  <= read_word;
+      pslverr_q <= !addr_hit;
+    end
+  end
+
+  assign prdata  = (list_window && list_step_q) ? init_regs_list_rdata : prdata_q;
+  assign pslverr = apb_access && pslverr_q;
+
+  // ---------------------------------------------------------------------------
+  // Command list window and start
+  // ---------------------------------------------------------------------------
+
+  logic list_first;
+
+  assign list_first = apb_access && list_window && !list_step_q;
+
+  assign regs_init_list_idx = paddr[3+:ListIdxW];
+  assign regs_init_list_word = paddr[2];
+  assign regs_init_list_rd_en = list_first && !(pwrite && (&pstrb));
+  assign regs_init_list_wr_en = apb_write && list_window;
+
+  always_comb begin
+    for (int b = 0; b < ApbDataW; b++) begin
+      regs_init_list_wdata[b] = (apb_bit_strobe[b] || !list_step_q) ? pwdata[b] :
+          init_regs_list_rdata[b];
+    end
+  end
+
+  assign regs_init_list_start = apb_write && (paddr == RegListCtrl) && pstrb[0] && pwdata[0];
+
+  // Interrupts are not built yet
+  assign irq = 1'b0;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{pprot, log_event_q.valid};
+
+endmodule
