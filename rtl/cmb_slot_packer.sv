@@ -1,0 +1,185 @@
+// Last stage of the scheduler. The four picks are placed in the order CAS, ACT,
+// PRE, maintenance, each at the first run of free slots at or after the earliest
+// slot the timing engine allows. A pick that does not fit, or that clashes with a
+// pick already placed this cycle, is withheld and stays queued. The placed slots
+// are reported back the same cycle and registered toward the PHY.
+module cmb_slot_packer
+  import cmb_pkg::*;
+(
+    input logic     clk,
+    input logic     rst_n,
+    // Only the slot occupancies are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cmb_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  cmb_slot_t [NumPicks-1:0]      sched_pack_pick_s3,
+    output cmb_slot_t [NumPicks-1:0]      pack_timing_query_s3,
+    input  logic      [NumPicks-1:0][3:0] timing_pack_earliest_s3,
+
+    output cmb_issue_t    [NumPicks-1:0] pack_issue_s3,
+    output cmb_slot_vec_t                phy_slot_q
+);
+
+  typedef logic [SlotsPerCycle-1:0] slot_mask_t;
+
+  // Command kinds, at most one of each per cycle
+  typedef enum logic [2:0] {
+    KIND_NONE,
+    KIND_ACT,
+    KIND_CAS,
+    KIND_PRE,
+    KIND_REF,
+    KIND_POWER,
+    KIND_MODE
+  } kind_e;
+
+  // Banks a command covers
+  typedef enum logic [1:0] {
+    COVER_NONE,
+    COVER_BANK,
+    COVER_BA,
+    COVER_ALL
+  } cover_e;
+
+  function automatic kind_e kind_of(cmb_cmd_e cmd);
+    unique case (cmd)
+      CMD_ACT: return KIND_ACT;
+      CMD_RD, CMD_WR: return KIND_CAS;
+      CMD_PRE, CMD_PREA, CMD_PRESB: return KIND_PRE;
+      CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB: return KIND_REF;
+      CMD_SRE, CMD_SRX, CMD_PDE, CMD_PDX: return KIND_POWER;
+      CMD_MRW, CMD_MPC: return KIND_MODE;
+      default: return KIND_NONE;
+    endcase
+  endfunction
+
+  function automatic cover_e cover_of(cmb_cmd_e cmd);
+    unique case (cmd)
+      CMD_ACT, CMD_RD, CMD_WR, CMD_PRE: return COVER_BANK;
+      CMD_PRESB, CMD_REFSB, CMD_RFMSB: return COVER_BA;
+      CMD_PREA, CMD_REFAB, CMD_RFMAB, CMD_SRE, CMD_SRX, CMD_PDE, CMD_PDX: return COVER_ALL;
+      default: return COVER_NONE;
+    endcase
+  endfunction
+
+  // Static per-pick attributes, from the registered picks only
+  kind_e      [NumPicks-1:0]               pick_kind;
+  cover_e     [NumPicks-1:0]               pick_cover;
+  logic       [NumPicks-1:0][    OccW-1:0] pick_occ;
+  slot_mask_t [NumPicks-1:0]               pick_fill;
+  logic       [NumPicks-1:0][NumPicks-1:0] pick_clash;
+
+  always_comb begin
+    for (int i = 0; i < NumPicks; i++) begin
+      cmb_cmd_e cmd;
+      cmd = sched_pack_pick_s3[i].cmd;
+      pick_kind[i] = kind_of(cmd);
+      pick_cover[i] = cover_of(cmd);
+      if (int'(cmd) < NumCmdCodes) pick_occ[i] = cfg.occ[cmd];
+      else pick_occ[i] = '0;
+      if (pick_occ[i] == '0) pick_occ[i] = OccW'(1);
+      pick_fill[i] = '0;
+      for (int k = 0; k < SlotsPerCycle; k++) pick_fill[i][k] = (OccW'(k) < pick_occ[i]);
+    end
+
+    // Two picks clash when they share a kind, cover a common bank, or either is
+    // a power command, which goes out only in an otherwise empty cycle.
+    for (int i = 0; i < NumPicks; i++) begin
+      for (int j = 0; j < NumPicks; j++) begin
+        logic same_bank;
+        logic same_ba;
+        logic overlap;
+        same_ba   = (sched_pack_pick_s3[i].ba == sched_pack_pick_s3[j].ba);
+        same_bank = same_ba && (sched_pack_pick_s3[i].bg == sched_pack_pick_s3[j].bg);
+        if ((pick_cover[i] == COVER_NONE) || (pick_cover[j] == COVER_NONE)) overlap = 1'b0;
+        else if ((pick_cover[i] == COVER_ALL) || (pick_cover[j] == COVER_ALL)) overlap = 1'b1;
+        else if ((pick_cover[i] == COVER_BA) || (pick_cover[j] == COVER_BA)) overlap = same_ba;
+        else overlap = same_bank;
+        pick_clash[i][j] = overlap || (pick_kind[i] == pick_kind[j]) ||
+            (pick_kind[i] == KIND_POWER) || (pick_kind[j] == KIND_POWER);
+      end
+    end
+  end
+
+  assign pack_timing_query_s3 = sched_pack_pick_s3;
+
+  // Sequential placement
+  // Each pick sees the slots taken and the picks placed before it, handed down
+  // the chain of placement blocks.
+  logic [NumPicks-1:0]               placed;
+  logic [NumPicks-1:0][SlotIdxW-1:0] placed_slot;
+
+  for (genvar i = 0; i < NumPicks; i++) begin : g_place
+    slot_mask_t                used_before;
+    logic       [NumPicks-1:0] placed_before;
+    logic                      blocked;
+    slot_mask_t                start_ok;
+    logic                      fit;
+    logic       [SlotIdxW-1:0] slot;
+
+    if (i == 0) begin : g_first
+      assign used_before   = '0;
+      assign placed_before = '0;
+    end else begin : g_chain
+      assign used_before   = g_place[i-1].g_next.used_after;
+      assign placed_before = g_place[i-1].g_next.placed_after;
+    end
+
+    always_comb begin
+      blocked = (pick_kind[i] == KIND_NONE) || !sched_pack_pick_s3[i].valid ||
+          ((placed_before & pick_clash[i]) != '0);
+
+      for (int k = 0; k < SlotsPerCycle; k++) begin
+        logic [OccW:0] end_slot;
+        end_slot = (OccW + 1)'(k) + (OccW + 1)'(pick_occ[i]);
+        start_ok[k] = (4'(k) >= timing_pack_earliest_s3[i]) &&
+            (end_slot <= (OccW + 1)'(SlotsPerCycle)) &&
+            ((used_before & (pick_fill[i] << k)) == '0);
+      end
+
+      slot = '0;
+      for (int k = SlotsPerCycle - 1; k >= 0; k--) if (start_ok[k]) slot = SlotIdxW'(k);
+      fit = !blocked && (start_ok != '0);
+    end
+
+    if (i + 1 < NumPicks) begin : g_next
+      slot_mask_t                used_after;
+      logic       [NumPicks-1:0] placed_after;
+      assign used_after   = used_before | (fit ? (pick_fill[i] << slot) : '0);
+      assign placed_after = placed_before | (NumPicks'(fit) << i);
+    end
+
+    assign placed[i] = fit;
+    assign placed_slot[i] = slot;
+  end
+
+  // Report to the timing engine and the scheduler
+  always_comb begin
+    for (int i = 0; i < NumPicks; i++) begin
+      pack_issue_s3[i].valid = placed[i];
+      pack_issue_s3[i].cmd   = sched_pack_pick_s3[i].cmd;
+      pack_issue_s3[i].bg    = sched_pack_pick_s3[i].bg;
+      pack_issue_s3[i].ba    = sched_pack_pick_s3[i].ba;
+      pack_issue_s3[i].row   = sched_pack_pick_s3[i].addr;
+      pack_issue_s3[i].ap    = sched_pack_pick_s3[i].ap;
+      pack_issue_s3[i].slot  = placed_slot[i];
+    end
+  end
+
+  // Slot register
+  cmb_slot_vec_t phy_slot_d;
+
+  always_comb begin
+    phy_slot_d = '0;
+    for (int i = 0; i < NumPicks; i++) begin
+      if (placed[i]) phy_slot_d[placed_slot[i]] = sched_pack_pick_s3[i];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) phy_slot_q <= '0;
+    else phy_slot_q <= phy_slot_d;
+  end
+
+endmodule
