@@ -466,7 +466,8 @@ Capacity, scheduler and refresh
      - 11:8
      - PULLIN
      - 2
-     - Refreshes that may be pulled in while idle
+     - Refreshes that may be pulled in while idle. POSTPONE and PULLIN
+       may be changed only while REF_EN is 0.
    * - REF_INTERVAL
      - 15:0
      - INTERVAL

@@ -27,8 +27,11 @@ module cmb_refresh_rh_chk
   // The debt never passes its limit once the command list has let go
   a_debt_limit :
   assert property (@(posedge clk) disable iff (!rst_n) !init_ref_hold |-> (debt_q <= debt_limit));
+  // A credited refresh never pulls in past the floor. The floor may be raised
+  // by firmware above a debt that is already lower, which is not a fault.
   a_debt_floor :
-  assert property (@(posedge clk) disable iff (!rst_n) debt_q >= debt_floor);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (debt_q < $past(debt_q)) |-> (debt_q >= debt_floor));
 
   a_urgent_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
