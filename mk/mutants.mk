@@ -1,0 +1,21 @@
+# Mutation testing against the rows of dv/mutants/mutants.tsv
+PYTHON         ?= python3
+JOBS           ?= $(shell nproc)
+MUTANTS        := $(PYTHON) scripts/mutants.py
+MUTANT_TIMEOUT ?= 2400
+MUTANT_TARGET   = $(patsubst test-%,%,$(UNIT))
+
+.PHONY: mutants mutants-unit
+
+# Every row in its own copy under build/mutants, JOBS rows at a time. The
+# verdicts come from the report, so a failing row does not stop the others.
+mutants:
+	@$(MUTANTS) ids | xargs -r -P $(JOBS) -n 1 $(MUTANTS) run --timeout $(MUTANT_TIMEOUT) || true
+	@$(MUTANTS) report
+
+mutants-unit:
+	@case "$(MUTANT_TARGET)" in ecc|sched|regs|top) ;; \
+	  *) echo "mutants-unit: set UNIT to ecc, sched, regs or top"; exit 1 ;; esac
+	@$(MUTANTS) ids --target $(MUTANT_TARGET) | \
+	  xargs -r -P $(JOBS) -n 1 $(MUTANTS) run --timeout $(MUTANT_TIMEOUT) || true
+	@$(MUTANTS) report --target $(MUTANT_TARGET)

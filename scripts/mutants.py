@@ -1,0 +1,924 @@
+#!/usr/bin/env python3
+"""Mutation testing of the RTL: draw one-line faults, apply one to a copy, run its test.
+
+  draw [--seed S] [--add N]   write dv/mutants/mutants.tsv, or add N rows to it
+  apply ID DIR                copy the sources into DIR with mutant ID applied
+  run ID [--timeout S]        apply into build/mutants/ID, build and run its test
+  report [--target T]         summary of the results in build/mutants
+  ids [--target T]            the ids of the table, for make
+"""
+
+import argparse
+import hashlib
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import tempfile
+import time
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
+COPIED = ["rtl", "dv", "mk", "Makefile", "include"]
+COLUMNS = ["id", "unit", "line", "class", "operator", "old", "new", "test"]
+
+DEFAULT_SEED = "cumbrae-ddrc-mutants-1"
+DRAW_SIZE = 30
+UNIT_CAP = 2
+
+# Wiring-only files and wrappers are left out, and so are the package and the checkers
+EXCLUDED = {"cmb_pkg.sv", "cmb_ddrc.sv", "cmb_subchannel.sv", "cmb_ram_sp.sv", "cmb_reset_sync.sv"}
+
+EXIT_KILLED, EXIT_SURVIVED, EXIT_NO_BUILD, EXIT_LINE_GONE, EXIT_TIMEOUT, EXIT_ERROR = range(6)
+
+
+def build_root():
+    return Path(os.environ.get("BUILD", REPO / "build")).resolve() / "mutants"
+
+
+# ---------------------------------------------------------------------------
+# Tokens
+# ---------------------------------------------------------------------------
+
+TOKEN_RE = re.compile(
+    r"""
+    (?P<ws>\s+)
+  | (?P<str>"(?:\\.|[^"\\])*")
+  | (?P<num>\d[\d_]*'[sS]?[bBoOdDhH][0-9a-fA-FxXzZ?_]+
+          | '[sS]?[bBoOdDhH][0-9a-fA-FxXzZ?_]+
+          | '[01xXzZ](?![\w(])
+          | \d[\d_]*)
+  | (?P<id>[A-Za-z_$][\w$]*|`\w+)
+  | (?P<op><<<|>>>|===|!==|\|->|\|=>|<<=|>>=|<=|>=|==|!=|&&|\|\||<<|>>|->|\+:|-:|\*\*|::
+          |\+\+|--|\+=|-=|\*=|/=|%=|&=|\|=|\^=|~\^|\^~|~&|~\||[-+*/%<>=!~&|^?:;,.\#@'(){}\[\]])
+  | (?P<other>.)
+    """,
+    re.X,
+)
+
+OPENERS = {"(": ")", "[": "]", "{": "}"}
+CLOSERS = {")", "]", "}"}
+ASSIGN_OPS = {"=", "<=", "+=", "-=", "|=", "&=", "^=", "*=", "/=", "%=", "<<=", ">>="}
+
+# Binding strength of binary operators, tighter is higher
+PRECEDENCE = {
+    "**": 11, "*": 10, "/": 10, "%": 10, "+": 9, "-": 9,
+    "<<": 8, ">>": 8, "<<<": 8, ">>>": 8, "<": 7, "<=": 7, ">": 7, ">=": 7,
+    "==": 6, "!=": 6, "===": 6, "!==": 6, "&": 5, "^": 4, "~^": 4, "^~": 4,
+    "|": 3, "&&": 2, "||": 1,
+}
+
+
+class Token:
+    __slots__ = ("kind", "text", "start", "end", "depth", "role")
+
+    def __init__(self, kind, text, start, end):
+        self.kind, self.text, self.start, self.end = kind, text, start, end
+        self.depth = 0
+        self.role = ""
+
+
+def tokenize(code):
+    tokens = []
+    for match in TOKEN_RE.finditer(code):
+        kind = match.lastgroup
+        if kind != "ws":
+            tokens.append(Token(kind, match.group(), match.start(), match.end()))
+    return tokens
+
+
+def strip_comment(line, in_block):
+    """Code part of a line with comments blanked out, and whether a block comment stays open."""
+    out = []
+    i = 0
+    while i < len(line):
+        if in_block:
+            close = line.find("*/", i)
+            if close < 0:
+                out.append(" " * (len(line) - i))
+                return "".join(out), True
+            out.append(" " * (close + 2 - i))
+            i = close + 2
+            in_block = False
+            continue
+        ch = line[i]
+        if ch == '"':
+            close = i + 1
+            while close < len(line) and line[close] != '"':
+                close += 2 if line[close] == "\\" else 1
+            out.append(line[i:close + 1])
+            i = close + 1
+        elif line.startswith("//", i):
+            out.append(" " * (len(line) - i))
+            break
+        elif line.startswith("/*", i):
+            in_block = True
+        else:
+            out.append(ch)
+            i += 1
+    return "".join(out), in_block
+
+
+# ---------------------------------------------------------------------------
+# Candidate lines
+# ---------------------------------------------------------------------------
+
+DECL_WORDS = {
+    "logic", "wire", "reg", "bit", "int", "integer", "byte", "shortint", "longint", "genvar",
+    "localparam", "parameter", "typedef", "import", "input", "output", "inout", "function",
+    "endfunction", "task", "endtask", "module", "endmodule", "package", "endpackage", "generate",
+    "endgenerate", "struct", "union", "enum", "var", "const", "automatic",
+}
+STRUCTURE_RE = re.compile(
+    r"^\s*((end\s+)?else\s*)?(begin|end|endcase|else)?\s*(:\s*\w+)?\s*(begin)?\s*(:\s*\w+)?\s*$"
+)
+HEADER_RE = re.compile(r"^\s*(always_ff|always_comb|always_latch|always|initial|final)\b")
+INSTANCE_RE = re.compile(r"^\s*(\w+\s*#\s*\(|\w+\s+u_\w+\s*\(|\)\s*u_\w+\s*\(|\.\w+\s*\()")
+RESET_IF_RE = re.compile(r"if\s*\(\s*!\s*rst_n\s*\)")
+CONDITION_RE = re.compile(r"^\s*(end\s+)?(else\s+)?(unique\s+|priority\s+)?(if|case|casez|while)\s*\(")
+LOOP_RE = re.compile(r"\bfor\s*\(")
+
+CONTROL_WORDS = {
+    "valid", "ready", "en", "enable", "state", "count", "cnt", "timer", "ptr", "debt", "credit",
+    "age", "older", "oldest", "hazard", "dep", "deps", "pick", "grant", "eligible", "full",
+    "empty", "busy", "hold", "pending", "urgent", "idle", "done", "free", "hit", "ok", "space",
+    "last", "wait", "left", "stall", "block", "blocked", "placed", "release", "alloc", "batch",
+    "dir", "turn", "fire", "start", "stop", "clear", "mask", "expired", "head", "tail",
+    "youngest", "latest", "parity", "push", "pop", "drop", "due", "legal", "match", "link",
+    "linked", "leave", "handoff", "candidate", "owed", "issued", "expiry", "fits", "onehot",
+}
+
+
+class Line:
+    """One source line with what the draw needs to know about it."""
+
+    def __init__(self, unit, number, text, code, tokens, statement_lhs, continuation):
+        self.unit, self.number, self.text, self.code = unit, number, text, code
+        self.tokens = tokens
+        self.statement_lhs = statement_lhs
+        self.continuation = continuation
+        self.klass = ""
+
+
+def mark_tokens(tokens, depth_at_start, open_assignment):
+    """Set each token's bracket depth and find the nonblocking assignment and the protected spans."""
+    depth = depth_at_start
+    assigned = open_assignment
+    protect_until = -1
+    for index, tok in enumerate(tokens):
+        if tok.text in CLOSERS:
+            depth -= 1
+        tok.depth = depth
+        if tok.text in OPENERS:
+            depth += 1
+        # Loop headers and the reset condition are never mutated
+        if tok.text == "for" and index + 1 < len(tokens) and tokens[index + 1].text == "(":
+            protect_until = max(protect_until, matching_close(tokens, index + 1))
+        if tok.text == "if" and RESET_IF_RE.match(" ".join(t.text for t in tokens[index:index + 5])):
+            protect_until = max(protect_until, index + 4)
+        if index <= protect_until:
+            tok.role = "protected"
+            continue
+        # The first assignment at statement level; a later <= is a comparison
+        if tok.depth == 0 and tok.text in ASSIGN_OPS and (not assigned or tok.text != "<="):
+            tok.role = "assign"
+            assigned = True
+    mark_lvalue(tokens)
+    return depth, assigned
+
+
+def mark_lvalue(tokens):
+    """Faults go into the expression and the condition, never into the assigned variable."""
+    for index, tok in enumerate(tokens):
+        if tok.role != "assign":
+            continue
+        j = index - 1
+        while j >= 0:
+            t = tokens[j]
+            if t.depth == 0 and (t.text in KEYWORDS or t.text in (")", ":", ";")):
+                break
+            if t.depth > 0 or t.kind == "id" or t.text in ("[", "]", ".", "{", "}", ","):
+                if t.role == "":
+                    t.role = "lvalue"
+                j -= 1
+                continue
+            break
+        return
+
+
+def matching_close(tokens, open_index):
+    depth = 0
+    for index in range(open_index, len(tokens)):
+        if tokens[index].text in OPENERS:
+            depth += 1
+        elif tokens[index].text in CLOSERS:
+            depth -= 1
+            if depth == 0:
+                return index
+    return len(tokens) - 1
+
+
+KEYWORDS = {"assign", "if", "else", "unique", "priority", "case", "default", "begin", "end", "return"}
+
+
+def lhs_of(tokens):
+    """Names of the assigned variable and its fields, without labels and conditions."""
+    for index, tok in enumerate(tokens):
+        if tok.role == "assign":
+            names = [t.text for t in tokens[:index] if t.kind == "id" and t.depth == 0 and t.role != "protected"
+                     and t.text not in KEYWORDS and not t.text[0].isupper()]
+            return ".".join(names)
+    if tokens and tokens[0].text == "return":
+        return "return"
+    return ""
+
+
+def scan_unit(path):
+    """Every line of a unit that carries logic, with its tokens."""
+    unit = path.name
+    lines = path.read_text().split("\n")
+    result = []
+    in_block = False
+    in_header = False
+    in_instance = False
+    in_typedef = False
+    depth = 0
+    open_assignment = False
+    statement_lhs = ""
+    declaration = False
+    for number, text in enumerate(lines, start=1):
+        code, in_block = strip_comment(text, in_block)
+        stripped = code.strip()
+        if not stripped:
+            continue
+        first = stripped.split()[0].rstrip("(;")
+
+        # Module header, instances and struct bodies
+        if first == "module":
+            in_header = True
+        if in_header:
+            if stripped.endswith(");"):
+                in_header = False
+            continue
+        if in_typedef:
+            if stripped.startswith("}"):
+                in_typedef = False
+            continue
+        if re.match(r"^typedef\s+(struct|union|enum)\b", stripped) and not stripped.endswith(";"):
+            in_typedef = True
+            continue
+        if in_instance:
+            if stripped == ");":
+                in_instance = False
+            continue
+        if depth == 0 and INSTANCE_RE.match(code) and not re.match(r"^\s*(if|for|case|assign)\b", code):
+            in_instance = not stripped.endswith(";")
+            continue
+
+        tokens = tokenize(code)
+        continuation = depth > 0 or open_assignment
+        depth_at_start = depth
+        depth, assigned = mark_tokens(tokens, depth_at_start, open_assignment)
+        open_assignment = assigned and not stripped.endswith(";")
+        if stripped.endswith(";") and depth == 0:
+            open_assignment = False
+
+        # Declarations and headers, with their continuation lines
+        if not continuation:
+            statement_lhs = lhs_of(tokens)
+            declaration = (first in DECL_WORDS or re.match(r"^\w+_[te]\b", first)
+                           or re.match(r"^\w+::\w+", stripped) or HEADER_RE.match(code))
+        if declaration:
+            continue
+        if not continuation and STRUCTURE_RE.match(code):
+            continue
+        mutable = [t for t in tokens if t.role != "protected"]
+        if not [t for t in mutable if t.kind in ("id", "num") and t.text not in KEYWORDS]:
+            continue
+        if LOOP_RE.search(code) and all(t.text in ("begin", "end", ":") or t.kind == "id" and t.text.startswith("g_")
+                                        for t in mutable):
+            continue
+
+        line = Line(unit, number, text, code, tokens, statement_lhs, continuation)
+        line.klass = classify(line)
+        result.append(line)
+    return result
+
+
+def classify(line):
+    """control: conditions, comparisons, logical gating and control state; other: the rest."""
+    if CONDITION_RE.match(line.code):
+        return "control"
+    for tok in line.tokens:
+        if tok.role in ("protected", "lvalue"):
+            continue
+        if tok.text in ("==", "!=", "<", ">", ">=", "&&", "||", "!", "===", "!=="):
+            return "control"
+        if tok.text == "<=" and tok.role != "assign":
+            return "control"
+    words = set(re.split(r"[_.]", line.statement_lhs.lower()))
+    if words & CONTROL_WORDS:
+        return "control"
+    return "other"
+
+
+def candidate_units():
+    return sorted(p for p in (REPO / "rtl").glob("*.sv") if p.name not in EXCLUDED)
+
+
+# ---------------------------------------------------------------------------
+# Operators
+# ---------------------------------------------------------------------------
+
+def is_unary(tokens, index):
+    if index == 0:
+        return True
+    prev = tokens[index - 1]
+    if prev.kind in ("id", "num", "str") or prev.text in CLOSERS:
+        return False
+    return True
+
+
+def literal_step(text, step):
+    """The literal with its value moved by step, in the same base and size, or None."""
+    plain = text.replace("_", "")
+    sized = re.fullmatch(r"(\d*)'([sS]?)([bBoOdDhH])([0-9a-fA-F]+)", plain)
+    if sized:
+        size, signed, base, digits = sized.groups()
+        radix = {"b": 2, "o": 8, "d": 10, "h": 16}[base.lower()]
+        value = int(digits, radix) + step
+        if value < 0 or (size and value >= 1 << int(size)):
+            return None
+        if radix == 10:
+            body = str(value)
+        else:
+            body = format(value, {2: "b", 8: "o", 16: "x"}[radix])
+            if base.isupper():
+                body = body.upper()
+            body = body.rjust(len(digits), "0")
+        return f"{size}'{signed}{base}{body}"
+    if re.fullmatch(r"\d+", plain):
+        value = int(plain) + step
+        return str(value) if value >= 0 else None
+    return None
+
+
+def expression_end(tokens, start, level, stop_precedence):
+    """Index after the operand that starts at start, ending before a weaker operator or a closer."""
+    index = start
+    while index < len(tokens):
+        tok = tokens[index]
+        if tok.depth < level:
+            return index
+        if tok.depth == level:
+            if tok.text in (",", ";", "?", ":") or tok.role == "assign":
+                return index
+            if tok.kind == "op" and tok.text in PRECEDENCE and not is_unary(tokens, index) and index > start:
+                if PRECEDENCE[tok.text] <= stop_precedence:
+                    return index
+        index += 1
+    return None
+
+
+def edits_for(line):
+    """Every fault each operator can make on the line, as (operator, [(start, end, text)])."""
+    tokens = line.tokens
+    code = line.code
+    found = []
+
+    def add(operator, *spans):
+        found.append((operator, list(spans)))
+
+    for index, tok in enumerate(tokens):
+        if tok.role in ("protected", "lvalue"):
+            continue
+        text = tok.text
+        nxt = tokens[index + 1] if index + 1 < len(tokens) else None
+
+        # Equality
+        if text in ("==", "!="):
+            add("eq_ne", (tok.start, tok.end, "!=" if text == "==" else "=="))
+
+        # Relational, never the nonblocking assignment
+        if text in ("<", ">", ">=") or (text == "<=" and tok.role != "assign"):
+            add("relational", (tok.start, tok.end, {"<": "<=", ">": ">=", "<=": "<", ">=": ">"}[text]))
+
+        # Logical and/or
+        if text in ("&&", "||"):
+            add("and_or", (tok.start, tok.end, "||" if text == "&&" else "&&"))
+
+        # Constant flip
+        if text in ("1'b0", "1'b1", "'0", "'1"):
+            flipped = {"1'b0": "1'b1", "1'b1": "1'b0", "'0": "'1", "'1": "'0"}[text]
+            add("const_flip", (tok.start, tok.end, flipped))
+
+        # Constant plus or minus one, not a cast width
+        elif tok.kind == "num" and not (nxt and nxt.text == "'") and not re.search(r"[xXzZ?]", text):
+            prev = tokens[index - 1] if index else None
+            inside_index = prev is not None and prev.text == "[" and nxt is not None and nxt.text == "]"
+            if not inside_index:
+                for step in (1, -1):
+                    stepped = literal_step(text, step)
+                    if stepped is not None:
+                        add("const_step", (tok.start, tok.end, stepped))
+
+        # Bit select index
+        if text == "[" and index + 2 < len(tokens) and tokens[index + 2].text == "]":
+            inner = tokens[index + 1]
+            if inner.kind == "num" and re.fullmatch(r"\d+", inner.text):
+                value = int(inner.text)
+                add("index", (inner.start, inner.end, str(value - 1 if value > 0 else value + 1)))
+            elif inner.kind == "id" and not inner.text[0].isupper():
+                add("index", (inner.start, inner.end, "0"))
+
+        # Drop the right-hand term of a sum or an OR
+        if text in ("+", "|", "||") and not is_unary(tokens, index):
+            end = expression_end(tokens, index + 1, tok.depth, PRECEDENCE[text])
+            if end is not None and end > index + 1:
+                stop = tokens[end].start if end < len(tokens) else len(code.rstrip())
+                if end < len(tokens) or code.rstrip().endswith(";"):
+                    left = tokens[index - 1].end
+                    add("drop_term", (left, stop, ""))
+
+        # Swap the two results of a ternary
+        if text == "?":
+            level = tok.depth
+            nested = 0
+            colon = None
+            for j in range(index + 1, len(tokens)):
+                t = tokens[j]
+                if t.depth < level:
+                    break
+                if t.depth == level and t.text == "?":
+                    nested += 1
+                elif t.depth == level and t.text == ":":
+                    if nested == 0:
+                        colon = j
+                        break
+                    nested -= 1
+            if colon is not None and colon > index + 1:
+                end = None
+                for j in range(colon + 1, len(tokens)):
+                    t = tokens[j]
+                    if t.depth < level or (t.depth == level and t.text in (",", ";")):
+                        end = j
+                        break
+                if end is not None and end > colon + 1:
+                    first = code[tokens[index + 1].start:tokens[colon - 1].end]
+                    second = code[tokens[colon + 1].start:tokens[end - 1].end]
+                    if first != second:
+                        add("ternary_swap",
+                            (tokens[index + 1].start, tokens[colon - 1].end, second),
+                            (tokens[colon + 1].start, tokens[end - 1].end, first))
+
+    # Invert the condition of an if
+    match = re.match(r"^(\s*(?:end\s+)?(?:else\s+)?)if\s*\(", code)
+    if match and not RESET_IF_RE.match(code[len(match.group(1)):]):
+        open_index = next(i for i, t in enumerate(tokens) if t.text == "(")
+        close_index = matching_close(tokens, open_index)
+        if close_index < len(tokens) and tokens[close_index].text == ")" and close_index > open_index + 1:
+            inner = code[tokens[open_index + 1].start:tokens[close_index - 1].end]
+            add("invert_condition",
+                (tokens[open_index + 1].start, tokens[close_index - 1].end, f"!({inner})"))
+    return found
+
+
+OPERATORS = ["eq_ne", "relational", "and_or", "invert_condition", "const_step", "ternary_swap",
+             "index", "const_flip", "drop_term"]
+
+
+def apply_spans(text, spans):
+    for start, end, new in sorted(spans, reverse=True):
+        text = text[:start] + new + text[end:]
+    return text
+
+
+def choose_fault(line, seed):
+    """The operator and fault for a line, picked by a hash of seed, unit and line; None if none applies."""
+    by_operator = {}
+    for operator, spans in edits_for(line):
+        new_text = apply_spans(line.text, spans)
+        if new_text != line.text and new_text.split() != line.text.split():
+            by_operator.setdefault(operator, []).append(new_text)
+    available = [op for op in OPERATORS if op in by_operator]
+    if not available:
+        return None
+    digest = hashlib.sha256(f"{seed}:{line.unit}:{line.number}".encode()).digest()
+    operator = available[digest[0] % len(available)]
+    choices = by_operator[operator]
+    return operator, choices[int.from_bytes(digest[1:5], "big") % len(choices)]
+
+
+# ---------------------------------------------------------------------------
+# Test of each row
+# ---------------------------------------------------------------------------
+
+UNIT_TARGET = {
+    "cmb_ecc_enc.sv": "make test-ecc",
+    "cmb_ecc_dec.sv": "make test-ecc",
+    "cmb_ecc_line_enc.sv": "make test-ecc",
+    "cmb_ecc_line_dec.sv": "make test-ecc",
+    "cmb_txn_queue.sv": "make test-sched",
+    "cmb_sched.sv": "make test-sched",
+    "cmb_bank_timing.sv": "make test-sched",
+    "cmb_slot_packer.sv": "make test-sched",
+    "cmb_regs.sv": "make test-regs",
+    "cmb_init_power.sv": "make test-regs",
+}
+
+# Top-level units: the test that exercises a line most directly, first match wins
+TOP_RULES = [
+    (None, r"out_of_range|capacity|decerr|\boor|_oor", "out_of_range"),
+    (None, r"poison|uncorrectable", "poison"),
+    ("cmb_datapath.sv", r"status|err|corr|syndrome", "ecc"),
+    (None, r"merge|mbuf|strobe|partial|wstrb|assembl", "partial_chain"),
+    ("cmb_axi_port_rd.sv", r"bypass|pick|out_|inflight|bank", "same_cycle_return"),
+    ("cmb_axi_port_rd.sv", r"youngest|head|link|match|next|handoff|leave|alloc|id_q|chain", "same_id_reverse"),
+    ("cmb_addr_map.sv", r"xor|hash", "random_mix"),
+]
+TOP_DEFAULT = {
+    "cmb_addr_map.sv": "random_mix",
+    "cmb_axi_port.sv": "random_mix",
+    "cmb_axi_port_rd.sv": "same_id_reverse+random_mix",
+    "cmb_axi_port_wr.sv": "partial_chain+random_mix",
+    "cmb_burst_split.sv": "random_mix",
+    "cmb_datapath.sv": "smoke+partial_chain",
+    "cmb_line_fifo.sv": "random_mix",
+    "cmb_port_arb.sv": "random_mix",
+    "cmb_refresh_rh.sv": "random_mix+reset_traffic",
+}
+
+
+def test_for(unit, text):
+    if unit in UNIT_TARGET:
+        return UNIT_TARGET[unit]
+    lowered = text.lower()
+    for rule_unit, pattern, test in TOP_RULES:
+        if (rule_unit is None or rule_unit == unit) and re.search(pattern, lowered):
+            return f"make test-top TB_TESTS={test}"
+    return f"make test-top TB_TESTS={TOP_DEFAULT.get(unit, 'random_mix')}"
+
+
+# ---------------------------------------------------------------------------
+# Table
+# ---------------------------------------------------------------------------
+
+def read_table():
+    header, rows = [], []
+    for raw in TABLE.read_text().split("\n"):
+        if not raw:
+            continue
+        if raw.startswith("#"):
+            header.append(raw)
+            continue
+        fields = raw.split("\t")
+        if fields == COLUMNS:
+            continue
+        if len(fields) != len(COLUMNS):
+            sys.exit(f"mutants: malformed row in {TABLE.relative_to(REPO)}: {raw}")
+        row = dict(zip(COLUMNS, fields))
+        row["line"] = int(row["line"])
+        rows.append(row)
+    return header, rows
+
+
+def row_by_id(ident):
+    for row in read_table()[1]:
+        if row["id"] == ident:
+            return row
+    sys.exit(f"mutants: no row {ident} in {TABLE.relative_to(REPO)}")
+
+
+def target_of(row):
+    match = re.match(r"make (test-\w+)", row["test"])
+    return match.group(1)[len("test-"):] if match else ""
+
+
+# ---------------------------------------------------------------------------
+# draw
+# ---------------------------------------------------------------------------
+
+def random_source(seed, size=1 << 20):
+    """Fixed bytes for shuf: SHA-256 of the seed and a counter, in sequence."""
+    blocks = []
+    for counter in range(size // 32):
+        blocks.append(hashlib.sha256(f"{seed}:{counter}".encode()).digest())
+    return b"".join(blocks)
+
+
+def shuffled(keys, seed):
+    with tempfile.NamedTemporaryFile(prefix="mutants-random-") as source:
+        source.write(random_source(seed))
+        source.flush()
+        result = subprocess.run(["shuf", f"--random-source={source.name}"], input="\n".join(keys) + "\n",
+                                capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+def command_draw(args):
+    adding = args.add is not None
+    if TABLE.exists() and not adding:
+        sys.exit(f"mutants: {TABLE.relative_to(REPO)} exists; a later draw only adds rows (draw --add N --seed S)")
+    if adding and not TABLE.exists():
+        sys.exit("mutants: no table to add to")
+    if adding and args.seed == DEFAULT_SEED:
+        sys.exit("mutants: a later draw needs a seed of its own")
+    header, rows = read_table() if adding else ([], [])
+    size = args.add if adding else DRAW_SIZE
+    taken = {(row["unit"], row["old"]) for row in rows} | {(row["unit"], row["line"]) for row in rows}
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+
+    lines = {}
+    for path in candidate_units():
+        for line in scan_unit(path):
+            lines[f"{line.unit}:{line.number}"] = line
+    keys = sorted(lines, key=lambda k: (k.split(":")[0], int(k.split(":")[1])))
+    digest = hashlib.sha256("\n".join(keys).encode()).hexdigest()[:16]
+    shuf_version = subprocess.run(["shuf", "--version"], capture_output=True, text=True).stdout.split("\n")[0]
+
+    # Walk the shuffled lines once. A line that no operator changes is passed over
+    # and the next line is drawn; so is a line whose class or unit is already full.
+    quota = {"control": size // 2, "other": size - size // 2}
+    per_unit = {}
+    new_rows = []
+    no_operator = 0
+    for key in shuffled(keys, args.seed):
+        if not any(quota.values()):
+            break
+        line = lines[key]
+        if (line.unit, line.number) in taken or (line.unit, line.text) in taken:
+            continue
+        if quota[line.klass] == 0 or per_unit.get(line.unit, 0) >= UNIT_CAP:
+            continue
+        fault = choose_fault(line, args.seed)
+        if fault is None:
+            no_operator += 1
+            continue
+        operator, new_text = fault
+        if "\t" in line.text or "\t" in new_text:
+            no_operator += 1
+            continue
+        quota[line.klass] -= 1
+        per_unit[line.unit] = per_unit.get(line.unit, 0) + 1
+        new_rows.append({
+            "id": f"m{next_id:02d}", "unit": line.unit, "line": line.number, "class": line.klass,
+            "operator": operator, "old": line.text, "new": new_text, "test": test_for(line.unit, line.text),
+        })
+        next_id += 1
+    if any(quota.values()):
+        sys.exit(f"mutants: candidates ran out with {quota} still to draw")
+
+    batch = sum(1 for h in header if h.startswith("# draw ")) + 1
+    header = header or ["# Generated by scripts/mutants.py draw. Rows are deliberate one-line RTL faults."]
+    header.append(f"# draw {batch}: seed {args.seed}, {shuf_version}, {len(keys)} candidate lines "
+                  f"(sha256 {digest}), passed over for want of an operator: {no_operator}")
+    out = header + ["\t".join(COLUMNS)]
+    for row in rows + new_rows:
+        out.append("\t".join(str(row[c]) for c in COLUMNS))
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    TABLE.write_text("\n".join(out) + "\n")
+    print(f"mutants: {len(new_rows)} rows drawn into {TABLE.relative_to(REPO)}")
+
+
+# ---------------------------------------------------------------------------
+# apply
+# ---------------------------------------------------------------------------
+
+def apply_row(row, directory):
+    directory = Path(directory).resolve()
+    if directory == REPO or REPO.is_relative_to(directory) or any(
+            directory.is_relative_to(REPO / name) for name in COPIED):
+        sys.exit(f"mutants: refusing to write into {directory}")
+    source = REPO / "rtl" / row["unit"]
+    lines = source.read_text().split("\n")
+    number = row["line"]
+    if number > len(lines) or lines[number - 1] != row["old"]:
+        print(f"mutants: {row['id']} line gone ({row['unit']}:{number})")
+        return EXIT_LINE_GONE
+
+    directory.mkdir(parents=True, exist_ok=True)
+    for name in COPIED:
+        target = directory / name
+        if target.is_dir() and not target.is_symlink():
+            shutil.rmtree(target)
+        elif target.exists() or target.is_symlink():
+            target.unlink()
+        if (REPO / name).is_dir():
+            shutil.copytree(REPO / name, target, symlinks=True, ignore=shutil.ignore_patterns("__pycache__"))
+        elif (REPO / name).exists():
+            shutil.copy2(REPO / name, target)
+    lines[number - 1] = row["new"]
+    (directory / "rtl" / row["unit"]).write_text("\n".join(lines))
+    return 0
+
+
+def command_apply(args):
+    status = apply_row(row_by_id(args.id), args.dir)
+    if status == 0:
+        print(f"mutants: {args.id} applied in {args.dir}")
+    return status
+
+
+# ---------------------------------------------------------------------------
+# run
+# ---------------------------------------------------------------------------
+
+# Per test target: what a good build leaves behind, and what the logs say on a verdict
+BINARIES = {
+    "ecc": ["build/ecc/obj/Vtb_ecc"],
+    "sched": ["build/sched/server/Vcmb_sched_tb", "build/sched/edge/Vcmb_sched_tb"],
+    "regs": ["build/regs/server/Vregs_tb", "build/regs/edge/Vregs_tb"],
+    "top": ["build/tb/server/Vcmb_tb_top", "build/tb/edge/Vcmb_tb_top"],
+}
+
+KILL_PATTERNS = {
+    "ecc": r"^ecc: \d+ passed, [1-9]\d* failed|Assertion failed|watchdog expired",
+    "sched": r"^RESULT: FAIL|Assertion failed|cycle watchdog expired",
+    "regs": r"^FAIL|^regs: \d+ checks failed|Assertion failed|regs: watchdog",
+    "top": r"^TEST FAILED |Assertion failed|WATCHDOG:",
+}
+# Verilator reports every $fatal as a failed assertion, so a bench that could not
+# start is caught first and never counted as a kill
+SETUP_PATTERNS = {
+    "ecc": r"no vector was checked",
+    "sched": r"unknown test|no such test",
+    "regs": r"unknown operation",
+    "top": r"no such test|unknown test",
+}
+PASS_PATTERNS = {
+    "ecc": r"^ecc: [1-9]\d* passed, 0 failed$",
+    "sched": r"^RESULT: PASS",
+    "regs": r"^regs: \d+ passed, 0 failed",
+    "top": r"^TEST PASSED ",
+}
+
+
+def verdict_logs(copy, target, row):
+    build = copy / "build"
+    if target == "ecc":
+        return [build / "ecc" / "test.log"]
+    if target == "sched":
+        return sorted(p for p in (build / "sched").glob("*.log") if not p.name.endswith(".build.log"))
+    if target == "regs":
+        return [build / "regs" / b / "run.log" for b in ("server", "edge")]
+    tests = re.search(r"TB_TESTS=(\S+)", row["test"]).group(1).split("+")
+    return [build / "tb" / "run" / f"{b}.{t}.log" for t in tests for b in ("server", "edge")]
+
+
+def make_command(copy, target, row, jobs):
+    """The row's test in the copy; -k so one build's verdict is not lost to the other's."""
+    command = ["make", "-k", "-C", str(copy), f"BUILD={copy / 'build'}", f"JOBS={jobs}", f"test-{target}"]
+    match = re.search(r"TB_TESTS=(\S+)", row["test"])
+    if match:
+        command.append("TB_TESTS=" + " ".join(match.group(1).split("+")))
+    return command
+
+
+def run_limited(command, log, deadline):
+    """Run under the wall-clock deadline; returns the exit status or None on a time-out."""
+    environment = {k: v for k, v in os.environ.items()
+                   if k not in ("TOP", "BUILD", "JOBS", "MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    with open(log, "a") as out:
+        out.write("$ " + " ".join(command) + "\n")
+        out.flush()
+        process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, env=environment,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=max(1.0, deadline - time.monotonic()))
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGTERM)
+            try:
+                process.wait(timeout=30)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+            return None
+
+
+def known_failures(tests):
+    path = REPO / "dv" / "tests" / "known_failures.txt"
+    if not path.exists():
+        return []
+    listed = {raw.split()[0] for raw in path.read_text().split("\n") if raw.strip() and not raw.startswith("#")}
+    return [t for t in tests if t in listed or f"server.{t}" in listed or f"edge.{t}" in listed]
+
+
+def classify_run(copy, target, row, status):
+    logs = verdict_logs(copy, target, row)
+    kill = re.compile(KILL_PATTERNS[target], re.M)
+    passed = re.compile(PASS_PATTERNS[target], re.M)
+    setup = re.compile(SETUP_PATTERNS[target], re.M)
+    for log in logs:
+        text = log.read_text(errors="replace") if log.exists() else ""
+        hit = setup.search(text)
+        if hit:
+            return "error", f"{log.name}: {hit.group(0)}"
+    for log in logs:
+        text = log.read_text(errors="replace") if log.exists() else ""
+        hit = kill.search(text)
+        if hit:
+            return "killed", f"{log.name}: {hit.group(0).strip()[:80]}"
+    if status is None:
+        return "timeout", "wall-clock limit reached"
+    missing = [log.name for log in logs if not log.exists() or not passed.search(log.read_text(errors="replace"))]
+    if status == 0 and logs and not missing:
+        return "survived", f"{len(logs)} runs passed"
+    return "error", f"no verdict in {', '.join(missing) or 'the logs'} (make exit {status})"
+
+
+def command_run(args):
+    row = row_by_id(args.id)
+    target = target_of(row)
+    if target not in BINARIES:
+        sys.exit(f"mutants: {args.id} names no known test target: {row['test']}")
+    copy = build_root() / args.id
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    log = copy / "run.log"
+    start = time.monotonic()
+    deadline = start + args.timeout
+
+    def finish(state, detail, code):
+        seconds = int(time.monotonic() - start)
+        (copy / "result").write_text("\t".join([row["id"], state, str(seconds), detail]) + "\n")
+        print(f"{row['id']} {state} ({seconds} s): {detail}")
+        return code
+
+    if apply_row(row, copy) == EXIT_LINE_GONE:
+        return finish("line gone", f"{row['unit']}:{row['line']} no longer matches", EXIT_LINE_GONE)
+    tests = re.search(r"TB_TESTS=(\S+)", row["test"])
+    listed = known_failures(tests.group(1).split("+")) if tests else []
+    if listed:
+        return finish("error", f"{', '.join(listed)} already fails without the fault", EXIT_ERROR)
+
+    # A build error is never a kill, and neither is a time-out
+    status = run_limited(make_command(copy, target, row, args.jobs), log, deadline)
+    built = all((copy / binary).exists() for binary in BINARIES[target])
+    if not built:
+        if status is None:
+            return finish("timeout", "wall-clock limit reached while building", EXIT_TIMEOUT)
+        return finish("no build", "the mutant copy does not compile", EXIT_NO_BUILD)
+    state, detail = classify_run(copy, target, row, status)
+    code = {"killed": EXIT_KILLED, "survived": EXIT_SURVIVED, "timeout": EXIT_TIMEOUT}.get(state, EXIT_ERROR)
+    return finish(state, detail, code)
+
+
+# ---------------------------------------------------------------------------
+# report and ids
+# ---------------------------------------------------------------------------
+
+def command_report(args):
+    rows = [r for r in read_table()[1] if not args.target or target_of(r) == args.target]
+    counts = {"killed": 0, "survived": 0, "other": 0}
+    print(f"{'id':4} {'unit:line':28} {'class':8} {'state':10} {'time':>6}  test / detail")
+    for row in rows:
+        result = build_root() / row["id"] / "result"
+        if result.exists():
+            _, state, seconds, detail = result.read_text().rstrip("\n").split("\t", 3)
+        else:
+            state, seconds, detail = "not run", "-", ""
+        counts[state if state in ("killed", "survived") else "other"] += 1
+        where = f"{row['unit']}:{row['line']}"
+        print(f"{row['id']:4} {where:28} {row['class']:8} {state:10} {seconds:>6}  {row['test']}")
+        if detail:
+            print(f"{'':55}{detail}")
+    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, {counts['other']} other")
+    return 0 if counts["survived"] == 0 and counts["other"] == 0 else 1
+
+
+def command_ids(args):
+    for row in read_table()[1]:
+        if not args.target or target_of(row) == args.target:
+            print(row["id"])
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw = sub.add_parser("draw")
+    draw.add_argument("--seed", default=DEFAULT_SEED)
+    draw.add_argument("--add", type=int)
+    apply = sub.add_parser("apply")
+    apply.add_argument("id")
+    apply.add_argument("dir")
+    run = sub.add_parser("run")
+    run.add_argument("id")
+    run.add_argument("--timeout", type=int, default=int(os.environ.get("MUTANT_TIMEOUT", "2400")))
+    run.add_argument("--jobs", type=int, default=1)
+    report = sub.add_parser("report")
+    report.add_argument("--target", choices=sorted(BINARIES))
+    ids = sub.add_parser("ids")
+    ids.add_argument("--target", choices=sorted(BINARIES))
+    args = parser.parse_args()
+    handler = {"draw": command_draw, "apply": command_apply, "run": command_run,
+               "report": command_report, "ids": command_ids}[args.command]
+    return handler(args) or 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
