@@ -26,6 +26,7 @@ include mk/tb.mk
 include mk/model.mk
 include mk/syn.mk
 include mk/mutants.mk
+include mk/formal.mk
 
 # Lint: Verilator -Wall and slang on each shipped build, design and checkers
 lint: lint-server lint-edge

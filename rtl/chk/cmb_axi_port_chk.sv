@@ -41,6 +41,7 @@ module cmb_axi_port_chk
     input logic [ReturnSlots-1:0]             slot_busy,
     input logic [ReturnSlots-1:0]             slot_ready,
     input logic [ReturnSlots-1:0][AxiIdW-1:0] slot_id,
+    input logic [ReturnSlots-1:0]             slot_head,
     input logic                               alloc_fire,
     input logic [ReturnSlotW-1:0]             alloc_idx,
     input logic [     AxiIdW-1:0]             alloc_id,
@@ -191,6 +192,25 @@ module cmb_axi_port_chk
       alloc_id
   ));
 
+  // Every ID with a held line has exactly one head, so no chain is left
+  // without one after a slot leaves while a new line links
+  logic heads_ok;
+
+  always_comb begin
+    heads_ok = 1'b1;
+    for (int unsigned t = 0; t < ReturnSlots; t++) begin
+      int unsigned heads;
+      heads = 0;
+      for (int unsigned u = 0; u < ReturnSlots; u++) begin
+        if (slot_busy[u] && slot_head[u] && (slot_id[u] == slot_id[t])) heads++;
+      end
+      if (slot_busy[t] && (heads != 1)) heads_ok = 1'b0;
+    end
+  end
+
+  a_one_head :
+  assert property (@(posedge clk) disable iff (!rst_n) heads_ok);
+
   // R burst lengths per ID in AR order
   int unsigned burst_beats_q  [(1<<AxiIdW)] [$];
   int unsigned beat_count_q   [  1<<AxiIdW];
@@ -268,6 +288,7 @@ bind cmb_axi_port cmb_axi_port_chk u_chk (
     .slot_busy        (u_rd.slot_busy_q),
     .slot_ready       (u_rd.slot_ready_q),
     .slot_id          (u_rd.slot_id_q),
+    .slot_head        (u_rd.slot_head_q),
     .alloc_fire       (u_rd.alloc_fire),
     .alloc_idx        (u_rd.alloc_idx),
     .alloc_id         (u_rd.split_run_id),

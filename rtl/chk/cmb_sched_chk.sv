@@ -23,7 +23,13 @@ module cmb_sched_chk
     input logic             [MergeBufs-1:0]            dp_sched_mbuf_ready,
     input cmb_queue_entry_t [    Depth-1:0]            rq_entry,
     input cmb_queue_entry_t [    Depth-1:0]            wq_entry,
-    input logic             [    Depth-1:0][Depth-1:0] wq_older
+    input logic             [    Depth-1:0][Depth-1:0] wq_older,
+    input logic             [    Depth-1:0]            rq_free,
+    input logic             [    Depth-1:0]            wq_done,
+    input logic                                        rq_ins_valid,
+    input logic                                        wq_ins_valid,
+    input logic             [QueueIdxW-1:0]            rq_ins_idx,
+    input logic             [QueueIdxW-1:0]            wq_ins_idx
 );
 
   localparam int unsigned DepthW = $clog2(Depth);
@@ -122,6 +128,84 @@ module cmb_sched_chk
   a_latest_unique :
   assert property (@(posedge clk) disable iff (!rst_n) latest_unique);
 
+  // Releases hit held entries only
+  logic [Depth-1:0] rq_valid;
+  logic [Depth-1:0] wq_valid;
+
+  always_comb begin
+    for (int e = 0; e < Depth; e++) begin
+      rq_valid[e] = rq_entry[e].valid;
+      wq_valid[e] = wq_entry[e].valid;
+    end
+  end
+
+  a_rd_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (rq_free & ~rq_valid) == '0);
+  a_wr_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (wq_done & ~wq_valid) == '0);
+
+  // Reference insertion order: write w was queued before entry e was inserted
+  logic [Depth-1:0][Depth-1:0] wr_before_rd_q;
+  logic [Depth-1:0][Depth-1:0] wr_before_wr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_before_rd_q <= '0;
+      wr_before_wr_q <= '0;
+    end else begin
+      for (int e = 0; e < Depth; e++) begin
+        for (int w = 0; w < Depth; w++) begin
+          if (wq_done[w]) begin
+            wr_before_rd_q[e][w] <= 1'b0;
+            wr_before_wr_q[e][w] <= 1'b0;
+          end
+        end
+      end
+      if (rq_ins_valid) begin
+        for (int w = 0; w < Depth; w++) begin
+          wr_before_rd_q[rq_ins_idx[DepthW-1:0]][w] <= wq_valid[w] && !wq_done[w];
+        end
+      end
+      if (wq_ins_valid) begin
+        for (int w = 0; w < Depth; w++) begin
+          wr_before_wr_q[wq_ins_idx[DepthW-1:0]][w] <= wq_valid[w] && !wq_done[w];
+        end
+      end
+    end
+  end
+
+  // A dependency names an older queued write to the same line
+  logic rd_dep_ok;
+  logic wr_dep_ok;
+
+  function automatic logic same_line(cmb_line_req_t a, cmb_line_req_t b);
+    return a.bg == b.bg && a.ba == b.ba && a.row == b.row && a.col == b.col;
+  endfunction
+
+  always_comb begin
+    rd_dep_ok = 1'b1;
+    wr_dep_ok = 1'b1;
+    for (int e = 0; e < Depth; e++) begin
+      logic [DepthW-1:0] rdep;
+      logic [DepthW-1:0] wdep;
+      rdep = rq_entry[e].dep_idx[DepthW-1:0];
+      wdep = wq_entry[e].dep_idx[DepthW-1:0];
+      if (rq_valid[e] && rq_entry[e].dep_valid) begin
+        if (!wq_valid[rdep] || !wr_before_rd_q[e][rdep]) rd_dep_ok = 1'b0;
+        if (!same_line(rq_entry[e].req, wq_entry[rdep].req)) rd_dep_ok = 1'b0;
+      end
+      if (wq_valid[e] && wq_entry[e].dep_valid) begin
+        if (!wq_valid[wdep] || !wr_before_wr_q[e][wdep]) wr_dep_ok = 1'b0;
+        if (!same_line(wq_entry[e].req, wq_entry[wdep].req)) wr_dep_ok = 1'b0;
+      end
+    end
+  end
+
+  a_rd_dep_older_write :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_dep_ok);
+  a_wr_dep_older_write :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_dep_ok);
+
 endmodule
 
 bind cmb_sched cmb_sched_chk #(
@@ -142,5 +226,11 @@ bind cmb_sched cmb_sched_chk #(
     .dp_sched_mbuf_ready(dp_sched_mbuf_ready),
     .rq_entry           (rq_entry),
     .wq_entry           (wq_entry),
-    .wq_older           (u_wr_queue.older)
+    .wq_older           (u_wr_queue.older),
+    .rq_free            (rq_free),
+    .wq_done            (wq_done),
+    .rq_ins_valid       (rq_ins_valid),
+    .wq_ins_valid       (wq_ins_valid),
+    .rq_ins_idx         (rq_ins_idx),
+    .wq_ins_idx         (wq_ins_idx)
 );

@@ -1,0 +1,158 @@
+Design review findings
+======================
+
+The plan was reviewed twice before and during design work by reviewers who
+worked concrete cases through it. Each row gives the failing case as found,
+its severity, what was done about it, and the test or run that covers it now.
+Tests named ``top:<name>`` are top-level tests of ``make test-top`` and run on
+both builds, ``sched:<name>`` are cases of the scheduler testbench
+(``make test-sched``), ``ecc:`` the ECC testbench (``make test-ecc``) and
+``regs:`` the register test (``make test-regs``).
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - One port polls a row of a bank while another waits on a different row
+       of it. PRE goes only to a bank with no queued hits, so the miss waits
+       forever and an urgent refresh passes its limit.
+     - high
+     - Row-hit cap once an older miss or a refresh waits, none when urgent.
+       The in-order scheduler of this release serves the oldest entry first,
+       so younger hits never pass an older miss.
+     - ``sched:refresh`` (page-hit stream with refresh at its limit)
+   * - 2
+     - An urgent same-bank refresh and a stale ACT pick meet in one cycle, and
+       the packer places REF behind an ACT to a bank it covers.
+     - high
+     - Picks in one cycle are bank-disjoint, and the packer checks every
+       command against the placed ones and withholds what breaks a rule.
+     - ``sched:withhold``, ``sched:refresh``, slot packer checker assertions
+   * - 3
+     - Select, pack and timing update in one cycle need about 3.45 ns.
+     - high
+     - Three scheduler stages with masks over the two previous cycles.
+     - Not yet run. ``make synth`` timing has not been closed (see README).
+   * - 4
+     - Single-port return banks cap four-port streaming near 87%.
+     - high
+     - Two-line output buffer per port.
+     - ``top:perf_stream``
+   * - 5
+     - Same-bank refresh owed at a quarter of the DDR5 rate.
+     - high
+     - In same-bank mode each interval owes one REFsb to each bank index,
+       counted in whole rounds (see the second review, case 4).
+     - Not built yet. Same-bank refresh is a known issue.
+   * - 6
+     - A line links behind a slot that sends its last beat in the same cycle,
+       the slot is reused and two slots of one ID wait on each other.
+     - high
+     - The leaving slot is left out of the youngest match, and the head flag
+       is stored.
+     - ``make model`` (port model), ``top:same_id_reverse``, port checker
+       slot conservation and same-ID order assertions
+   * - 7
+     - A partial write whose merge read was poisoned is written back with
+       fresh check symbols.
+     - high
+     - Uncorrectable or poisoned merge reads both make the write poisoned.
+     - ``top:poison``
+   * - 8
+     - PREADY low until traffic is enabled, so firmware can never start.
+     - high
+     - APB works from the first cycle after reset.
+     - ``regs:first_cycle``, ``top:regs``
+   * - 9
+     - The fetch parity rule halved each subchannel's write rate.
+     - medium
+     - Subchannel s fetches port p when cycle + p + s is even.
+     - ``sched:random`` (parity checked on every WR), ``top:perf_mix``
+   * - 10
+     - With auto-precharge on the last hit, an idle read can never be a page
+       hit.
+     - medium
+     - Open-page policy with a page timeout, close-page by register.
+     - ``top:perf_latency``
+   * - 11
+     - Self-refresh cleared refresh debt it had not repaid.
+     - medium
+     - Debt and counter are frozen through self-refresh.
+     - Not built yet. Power states are a known issue.
+   * - 12
+     - The edge build cannot reach 65% of the channel peak.
+     - medium
+     - None needed. The targets are the server build's, and the edge build
+       reports against its two-port ceiling.
+     - ``top:perf_*`` on the edge build
+   * - 13
+     - Out-of-range writes landed on an in-range line with OKAY.
+     - medium
+     - Out-of-range write lines are dropped and the burst gets DECERR.
+     - ``top:out_of_range``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Younger partial writes to the open row take both merge buffers, an
+       older partial write to another row of the bank reopens its row and
+       waits for a buffer, and the younger writes can never finish.
+     - high
+     - Entries waiting for a merge buffer, merge data or a dependency are not
+       what ACT, hit-keeps-open and PRE decisions are based on.
+     - ``sched:merge2``
+   * - 2
+     - A steady write stream turns the scheduler back to writes every time
+       tWTR keeps reads from being eligible, so reads starve.
+     - high
+     - Turns ignore DRAM timing and count only requests free of dependency
+       and buffer waits. After a turn the direction holds until one of its
+       CAS commands issues.
+     - ``sched:random`` (no-progress watchdog)
+   * - 3
+     - The scoreboard's read rule accepted any earlier write to a byte, so a
+       lost write passed.
+     - high
+     - The per-byte rule now excludes writes superseded by a completed
+       later write before the read's AR.
+     - Reference model of ``make test-top``
+   * - 4
+     - Per-index same-bank refresh debt sends one index several REFsb before
+       another gets one, and rows miss refreshes.
+     - high
+     - Same-bank debt is kept in whole rounds of four REFsb with four done
+       flags, and no index gets a second REFsb before all four have had one.
+     - Not built yet (same-bank refresh is a known issue).
+   * - 5
+     - The controller is reset while the DIMM is in self-refresh, and the
+       recovery list sends commands to a sleeping device.
+     - high
+     - The recovery list begins with SRX and PDX, which an awake device
+       ignores, then waits tXS.
+     - ``top:reset_selfrefresh``
+   * - 6
+     - With a failed check-symbol device, a poisoned all-zero line reads as a
+       correctable error and returns OKAY.
+     - high
+     - A poisoned line is written as eight different fixed words chosen by an
+       exhaustive search, so no single stuck device makes the line correct.
+     - ``ecc:poison_device`` and the generator's exhaustive check

@@ -1,0 +1,379 @@
+Formal verification
+===================
+
+We prove the queues, the per-bank timing and the same-ID order of the port with
+SymbiYosys. Each proof wraps one unit (or the timing engine with the packer) in
+a small harness in ``formal/``. The harness drives the unit's inputs freely,
+constrains them with assumptions only where the unit's contract in the
+specification requires legal use, and keeps its own reference bookkeeping,
+which the unit's state and outputs are checked against. Expected values never
+come from the unit itself.
+
+The harnesses are read through ``read_slang``, so they use immediate assertions
+and assumptions. Every property also exists as concurrent SVA in the unit's
+bound checker (``rtl/chk``), where it runs in every Verilator simulation.
+
+``make formal`` runs every proof and prints ``formal: N passed, N failed``. A
+proof that errors, runs past five minutes or ends undecided counts as failed.
+``make formal-mutants`` applies one-line faults to copies of the RTL in the
+build folder and expects each proof to fail on its fault.
+
+Proofs
+------
+
+The run times are those measured by ``make formal`` on a shared machine with
+two cores or more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 14 20 10
+
+   * - Proof
+     - Instance
+     - Engine
+     - Bound
+     - Run time
+   * - txn_queue
+     - ``cmb_txn_queue``, depth 4, two request vectors
+     - abc pdr
+     - unbounded
+     - 4 s
+   * - sched
+     - ``cmb_sched`` with both queues at depth 4
+     - abc pdr
+     - unbounded
+     - 16 s
+   * - timing_bank
+     - ``cmb_bank_timing`` and ``cmb_slot_packer``, four banks in two bank groups
+     - smtbmc yices
+     - unbounded (k-induction, depth 8)
+     - 206 s
+   * - timing_group
+     - as timing_bank
+     - smtbmc yices
+     - unbounded (k-induction, depth 8)
+     - 25 s
+   * - axi_port_rd
+     - ``cmb_axi_port_rd`` with all 32 return slots, two IDs, two subchannels
+     - abc bmc3
+     - bounded, 12 cycles
+     - 37 s
+
+Transaction queue
+-----------------
+
+The queue runs at depth 4, which is enough for two insertions, a release and a
+reinsertion into the freed index to be in flight at once. The harness inserts
+only while an entry is free and releases only held entries, which is the
+scheduler's side of the contract. Dependency clears, row updates, merge buffer
+grants and the request vectors are free.
+
+The reference keeps its own valid bits, a copy of each inserted request and an
+insertion-order matrix (entry ``j`` was inserted while ``i`` was held).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Property
+     - Meaning
+     - Checker SVA (cmb_txn_queue_chk)
+   * - a_ins_into_free
+     - an insertion lands on an index the reference holds free
+     - a_ins_free
+   * - a_no_loss_no_dup
+     - the valid bits equal the reference, so an inserted entry stays until its release and leaves exactly then
+     - a_no_loss_no_dup
+   * - a_count
+     - the occupancy count equals the number of valid entries
+     - a_count
+   * - a_contents_kept
+     - a held entry keeps the request it was inserted with
+     - a_contents_kept
+   * - a_age_strict_total
+     - the age matrix is irreflexive, antisymmetric and total over valid entries
+     - a_age_order
+   * - a_age_transitive
+     - the age matrix is transitive over valid entries
+     - a_age_transitive
+   * - a_age_insertion_order
+     - the age matrix equals the reference insertion order
+     - a_age_insertion_order
+   * - a_oldest
+     - the oldest of a request vector is one requester with no older requester
+     - a_oldest
+
+Scheduler queues
+----------------
+
+The scheduler runs with both queues at depth 4. Insertions may be reads, full
+writes or partial writes (which insert their merge read as well), in two bank
+groups with one bank, one row bit and one column bit, so lines collide often.
+The harness keeps the arbiter's grant rule (room in the target queues). The
+packer model places any subset of the picks at any slot, so entries are freed
+and dependencies cleared at arbitrary times. Timing answers, open rows, refresh
+requests, the command-list hold, the tag FIFO and the merge buffer handshakes
+are free. Patrol scrub is not built yet, so its drop input is tied off. The
+configuration is constant (write delay 3, watermarks 3 and 1, starvation cap 2,
+hit cap 1, page timeout off).
+
+The reference records, for every entry, which write entries were already
+queued when it was inserted, and forgets a write when it is released.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Property
+     - Meaning
+     - Checker SVA (cmb_sched_chk)
+   * - a_rd_dep_older_write
+     - a read's dependency names a valid write to the same line that was queued before the read
+     - a_rd_dep_older_write, a_rd_dep
+   * - a_wr_dep_older_write
+     - a write's dependency names a valid older write to the same line
+     - a_wr_dep_older_write, a_wr_dep
+   * - a_rd_release_held
+     - a read entry is released only while it is held
+     - a_rd_release_held
+   * - a_wr_release_held
+     - a write entry is released only while it is held
+     - a_wr_release_held
+
+Per-bank timing
+---------------
+
+The timing engine and the packer run together, and their picks are free: a RD
+or WR with or without auto-precharge, an ACT, and a PRE or PREA, each valid or
+not, to any of four banks (bank groups 0 and 1, banks 0 and 1). The maintenance
+pick stays idle, so refresh, mode register and power commands are not covered
+here. Slot occupancies are chosen freely (0 to 3) at reset and then held.
+
+The timings are one fixed set, with every value different so that each rule
+can be the binding one. One ACT per cycle already spaces five ACTs by 32 tCK,
+so tFAW is set above that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 1 1 1 1 1 1 1 1 1 1 1 1 1 1 1
+
+   * - tRCD
+     - tRP
+     - tRAS
+     - tRC
+     - tRRD_S
+     - tRRD_L
+     - tCCD_S
+     - tCCD_L
+     - tWTR_S
+     - tWTR_L
+     - tFAW
+     - tRTP
+     - tWR
+     - tRTW
+     - CWL
+   * - 10
+     - 9
+     - 20
+     - 29
+     - 4
+     - 6
+     - 8
+     - 11
+     - 2
+     - 5
+     - 36
+     - 7
+     - 12
+     - 14
+     - 6
+
+The reference tracker keeps, per bank, the tCK from its last ACT, PRE, RD and
+WR to the first slot of the cycle as saturating counters, the ages of the last
+four ACTs, and the wait an auto-precharge leaves before the next ACT. A command
+placed in slot ``k`` is checked against every bank's counters plus ``k`` and
+against the commands placed earlier in the same cycle. The rules are those of
+the timing engine contract in the specification.
+
+The proof is split into two runs on the same harness, one for the per-bank
+rules and one for the bank group and subchannel rules. Both close by
+k-induction at depth 8, because a rule can only be broken by commands of the
+last six cycles. The auto-precharge wait needs one helper invariant
+(a_tracker_bound), which caps the tracker's wait at the longest CAS recovery
+plus tRP. Yosys turns the case tables of both units into ROMs, which
+k-induction would treat as free state, so the scripts map them to logic first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 8 24
+
+   * - Property
+     - Rule checked when a command reaches ``pack_issue_s3``
+     - Run
+     - Checker SVA (cmb_bank_timing_chk)
+   * - a_trcd
+     - RD or WR at least tRCD after the bank's ACT
+     - bank
+     - a_trcd
+   * - a_trp
+     - ACT at least tRP after the bank's PRE or PREA
+     - bank
+     - a_trp
+   * - a_tras
+     - PRE or PREA at least tRAS after the bank's ACT
+     - bank
+     - a_tras
+   * - a_trc
+     - ACT at least tRC after the bank's ACT
+     - bank
+     - a_trc
+   * - a_trtp
+     - PRE or PREA at least tRTP after the bank's RD
+     - bank
+     - a_trtp
+   * - a_twr
+     - PRE or PREA at least CWL+8+tWR after the bank's WR
+     - bank
+     - a_twr
+   * - a_auto_precharge
+     - ACT at least tRP after the close of an auto-precharge
+     - bank
+     - a_auto_precharge
+   * - a_tracker_bound
+     - helper invariant of the tracker
+     - bank
+     - none (harness only)
+   * - a_trrd_l
+     - ACT at least tRRD_L after an ACT to another bank of its group
+     - group
+     - a_trrd_l
+   * - a_trrd_s
+     - ACT at least tRRD_S after an ACT in another group
+     - group
+     - a_trrd_s
+   * - a_tccd_l
+     - RD after RD and WR after WR at least tCCD_L apart in the same group
+     - group
+     - a_tccd_l
+   * - a_tccd_s
+     - the same, tCCD_S in another group
+     - group
+     - a_tccd_s
+   * - a_twtr_l
+     - RD at least CWL+8+tWTR_L after a WR in the same group
+     - group
+     - a_twtr_l
+   * - a_twtr_s
+     - RD at least CWL+8+tWTR_S after a WR in another group
+     - group
+     - a_twtr_s
+   * - a_trtw
+     - WR at least tRTW after any RD
+     - group
+     - a_trtw
+   * - a_tfaw
+     - an ACT at least tFAW after the fourth ACT before it
+     - group
+     - a_tfaw
+
+The checker version tracks all 32 banks, PRESB as well, and reads the
+programmed timings, so it applies to every simulation.
+
+Same-ID order in the port
+-------------------------
+
+The read side of the port is proved with all 32 return slots, because the slot
+count is the package constant ``ReturnSlots``. AR bursts are full width INCR,
+one or two lines long, with ID 0 or 1, in line addresses 0 to 31. Line bit 0
+selects the subchannel and lines from 16 up are out of range, so their slots
+complete at once with DECERR. The subchannel model pops line requests whenever
+it chooses and returns each popped line on its own subchannel at any later
+time, in any order between lines. R ready is free. The return banks hold only
+line data, which plays no part in ordering, so they are cut out of the model
+and their read data is left free.
+
+Two one-line bursts of the same ID are tracked. The first (A) has line bits 3:2
+equal to 01 and the second (B), accepted after A, has 10, and no other burst
+uses these bits. The mapper places those bits in the row, so the subchannel
+model knows A's and B's lines when it pops them and returns them with SLVERR
+and EXOKAY respectively, which then mark their R beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Property
+     - Meaning
+     - Checker SVA (cmb_axi_port_chk)
+   * - a_same_id_order
+     - no beat of B leaves on R before the last beat of A
+     - a_same_id_order (a line leaves its slot only when no older line of its ID is held)
+   * - a_marked_id
+     - A's and B's beats carry their own ID
+     - a_alloc_id
+   * - a_one_head
+     - every ID with held slots has exactly one head slot
+     - a_one_head
+
+a_one_head is the property that catches the slot-leaving-while-linking race.
+If a new line links behind a slot that leaves in the same cycle, its ID is left
+without a head and its lines never leave.
+
+This proof is bounded to 12 cycles, short of the 20 we aimed for. With abc
+bmc3 the twelfth cycle takes about 25 s on an idle machine and the thirteenth
+took six minutes. Yices and Boolector under smtbmc were slower, abc pdr did not
+converge, and a build with four return slots hit the same wall at the same
+cycle, so the limit comes from the interleavings of the ID chains rather than
+from the slot count. Twelve cycles cover reset, both bursts, linking, both
+return orders, a slot leaving while a new line links and the first R beats of
+B.
+
+Mutation check
+--------------
+
+``make formal-mutants`` applies each fault below to a copy of the RTL in the
+build folder and runs its proof, which must fail. The faults are listed in
+``formal/cmb_formal_mutants.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 40 26
+
+   * - Proof
+     - File
+     - Fault
+     - Result
+   * - txn_queue
+     - cmb_txn_queue.sv
+     - a new entry is marked older than the entries at higher indices
+     - fails a_age_insertion_order (3 s)
+   * - sched
+     - cmb_sched.sv
+     - the hazard compare no longer skips a write issuing in the same cycle
+     - fails a_rd_dep_older_write or a_wr_dep_older_write, whichever the engine reaches first (15 s)
+   * - timing_bank
+     - cmb_bank_timing.sv
+     - ACT to PRE uses tRCD instead of tRAS
+     - fails a_tras (10 s)
+   * - timing_group
+     - cmb_bank_timing.sv
+     - the tFAW window is left out of the ACT legality
+     - fails a_tfaw (17 s)
+   * - axi_port_rd
+     - cmb_axi_port_rd.sv
+     - a slot leaving this cycle is not excluded from the link match
+     - fails a_one_head at step 6 (17 s)
+   * - axi_port_rd
+     - cmb_axi_port_rd.sv
+     - a returning line goes straight to the output buffer without heading its chain
+     - fails a_one_head at step 8 (18 s), and a_same_id_order at step 8 when a_one_head is removed
+
+Not covered
+-----------
+
+- Refresh, RFM, mode register and power commands in the timing proofs (the
+  maintenance pick is idle), and timings other than the fixed set. A run with
+  every timing free up to 15 tCK (harness parameter ``FreeTiming``) did not
+  close within seven minutes.
+- Patrol scrub drops in the scheduler proof, because scrub is not built yet.
+- Same-ID order beyond 12 cycles (see above), and more than two IDs.

@@ -1,0 +1,22 @@
+# Port read side with its 32 return slots: same-ID order and one head per ID, bounded to 12 cycles
+[options]
+mode bmc
+depth 12
+
+[engines]
+abc bmc3
+
+[script]
+read_slang --top cmb_axi_port_rd_prove cmb_pkg.sv cmb_ram_sp.sv cmb_line_fifo.sv cmb_burst_split.sv cmb_addr_map.sv cmb_axi_port_rd.sv cmb_axi_port_rd_prove.sv
+prep -top cmb_axi_port_rd_prove -flatten
+# Line data plays no part in ordering, so the return banks are cut out and their read data left free
+delete t:$mem_v2 r:WIDTH=512 %i
+
+[files]
+../rtl/cmb_pkg.sv
+../rtl/cmb_ram_sp.sv
+../rtl/cmb_line_fifo.sv
+../rtl/cmb_burst_split.sv
+../rtl/cmb_addr_map.sv
+../rtl/cmb_axi_port_rd.sv
+cmb_axi_port_rd_prove.sv

@@ -1,0 +1,20 @@
+# Timing engine and packer against a reference tracker, fixed timing set, per-bank rules (tRCD, tRP, tRAS, tRC, tRTP, tWR, auto-precharge) (unbounded, k-induction at depth 8)
+[options]
+mode prove
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top cmb_timing_prove cmb_pkg.sv cmb_bank_timing.sv cmb_slot_packer.sv cmb_timing_prove.sv
+prep -top cmb_timing_prove
+# Case tables become ROMs, which k-induction would read as free state
+memory_map
+delete c:a_trrd_l c:a_trrd_s c:a_tccd_l c:a_tccd_s c:a_twtr_l c:a_twtr_s c:a_trtw c:a_tfaw
+
+[files]
+../rtl/cmb_pkg.sv
+../rtl/cmb_bank_timing.sv
+../rtl/cmb_slot_packer.sv
+cmb_timing_prove.sv

@@ -1,0 +1,20 @@
+# Timing engine and packer against a reference tracker, fixed timing set, bank group and subchannel rules (tRRD, tCCD, tWTR, tRTW, tFAW) (unbounded, k-induction at depth 8)
+[options]
+mode prove
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top cmb_timing_prove cmb_pkg.sv cmb_bank_timing.sv cmb_slot_packer.sv cmb_timing_prove.sv
+prep -top cmb_timing_prove
+# Case tables become ROMs, which k-induction would read as free state
+memory_map
+delete c:a_trcd c:a_trp c:a_tras c:a_trc c:a_trtp c:a_twr c:a_auto_precharge c:a_tracker_bound
+
+[files]
+../rtl/cmb_pkg.sv
+../rtl/cmb_bank_timing.sv
+../rtl/cmb_slot_packer.sv
+cmb_timing_prove.sv

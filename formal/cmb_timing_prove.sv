@@ -1,0 +1,363 @@
+// Formal harness of the timing engine and slot packer against a reference tracker
+module cmb_timing_prove
+  import cmb_pkg::*;
+#(
+    parameter bit          FreeTiming = 1'b0,
+    parameter int unsigned MaxTck     = 15
+) (
+    input logic clk,
+
+    input logic            [NumPicks-1:0] pick_valid,
+    input logic            [NumPicks-1:0] pick_bg,
+    input logic            [NumPicks-1:0] pick_ba,
+    input logic            [NumPicks-1:0] pick_ap,
+    input logic                           cas_write,
+    input logic                           pre_all,
+    input cmb_timing_cfg_t                tim_in,
+    input logic            [         1:0] occ_in    [4]
+);
+
+  localparam int unsigned Banks = 4;
+  localparam int unsigned SinceW = 7;
+  localparam logic [SinceW-1:0] Saturated = '1;
+
+  typedef logic [SinceW-1:0] since_t;
+  typedef logic [SinceW+1:0] span_t;
+
+  // Reset in the first cycle only
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  // Occupancies, and the timings when FreeTiming is set, are chosen at reset and held
+  cmb_timing_cfg_t tim_q;
+  logic [1:0] occ_q[4];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tim_q <= tim_in;
+      occ_q <= occ_in;
+    end
+  end
+
+  always_comb begin
+    if (FreeTiming) begin
+      assume (tim_q.rcd <= TckW'(MaxTck));
+      assume (tim_q.rp <= TckW'(MaxTck));
+      assume (tim_q.ras <= TckW'(MaxTck));
+      assume (tim_q.rc <= TckW'(MaxTck));
+      assume (tim_q.rrd_s <= TckW'(MaxTck));
+      assume (tim_q.rrd_l <= TckW'(MaxTck));
+      assume (tim_q.ccd_s <= TckW'(MaxTck));
+      assume (tim_q.ccd_l <= TckW'(MaxTck));
+      assume (tim_q.wtr_s <= TckW'(MaxTck));
+      assume (tim_q.wtr_l <= TckW'(MaxTck));
+      assume (tim_q.faw <= TckW'(MaxTck));
+      assume (tim_q.rtp <= TckW'(MaxTck));
+      assume (tim_q.wr <= TckW'(MaxTck));
+      assume (tim_q.rtw <= TckW'(MaxTck));
+      assume (tim_q.cwl <= TckW'(MaxTck));
+    end
+  end
+
+  // Fixed set: every value differs, so each rule can be the binding one. One
+  // ACT per cycle already spaces five ACTs by 32 tCK, so tFAW is set above that.
+  function automatic cmb_timing_cfg_t fixed_timing();
+    cmb_timing_cfg_t t;
+    t       = '0;
+    t.rcd   = TckW'(10);
+    t.rp    = TckW'(9);
+    t.ras   = TckW'(20);
+    t.rc    = TckW'(29);
+    t.rrd_s = TckW'(4);
+    t.rrd_l = TckW'(6);
+    t.ccd_s = TckW'(8);
+    t.ccd_l = TckW'(11);
+    t.wtr_s = TckW'(2);
+    t.wtr_l = TckW'(5);
+    t.faw   = TckW'(36);
+    t.rtp   = TckW'(7);
+    t.wr    = TckW'(12);
+    t.rtw   = TckW'(14);
+    t.cwl   = TckW'(6);
+    return t;
+  endfunction
+
+  cmb_timing_cfg_t tim;
+
+  assign tim = FreeTiming ? tim_q : fixed_timing();
+
+  cmb_cfg_t cfg;
+
+  always_comb begin
+    cfg               = '0;
+    cfg.tim           = tim;
+    cfg.tim.rfc_ab    = '0;
+    cfg.tim.rfc_sb    = '0;
+    cfg.tim.xs        = '0;
+    cfg.tim.xp        = '0;
+    cfg.occ[CMD_RD]   = OccW'(occ_q[0]);
+    cfg.occ[CMD_WR]   = OccW'(occ_q[0]);
+    cfg.occ[CMD_ACT]  = OccW'(occ_q[1]);
+    cfg.occ[CMD_PRE]  = OccW'(occ_q[2]);
+    cfg.occ[CMD_PREA] = OccW'(occ_q[3]);
+  end
+
+  // Free picks over two bank groups of two banks: RD or WR, ACT, PRE or PREA
+  cmb_slot_t [NumPicks-1:0] pick;
+
+  always_comb begin
+    pick = '0;
+    for (int p = 0; p < NumPicks; p++) begin
+      pick[p].valid = pick_valid[p];
+      pick[p].bg    = BgW'(pick_bg[p]);
+      pick[p].ba    = BaW'(pick_ba[p]);
+    end
+    pick[PICK_CAS].cmd   = cas_write ? CMD_WR : CMD_RD;
+    pick[PICK_CAS].ap    = pick_ap[PICK_CAS];
+    pick[PICK_ACT].cmd   = CMD_ACT;
+    pick[PICK_PRE].cmd   = pre_all ? CMD_PREA : CMD_PRE;
+    pick[PICK_MAINT].valid = 1'b0;
+  end
+
+  cmb_slot_t       [NumPicks-1:0]      query;
+  logic            [NumPicks-1:0][3:0] earliest;
+  cmb_issue_t      [NumPicks-1:0]      issue;
+  cmb_slot_vec_t                       phy_slot;
+  cmb_bank_ready_t                     ready;
+  cmb_open_row_t                       open_row;
+
+  cmb_slot_packer u_packer (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg                    (cfg),
+      .sched_pack_pick_s3     (pick),
+      .pack_timing_query_s3   (query),
+      .timing_pack_earliest_s3(earliest),
+      .pack_issue_s3          (issue),
+      .phy_slot_q             (phy_slot)
+  );
+
+  cmb_bank_timing u_timing (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg                    (cfg),
+      .pack_issue_s3          (issue),
+      .timing_sched_ready     (ready),
+      .timing_sched_open_row  (open_row),
+      .pack_timing_query_s3   (query),
+      .timing_pack_earliest_s3(earliest)
+  );
+
+  // Reference tracker: tCK from each bank's last ACT, PRE, RD and WR to the
+  // first slot of this cycle, saturating, plus the ACT window and the wait an
+  // auto-precharge leaves before the next ACT.
+  since_t [Banks-1:0] since_act_q;
+  since_t [Banks-1:0] since_pre_q;
+  since_t [Banks-1:0] since_rd_q;
+  since_t [Banks-1:0] since_wr_q;
+  since_t [      3:0] window_q;
+  since_t [Banks-1:0] ap_wait_q;
+
+  function automatic since_t age(since_t since);
+    return (since > Saturated - since_t'(SlotsPerCycle)) ? Saturated : since + since_t'(SlotsPerCycle);
+  endfunction
+
+  function automatic since_t drain(span_t left);
+    return (left > span_t'(SlotsPerCycle)) ? since_t'(left - span_t'(SlotsPerCycle)) : '0;
+  endfunction
+
+  // Placed commands
+  logic [NumPicks-1:0]               is_act;
+  logic [NumPicks-1:0]               is_rd;
+  logic [NumPicks-1:0]               is_wr;
+  logic [NumPicks-1:0][   Banks-1:0] pre_banks;
+  logic [NumPicks-1:0][         1:0] bank;
+  logic [NumPicks-1:0][SlotIdxW-1:0] slot;
+
+  always_comb begin
+    for (int i = 0; i < NumPicks; i++) begin
+      is_act[i] = issue[i].valid && issue[i].cmd == CMD_ACT;
+      is_rd[i] = issue[i].valid && issue[i].cmd == CMD_RD;
+      is_wr[i] = issue[i].valid && issue[i].cmd == CMD_WR;
+      bank[i] = {issue[i].bg[0], issue[i].ba[0]};
+      slot[i] = issue[i].slot;
+      pre_banks[i] = '0;
+      if (issue[i].valid && issue[i].cmd == CMD_PREA) pre_banks[i] = '1;
+      if (issue[i].valid && issue[i].cmd == CMD_PRE) pre_banks[i][bank[i]] = 1'b1;
+    end
+  end
+
+  // Elapsed tCK from the last command of a kind in bank b to slot k
+  localparam int unsigned KindAct = 0;
+  localparam int unsigned KindPre = 1;
+  localparam int unsigned KindRd = 2;
+  localparam int unsigned KindWr = 3;
+
+  span_t [3:0][Banks-1:0][SlotsPerCycle-1:0] elapsed;
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      for (int k = 0; k < SlotsPerCycle; k++) begin
+        elapsed[KindAct][b][k] = span_t'(since_act_q[b]) + span_t'(k);
+        elapsed[KindPre][b][k] = span_t'(since_pre_q[b]) + span_t'(k);
+        elapsed[KindRd][b][k]  = span_t'(since_rd_q[b]) + span_t'(k);
+        elapsed[KindWr][b][k]  = span_t'(since_wr_q[b]) + span_t'(k);
+        for (int j = 0; j < NumPicks; j++) begin
+          if (int'(slot[j]) < k) begin
+            if (is_act[j] && int'(bank[j]) == b)
+              elapsed[KindAct][b][k] = span_t'(k - int'(slot[j]));
+            if (pre_banks[j][b]) elapsed[KindPre][b][k] = span_t'(k - int'(slot[j]));
+            if (is_rd[j] && int'(bank[j]) == b) elapsed[KindRd][b][k] = span_t'(k - int'(slot[j]));
+            if (is_wr[j] && int'(bank[j]) == b) elapsed[KindWr][b][k] = span_t'(k - int'(slot[j]));
+          end
+        end
+      end
+    end
+  end
+
+  span_t write_recovery;
+  span_t write_to_read_l;
+  span_t write_to_read_s;
+
+  assign write_recovery  = span_t'(tim.cwl) + span_t'(BurstTck) + span_t'(tim.wr);
+  assign write_to_read_l = span_t'(tim.cwl) + span_t'(BurstTck) + span_t'(tim.wtr_l);
+  assign write_to_read_s = span_t'(tim.cwl) + span_t'(BurstTck) + span_t'(tim.wtr_s);
+
+  // Checks of every placed command
+  logic ok_rcd, ok_rp, ok_ras, ok_rc, ok_rrd_l, ok_rrd_s, ok_ccd_l, ok_ccd_s;
+  logic ok_wtr_l, ok_wtr_s, ok_rtw, ok_rtp, ok_wr, ok_faw, ok_ap;
+
+  always_comb begin
+    {ok_rcd, ok_rp, ok_ras, ok_rc, ok_rrd_l, ok_rrd_s, ok_ccd_l, ok_ccd_s} = '1;
+    {ok_wtr_l, ok_wtr_s, ok_rtw, ok_rtp, ok_wr, ok_faw, ok_ap} = '1;
+    for (int i = 0; i < NumPicks; i++) begin
+      int k;
+      k = int'(slot[i]);
+      for (int b = 0; b < Banks; b++) begin
+        logic same_bank;
+        logic same_group;
+        same_bank  = int'(bank[i]) == b;
+        same_group = bank[i][1] == 1'(b >> 1);
+
+        if (is_act[i]) begin
+          if (same_bank && elapsed[KindAct][b][k] < span_t'(tim.rc)) ok_rc = 1'b0;
+          if (same_bank && elapsed[KindPre][b][k] < span_t'(tim.rp)) ok_rp = 1'b0;
+          if (same_bank && span_t'(ap_wait_q[b]) > span_t'(k)) ok_ap = 1'b0;
+          if (!same_bank && same_group && elapsed[KindAct][b][k] < span_t'(tim.rrd_l))
+            ok_rrd_l = 1'b0;
+          if (!same_group && elapsed[KindAct][b][k] < span_t'(tim.rrd_s)) ok_rrd_s = 1'b0;
+        end
+
+        if (is_rd[i] || is_wr[i]) begin
+          if (same_bank && elapsed[KindAct][b][k] < span_t'(tim.rcd)) ok_rcd = 1'b0;
+        end
+
+        if (is_rd[i]) begin
+          if (same_group && elapsed[KindRd][b][k] < span_t'(tim.ccd_l)) ok_ccd_l = 1'b0;
+          if (!same_group && elapsed[KindRd][b][k] < span_t'(tim.ccd_s)) ok_ccd_s = 1'b0;
+          if (same_group && elapsed[KindWr][b][k] < write_to_read_l) ok_wtr_l = 1'b0;
+          if (!same_group && elapsed[KindWr][b][k] < write_to_read_s) ok_wtr_s = 1'b0;
+        end
+
+        if (is_wr[i]) begin
+          if (same_group && elapsed[KindWr][b][k] < span_t'(tim.ccd_l)) ok_ccd_l = 1'b0;
+          if (!same_group && elapsed[KindWr][b][k] < span_t'(tim.ccd_s)) ok_ccd_s = 1'b0;
+          if (elapsed[KindRd][b][k] < span_t'(tim.rtw)) ok_rtw = 1'b0;
+        end
+
+        if (pre_banks[i][b]) begin
+          if (elapsed[KindAct][b][k] < span_t'(tim.ras)) ok_ras = 1'b0;
+          if (elapsed[KindRd][b][k] < span_t'(tim.rtp)) ok_rtp = 1'b0;
+          if (elapsed[KindWr][b][k] < write_recovery) ok_wr = 1'b0;
+        end
+      end
+
+      // Five ACTs span at least tFAW
+      if (is_act[i] && span_t'(window_q[3]) + span_t'(k) < span_t'(tim.faw)) ok_faw = 1'b0;
+    end
+  end
+
+  // The auto-precharge wait never exceeds CAS recovery plus tRP, which keeps
+  // k-induction from starting in a wait that could not have been reached
+  logic  ap_bound_ok;
+  span_t ap_limit;
+
+  always_comb begin
+    ap_limit = span_t'(SlotsPerCycle - 1) +
+        ((span_t'(tim.rtp) > write_recovery) ? span_t'(tim.rtp) : write_recovery);
+    if (span_t'(tim.ras) > ap_limit) ap_limit = span_t'(tim.ras);
+    ap_limit = ap_limit + span_t'(tim.rp) - span_t'(SlotsPerCycle);
+    ap_bound_ok = 1'b1;
+    for (int b = 0; b < Banks; b++) begin
+      if (span_t'(ap_wait_q[b]) > ap_limit) ap_bound_ok = 1'b0;
+    end
+  end
+
+  // Tracker update at the end of the cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_act_q <= {Banks{Saturated}};
+      since_pre_q <= {Banks{Saturated}};
+      since_rd_q  <= {Banks{Saturated}};
+      since_wr_q  <= {Banks{Saturated}};
+      window_q    <= {4{Saturated}};
+      ap_wait_q   <= '0;
+    end else begin
+      for (int b = 0; b < Banks; b++) begin
+        since_act_q[b] <= age(since_act_q[b]);
+        since_pre_q[b] <= age(since_pre_q[b]);
+        since_rd_q[b]  <= age(since_rd_q[b]);
+        since_wr_q[b]  <= age(since_wr_q[b]);
+        ap_wait_q[b]   <= drain(span_t'(ap_wait_q[b]));
+      end
+      window_q <= {age(window_q[3]), age(window_q[2]), age(window_q[1]), age(window_q[0])};
+      for (int i = 0; i < NumPicks; i++) begin
+        since_t after;
+        after = since_t'(SlotsPerCycle) - since_t'(slot[i]);
+        if (is_act[i]) begin
+          since_act_q[bank[i]] <= after;
+          window_q <= {age(window_q[2]), age(window_q[1]), age(window_q[0]), after};
+        end
+        if (is_rd[i]) since_rd_q[bank[i]] <= after;
+        if (is_wr[i]) since_wr_q[bank[i]] <= after;
+        for (int b = 0; b < Banks; b++) if (pre_banks[i][b]) since_pre_q[b] <= after;
+
+        // Auto-precharge closes the bank at the later of its CAS recovery and tRAS
+        if ((is_rd[i] || is_wr[i]) && issue[i].ap) begin
+          span_t close_at;
+          span_t ras_left;
+          close_at = span_t'(slot[i]) + (is_rd[i] ? span_t'(tim.rtp) : write_recovery);
+          ras_left = (span_t'(since_act_q[bank[i]]) < span_t'(tim.ras)) ?
+              span_t'(tim.ras) - span_t'(since_act_q[bank[i]]) : '0;
+          if (ras_left > close_at) close_at = ras_left;
+          close_at = close_at + span_t'(tim.rp);
+          if (close_at < span_t'(ap_wait_q[bank[i]])) close_at = span_t'(ap_wait_q[bank[i]]);
+          ap_wait_q[bank[i]] <= drain(close_at);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_trcd : assert (ok_rcd);
+      a_trp : assert (ok_rp);
+      a_tras : assert (ok_ras);
+      a_trc : assert (ok_rc);
+      a_trrd_l : assert (ok_rrd_l);
+      a_trrd_s : assert (ok_rrd_s);
+      a_tccd_l : assert (ok_ccd_l);
+      a_tccd_s : assert (ok_ccd_s);
+      a_twtr_l : assert (ok_wtr_l);
+      a_twtr_s : assert (ok_wtr_s);
+      a_trtw : assert (ok_rtw);
+      a_trtp : assert (ok_rtp);
+      a_twr : assert (ok_wr);
+      a_tfaw : assert (ok_faw);
+      a_auto_precharge : assert (ok_ap);
+      a_tracker_bound : assert (ap_bound_ok);
+    end
+  end
+
+endmodule

@@ -1,0 +1,60 @@
+# SymbiYosys proofs (make formal) and their mutation sanity checks (make formal-mutants)
+
+TOP          ?= $(CURDIR)
+BUILD        ?= $(TOP)/build
+SBY          ?= sby
+FORMAL_BUILD ?= $(BUILD)/formal
+FORMAL_LIMIT ?= 300
+
+FORMAL_PROOFS := txn_queue sched timing_bank timing_group axi_port_rd
+
+# One-line faults, one per proof
+FORMAL_MUTANTS ?= $(TOP)/formal/cmb_formal_mutants.txt
+
+.PHONY: formal formal-mutants
+
+# A proof passes only when SymbiYosys reports PASS within the limit
+formal:
+	@mkdir -p $(FORMAL_BUILD)
+	@pass=0; fail=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  start=$$(date +%s); \
+	  (cd $(TOP)/formal && timeout $(FORMAL_LIMIT) $(SBY) -f -d $(FORMAL_BUILD)/$$proof cmb_$$proof.sby) \
+	    > $(FORMAL_BUILD)/$$proof.log 2>&1; \
+	  took=$$(( $$(date +%s) - start )); \
+	  if grep -q 'DONE (PASS' $(FORMAL_BUILD)/$$proof.log; then \
+	    pass=$$((pass + 1)); echo "PASS $$proof ($$took s)"; \
+	  else \
+	    fail=$$((fail + 1)); echo "FAIL $$proof ($$took s)"; \
+	    grep -m 5 -E 'Assert failed|failed assertion|ERROR|DONE' $(FORMAL_BUILD)/$$proof.log; \
+	  fi; \
+	done; \
+	echo "formal: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+# Each fault is applied to a copy of the RTL, and its proof must fail on it
+formal-mutants:
+	@mkdir -p $(FORMAL_BUILD)/mutants
+	@caught=0; missed=0; count=0; \
+	while IFS='|' read -r proof file expr; do \
+	  case "$$proof" in ''|'#'*) continue ;; esac; \
+	  count=$$((count + 1)); \
+	  dir=$(FORMAL_BUILD)/mutants/$$count.$$proof; mkdir -p $$dir; \
+	  sed -e "$$expr" $(TOP)/rtl/$$file > $$dir/$$file; \
+	  if cmp -s $(TOP)/rtl/$$file $$dir/$$file; then \
+	    missed=$$((missed + 1)); echo "MISSED $$proof: the fault does not apply to $$file"; continue; \
+	  fi; \
+	  sed -e "s#^../rtl/$$file\$$#$$dir/$$file#" $(TOP)/formal/cmb_$$proof.sby > $$dir/cmb_$$proof.sby; \
+	  start=$$(date +%s); \
+	  (cd $(TOP)/formal && timeout $(FORMAL_LIMIT) $(SBY) -f -d $$dir/run $$dir/cmb_$$proof.sby) \
+	    > $$dir.log 2>&1 < /dev/null; \
+	  took=$$(( $$(date +%s) - start )); \
+	  if grep -q 'DONE (FAIL' $$dir.log; then \
+	    caught=$$((caught + 1)); \
+	    echo "CAUGHT $$proof ($$took s): $$(grep -m 1 -oE 'Assert failed in [^ ]+ [a-z_0-9]+|failed assertion [^ ]+' $$dir.log)"; \
+	  else \
+	    missed=$$((missed + 1)); echo "MISSED $$proof ($$took s)"; \
+	  fi; \
+	done < $(FORMAL_MUTANTS); \
+	echo "formal-mutants: $$caught caught, $$missed missed"; \
+	[ $$missed -eq 0 ]

@@ -1,0 +1,26 @@
+# OpenROAD flow configuration of Cumbrae-DDRC on ASAP7 (CMB_BUILD = server or edge)
+export DESIGN_NAME     = cmb_ddrc
+export DESIGN_NICKNAME = cmb_ddrc_$(CMB_BUILD)
+export PLATFORM        = asap7
+
+export VERILOG_FILES      = $(addprefix $(CMB_TOP)/,$(shell cat $(CMB_TOP)/rtl/cmb_ddrc_$(CMB_BUILD).f))
+export VERILOG_DEFINES    = -D CMB_USE_MACROS
+export VERILOG_TOP_PARAMS = Edge $(if $(filter edge,$(CMB_BUILD)),1,0)
+export SDC_FILE           = $(CMB_TOP)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE     =
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export CORNER          = WC
+export CORNERS         = WC BC
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.55

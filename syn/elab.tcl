@@ -1,0 +1,24 @@
+# Elaboration check of one build: yosys -c syn/elab.tcl -- server|edge
+yosys -import
+
+set build [lindex $argv 0]
+if {$build eq "edge"} {
+  set edge 1
+} elseif {$build eq "server"} {
+  set edge 0
+} else {
+  error "build must be server or edge"
+}
+
+read_slang -G Edge=$edge --top cmb_ddrc -f rtl/cmb_ddrc_$build.f
+hierarchy -check -top cmb_ddrc
+yosys proc
+opt_clean
+
+# Any latch left by proc is a coding fault
+select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+
+# Undriven and multiply driven nets and combinational loops are errors
+check -assert -noinit
+
+log "ELAB PASS $build"
