@@ -24,7 +24,26 @@ enum {
   OBS_CMD_OUTSIDE_HOLD = 4,
   OBS_HOLD_CYCLES = 5,
   OBS_CMD_FIELDS = 16, /* + 8 * subchannel + n */
-  OBS_CMD_ADDR = 48    /* + 8 * subchannel + n */
+  OBS_CMD_ADDR = 48,   /* + 8 * subchannel + n */
+  OBS_CFG = 80         /* + configuration field, see check_config_fields */
+};
+
+/* Configuration fields the testbench reads from the block's cfg output */
+enum {
+  CFG_WQ_HIGH = 0,
+  CFG_WQ_LOW = 1,
+  CFG_STARVE_CAP = 2,
+  CFG_PAGE_TIMEOUT = 3,
+  CFG_HIT_CAP = 4,
+  CFG_PAGE_CLOSE = 5,
+  CFG_REF_ENABLE = 6,
+  CFG_REF_POSTPONE = 7,
+  CFG_REF_PULLIN = 8,
+  CFG_REF_INTERVAL = 9,
+  CFG_RD_LAT = 10,
+  CFG_WR_DLY = 11,
+  CFG_CAPACITY = 12,
+  CFG_FIELDS = 13
 };
 
 /* Refresh debt and idle levels the testbench drives, or those of the idle
@@ -271,6 +290,30 @@ static void check_unmapped(void) {
 static unsigned list_pattern0(unsigned i) { return (i * 0x9E3779B1u) ^ 0x5A5A0000u; }
 static unsigned list_pattern1(unsigned i) { return (i * 0x85EBCA77u) ^ 0x0001A5A5u; }
 
+/* The configuration the units see must follow the registers, including the
+   top bit of every field, so all-ones and all-zeros values are written. */
+static void check_config_fields(void) {
+  static const unsigned ones[CFG_FIELDS] = {
+      0x3Fu, 0x3Fu, 0xFFu, 0xFFFFu, 0xFFu, 1u, 1u, 0xFu, 0xFu, 0xFFFFu, 0x3Fu, 0x3Fu, 0x7FFFFFFFu};
+  int pass;
+  for (pass = 0; pass < 2; pass++) {
+    unsigned all = pass == 0 ? 0xFFFFFFFFu : 0u;
+    int f;
+    wr(CMB_REG_SCHED, all, "config SCHED");
+    wr(CMB_REG_PAGE, all, "config PAGE");
+    wr(CMB_REG_REFRESH, all, "config REFRESH");
+    wr(CMB_REG_REF_INTERVAL, all, "config REF_INTERVAL");
+    wr(CMB_REG_PHY_DLY, all, "config PHY_DLY");
+    wr(CMB_REG_CAPACITY, all, "config CAPACITY");
+    for (f = 0; f < CFG_FIELDS; f++) {
+      char what[64];
+      snprintf(what, sizeof(what), "config field %d %s", f, pass == 0 ? "ones" : "zeros");
+      observe(OBS_CFG + f, pass == 0 ? ones[f] : 0u, what);
+    }
+  }
+  wr(CMB_REG_REFRESH, 0u, "config REFRESH off");
+}
+
 static void check_list_window(void) {
   char what[64];
   unsigned i;
@@ -442,6 +485,7 @@ void fw_init(int edge, int whole_top) {
       edge ? CMB_ID_RESET_EDGE : CMB_ID_RESET_SERVER;
   check_reset_values("power-on");
   check_read_write();
+  if (!tb_whole_top) check_config_fields();
   check_unmapped();
   check_list_window();
   check_list_run();

@@ -25,6 +25,7 @@ module regs_tb
   localparam int ObsHoldCycles = 5;
   localparam int ObsCmdFields = 16;
   localparam int ObsCmdAddr = 48;
+  localparam int ObsCfg = 80;
 
   localparam int unsigned CmdLog = 8;
 
@@ -398,7 +399,22 @@ module regs_tb
     if ((which >= ObsCmdAddr) && (which < ObsCmdAddr + 8 * NumSc)) begin
       return int'(cmd_addr[(which-ObsCmdAddr)/8][(which-ObsCmdAddr)%8]);
     end
-    return -1;
+    case (which - ObsCfg)
+      0: return int'(regs_cfg.wq_high);
+      1: return int'(regs_cfg.wq_low);
+      2: return int'(regs_cfg.starve_cap);
+      3: return int'(regs_cfg.page_timeout);
+      4: return int'(regs_cfg.hit_cap);
+      5: return int'(regs_cfg.page_close);
+      6: return int'(regs_cfg.ref_enable);
+      7: return int'(regs_cfg.ref_postpone);
+      8: return int'(regs_cfg.ref_pullin);
+      9: return int'(regs_cfg.ref_interval);
+      10: return int'(regs_cfg.rd_lat);
+      11: return int'(regs_cfg.wr_dly);
+      12: return int'(regs_cfg.capacity);
+      default: return -1;
+    endcase
   endfunction
 
   // ---------------------------------------------------------------------------
