@@ -17,8 +17,8 @@ SCHED_DV := dv/sched/cmb_sched_timing_mon.sv \
 SCHED_VFLAGS := --binary --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl --top-module cmb_sched_tb
 
 # Runs as test:seed, per build
-SCHED_RUNS_SERVER := random:1 random:2 random:3 withhold:1 refresh:1 merge2:1
-SCHED_RUNS_EDGE := random:4 withhold:2 refresh:2 merge2:2
+SCHED_RUNS_SERVER := random:1 random:2 random:3 withhold:1 refresh:1 merge2:1 ccdl:1 openpage:1
+SCHED_RUNS_EDGE := random:4 withhold:2 refresh:2 merge2:2 ccdl:2 openpage:2
 
 $(SCHED_BUILD)/server/Vcmb_sched_tb: $(SCHED_RTL) $(SCHED_DV)
 	mkdir -p $(SCHED_BUILD)

@@ -559,6 +559,52 @@ module cmb_sched_tb;
     end
   endtask
 
+  // Directed sequence for the open-page case: hits to one row, all queued
+  // before the first CAS, so in close-page mode only the last CAS may carry
+  // auto-precharge and the bank takes exactly one ACT.
+  int unsigned round_act;
+  int unsigned round_cas;
+  int unsigned round_ap;
+  int unsigned round_ap_at;
+
+  task automatic row_hit_case(int bank, int row, int reads, int writes);
+    cmb_line_req_t r;
+    int k;
+    for (int i = 0; i < reads + writes; i++) begin
+      r = '0;
+      r.bg = bank[BankW-1:BaW];
+      r.ba = bank[BaW-1:0];
+      r.row = RowW'(row);
+      r.col = ColLineW'(i);
+      r.write = i >= reads;
+      if (r.write) begin
+        k = free_wr_keys.pop_front();
+        r.port = PortW'(k / WriteBufLines);
+        r.wbuf = WriteBufW'(k % WriteBufLines);
+      end else begin
+        k = free_rd_keys.pop_front();
+        r.port  = PortW'(k / ReturnSlots);
+        r.rslot = ReturnSlotW'(k % ReturnSlots);
+      end
+      directed.push_back(r);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int k = 0; k < SlotsPerCycle; k++) begin
+        if (phy_slot[k].valid && phy_slot[k].cmd == CMD_ACT) round_act++;
+        if (phy_slot[k].valid && phy_slot[k].cmd inside {CMD_RD, CMD_WR}) begin
+          round_cas++;
+          if (phy_slot[k].ap) begin
+            round_ap++;
+            round_ap_at = round_cas;
+          end
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       data_path_step();
@@ -666,6 +712,20 @@ module cmb_sched_tb;
       "merge2": begin
         num_items = 0;
       end
+      "ccdl": begin
+        // A long tCCD_L, so the same-group WR spacing outlasts the two-cycle
+        // bank group masks of the select stage.
+        write_percent = 70;
+        partial_percent = 0;
+        cfg.tim.ccd_l = 40;
+        bank_pool = '{};
+        for (int g = 0; g < 2; g++) for (int a = 0; a < 3; a++) bank_pool.push_back(g * 4 + a);
+      end
+      "openpage": begin
+        num_items = 0;
+        cfg.page_close = 1'b1;
+        cfg.page_timeout = 16'd0;
+      end
       default: begin
         $display("sched_tb: unknown test %s", test_name);
         $finish;
@@ -711,6 +771,30 @@ module cmb_sched_tb;
       for (int i = 0; i < rounds; i++) begin
         merge_case($urandom_range(NumBanks - 1), 1 + i % 3);
         run_until_drained(cycle + 20000);
+      end
+    end else if (test_name == "openpage") begin
+      rounds = 8;
+      run_until_drained(cycle + 20000);
+      for (int i = 0; i < rounds; i++) begin
+        int reads;
+        int writes;
+        int bank;
+        reads  = (i % 2 == 0) ? 0 : 1;
+        writes = 2 + i % 3;
+        bank   = $urandom_range(NumBanks - 1);
+        round_act = 0;
+        round_cas = 0;
+        round_ap = 0;
+        round_ap_at = 0;
+        row_hit_case(bank, 5 + i, reads, writes);
+        run_until_drained(cycle + 20000);
+        repeat (10) @(posedge clk);
+        if (round_act != 1 || round_cas != reads + writes || round_ap != 1 ||
+            round_ap_at != reads + writes) begin
+          error($sformatf(
+                "bank %0d with %0d queued hits: %0d ACT, %0d CAS, auto-precharge on %0d CAS (last at %0d)",
+                bank, reads + writes, round_act, round_cas, round_ap, round_ap_at));
+        end
       end
     end else begin
       run_until_drained(MaxCycles);
