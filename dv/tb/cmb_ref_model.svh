@@ -1,0 +1,186 @@
+// Transaction-level memory: per-line write history checked with the per-byte ordering rule
+
+class cmb_write_rec;
+  int unsigned seq;
+  int          port;
+  longint      aw_time;
+  longint      b_time = -1;
+  bit          undef;
+  cmb_axi_burst burst;
+endclass
+
+class cmb_frag;
+  cmb_write_rec w;
+  bit [63:0]    mask;
+  bit [511:0]   data;
+endclass
+
+class cmb_ref_model;
+  longint unsigned capacity;
+
+  // Initial contents read as zero (the DIMM returns a zero word for a line never written)
+  bit init_zero = 1'b1;
+
+  cmb_frag hist[longint unsigned][$];
+  cmb_write_rec writes_by_seq[int unsigned];
+  bit line_bad[longint unsigned];
+
+  // Completed writes waiting until no open read can still see what they supersede
+  cmb_write_rec prune_q[$];
+  int unsigned next_seq = 1;
+
+  function new(longint unsigned capacity);
+    this.capacity = capacity;
+  endfunction
+
+  function bit in_range(longint unsigned line);
+    return line < capacity;
+  endfunction
+
+  // w2 is ordered after w1
+  static function bit after(cmb_write_rec w2, cmb_write_rec w1);
+    if (w1.b_time >= 0 && w2.aw_time > w1.b_time) return 1'b1;
+    return w2.port == w1.port && w2.aw_time > w1.aw_time;
+  endfunction
+
+  function cmb_write_rec add_write(cmb_axi_burst b, longint now);
+    cmb_write_rec w;
+    w = new();
+    w.seq = next_seq++;
+    w.port = b.port;
+    w.aw_time = now;
+    w.burst = b;
+    writes_by_seq[w.seq] = w;
+    foreach (b.wline[k]) begin
+      cmb_frag f;
+      if (!in_range(b.wline[k])) continue;
+      f = new();
+      f.w = w;
+      f.mask = b.wline_mask[k];
+      f.data = b.wline_data[k];
+      hist[b.wline[k]].push_back(f);
+    end
+    // A full line write replaces a bad line, a partial one merges onto it and stays bad
+    foreach (b.piece_line[k]) begin
+      longint unsigned line;
+      bit full;
+      line = b.piece_line[k];
+      full = 1'b0;
+      foreach (b.wline[j]) if (b.wline[j] == line && b.wline_mask[j] == '1) full = 1'b1;
+      if (full && line_bad.exists(line)) line_bad.delete(line);
+    end
+    return w;
+  endfunction
+
+  function void complete_write(cmb_write_rec w, longint now);
+    w.b_time = now;
+    prune_q.push_back(w);
+  endfunction
+
+  // Bytes of writes that were still draining at a reset become undefined
+  function void reset_loss(longint durable_before, longint now);
+    foreach (hist[line]) begin
+      foreach (hist[line][k]) begin
+        cmb_frag f;
+        f = hist[line][k];
+        if (f.w.aw_time > durable_before && !f.w.undef) begin
+          cmb_write_rec u;
+          cmb_frag g;
+          u = new();
+          u.seq = next_seq++;
+          u.port = -1;
+          u.aw_time = now;
+          u.b_time = now;
+          u.undef = 1'b1;
+          g = new();
+          g.w = u;
+          g.mask = f.mask;
+          g.data = '0;
+          hist[line].push_back(g);
+        end
+      end
+    end
+    foreach (writes_by_seq[s]) if (writes_by_seq[s].b_time < 0) writes_by_seq[s].b_time = now;
+  endfunction
+
+  function bit superseded(longint unsigned line, int off, cmb_frag f, longint ar_time);
+    foreach (hist[line][k]) begin
+      cmb_frag g;
+      g = hist[line][k];
+      if (g == f || !g.mask[off]) continue;
+      if (g.w.b_time >= 0 && g.w.b_time < ar_time && after(g.w, f.w)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The byte value may be returned by a read with this AR time, seen at beat time now
+  function bit byte_ok(longint unsigned line, int off, byte unsigned value, longint ar_time,
+                       longint now);
+    bit init_gone;
+    if (!hist.exists(line)) return init_zero ? value == 0 : 1'b1;
+    init_gone = 1'b0;
+    foreach (hist[line][k]) begin
+      cmb_frag f;
+      f = hist[line][k];
+      if (!f.mask[off]) continue;
+      if (f.w.b_time >= 0 && f.w.b_time < ar_time) init_gone = 1'b1;
+      if (f.w.aw_time > now) continue;
+      if (!f.w.undef && f.data[8*off+:8] != value) continue;
+      if (!superseded(line, off, f, ar_time)) return 1'b1;
+    end
+    if (!init_gone && (!init_zero || value == 0)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function string byte_choices(longint unsigned line, int off, longint ar_time, longint now);
+    string s;
+    string value;
+    string note;
+    bit init_gone;
+    s = "";
+    init_gone = 1'b0;
+    if (hist.exists(line))
+      foreach (hist[line][k]) begin
+        cmb_frag f;
+        f = hist[line][k];
+        if (!f.mask[off]) continue;
+        if (f.w.b_time >= 0 && f.w.b_time < ar_time) init_gone = 1'b1;
+        value = f.w.undef ? "any" : $sformatf("%02h", f.data[8*off+:8]);
+        note = (f.w.aw_time > now || superseded(line, off, f, ar_time)) ? " excluded" : "";
+        s = {s, $sformatf(" [w%0d p%0d aw %0d b %0d %s%s]", f.w.seq, f.w.port, f.w.aw_time,
+                          f.w.b_time, value, note)};
+      end
+    if (!init_gone) s = {s, init_zero ? " [initial 00]" : " [initial any]"};
+    return s;
+  endfunction
+
+  // Some byte of the line is undefined after a reset
+  function bit line_has_undef(longint unsigned line);
+    if (!hist.exists(line)) return 1'b0;
+    foreach (hist[line][k]) if (hist[line][k].w.undef) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Drop history that no open or future read can return
+  function void prune(longint oldest_open_ar);
+    while (prune_q.size() > 0 && prune_q[0].b_time < oldest_open_ar) begin
+      cmb_write_rec w;
+      w = prune_q.pop_front();
+      foreach (w.burst.wline[k]) begin
+        longint unsigned line;
+        bit [63:0] covered;
+        line = w.burst.wline[k];
+        if (!hist.exists(line)) continue;
+        covered = w.burst.wline_mask[k];
+        for (int j = hist[line].size() - 1; j >= 0; j--) begin
+          cmb_frag f;
+          f = hist[line][j];
+          if (f.w == w || !after(w, f.w)) continue;
+          f.mask &= ~covered;
+          if (f.mask == 0) hist[line].delete(j);
+        end
+      end
+      writes_by_seq.delete(w.seq);
+    end
+  endfunction
+endclass

@@ -1,0 +1,60 @@
+# Top-level testbench: one binary per build, every test run on both
+TB_BUILD  := $(BUILD)/tb
+TB_BUILDS := server edge
+TB_TESTS  := smoke regs random_mix random_hot backpressure watermark_qos out_of_range same_id_reverse poison partial_chain ecc \
+             same_cycle_return reset_traffic reset_midburst \
+             perf_stream perf_random perf_mix perf_latency
+TB_SEED   ?= 1
+TB_JOBS   ?= 2
+# The design compiles to about 100 MB of C++, so only the evaluation code is optimized
+TB_OPT    ?= -O1
+TB_KNOWN  := dv/tests/known_failures.txt
+
+TB_SRC    := dv/tb/cmb_axi_if.sv dv/tb/cmb_apb_if.sv dv/tb/cmb_tb_pkg.sv \
+             dv/tb/cmb_dimm_model.sv dv/tb/cmb_tb_top.sv
+TB_INC    := $(wildcard dv/tb/*.svh dv/tests/*.svh)
+TB_RTL    := $(shell cat $(SERVER_F) 2>/dev/null) $(wildcard rtl/chk/*.sv)
+TB_CHK    := $(if $(wildcard $(CHK_F)),-f $(CHK_F),$(wildcard rtl/chk/*.sv))
+TB_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+             --x-assign unique --x-initial unique --timescale 1ns/1ps \
+             +incdir+dv/tb +incdir+dv/tests --top-module cmb_tb_top \
+             -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+TB_RUNS   := $(foreach b,$(TB_BUILDS),$(foreach t,$(TB_TESTS),$(TB_BUILD)/run/$(b).$(t).res))
+
+.PHONY: test-top tb-build
+
+tb-build: $(TB_BUILD)/server/Vcmb_tb_top $(TB_BUILD)/edge/Vcmb_tb_top
+
+$(TB_BUILD)/server/Vcmb_tb_top $(TB_BUILD)/edge/Vcmb_tb_top: $(TB_BUILD)/%/Vcmb_tb_top: $(TB_SRC) $(TB_INC) $(TB_RTL)
+	@mkdir -p $(TB_BUILD)/$*
+	@echo "verilator: testbench, $* build"
+	@$(VERILATOR) $(TB_FLAGS) -GEdge=$(if $(filter edge,$*),1,0) -j $(TB_JOBS) \
+	  -Mdir $(TB_BUILD)/$*/obj -o ../Vcmb_tb_top -f $(SERVER_F) $(TB_CHK) $(TB_SRC) \
+	  > $(TB_BUILD)/$*/build.log 2>&1 || { grep -E "%Error" $(TB_BUILD)/$*/build.log | head -n 30; \
+	  tail -n 5 $(TB_BUILD)/$*/build.log; exit 1; }
+
+# One result file per build and test; a failing test does not stop the others
+$(TB_BUILD)/run/%.res: $(TB_BUILD)/server/Vcmb_tb_top $(TB_BUILD)/edge/Vcmb_tb_top
+	@mkdir -p $(TB_BUILD)/run
+	@build=$(word 1,$(subst ., ,$*)); test=$(word 2,$(subst ., ,$*)); \
+	  timeout 540 $(TB_BUILD)/$$build/Vcmb_tb_top +TEST=$$test +SEED=$(TB_SEED) \
+	    +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 > $(TB_BUILD)/run/$*.log 2>&1; \
+	  status=$$?; \
+	  if [ $$status -eq 0 ] && grep -q "^TEST PASSED $$test" $(TB_BUILD)/run/$*.log; \
+	  then echo pass > $@; else echo fail > $@; fi
+
+test-top: $(TB_RUNS)
+	@pass=0; fail=0; known=0; \
+	  for r in $(TB_RUNS); do \
+	    name=$$(basename $$r .res); test=$${name#*.}; \
+	    grep -h "^PERF " $(TB_BUILD)/run/$$name.log | sed "s/^PERF /PERF $${name%%.*}_/"; \
+	    if [ "$$(cat $$r)" = pass ]; then pass=$$((pass + 1)); echo "PASS $$name"; continue; fi; \
+	    reason=$$(grep -E "^($$name|$$test)[[:space:]]" $(TB_KNOWN) 2>/dev/null | head -n 1 | cut -d' ' -f2-); \
+	    if [ -n "$$reason" ]; then known=$$((known + 1)); echo "KNOWN FAIL $$name: $$reason"; \
+	    else fail=$$((fail + 1)); echo "FAIL $$name (log $(TB_BUILD)/run/$$name.log)"; \
+	      grep -m 5 -E "ERROR|FAILED|WATCHDOG|%Error|Assertion" $(TB_BUILD)/run/$$name.log | sed 's/^/    /'; fi; \
+	  done; \
+	  echo "top: $$pass passed, $$fail failed ($$known known failures)"; \
+	  rm -f $(TB_RUNS); \
+	  [ $$fail -eq 0 ]
