@@ -36,7 +36,9 @@ First review
      - high
      - Picks in one cycle are bank-disjoint, and the packer checks every
        command against the placed ones and withholds what breaks a rule.
-     - ``sched:withhold``, ``sched:refresh``, slot packer checker assertions
+     - ``sched:withhold``, ``sched:refresh``, slot packer checker
+       assertions. A directed top-level test of the same cycle is not
+       written yet.
    * - 3
      - Select, pack and timing update in one cycle need about 3.45 ns.
      - high
@@ -71,7 +73,8 @@ First review
      - PREADY low until traffic is enabled, so firmware can never start.
      - high
      - APB works from the first cycle after reset.
-     - ``regs:first_cycle``, ``top:regs``
+     - ``make test-regs`` (PREADY on the first transfer after reset),
+       ``top:regs``
    * - 9
      - The fetch parity rule halved each subchannel's write rate.
      - medium
@@ -119,7 +122,7 @@ Second review
      - high
      - Entries waiting for a merge buffer, merge data or a dependency are not
        what ACT, hit-keeps-open and PRE decisions are based on.
-     - ``sched:merge2``
+     - ``sched:merge2``, ``make model`` (starvation run)
    * - 2
      - A steady write stream turns the scheduler back to writes every time
        tWTR keeps reads from being eligible, so reads starve.
@@ -127,14 +130,16 @@ Second review
      - Turns ignore DRAM timing and count only requests free of dependency
        and buffer waits. After a turn the direction holds until one of its
        CAS commands issues.
-     - ``sched:random`` (no-progress watchdog)
+     - ``sched:random`` (no-progress watchdog), ``top:watermark_qos``
+       (reads keep completing under a steady write stream)
    * - 3
      - The scoreboard's read rule accepted any earlier write to a byte, so a
        lost write passed.
      - high
      - The per-byte rule now excludes writes superseded by a completed
        later write before the read's AR.
-     - Reference model of ``make test-top``
+     - The reference model of ``make test-top`` implements the rule. No
+       directed test plants a stale value in the scoreboard yet.
    * - 4
      - Per-index same-bank refresh debt sends one index several REFsb before
        another gets one, and rows miss refreshes.
@@ -148,11 +153,14 @@ Second review
      - high
      - The recovery list begins with SRX and PDX, which an awake device
        ignores, then waits tXS.
-     - ``top:reset_selfrefresh``
+     - The rule is in the specification. The test that resets the
+       controller while the DIMM is in self-refresh or power-down is not
+       written yet (listed in the README).
    * - 6
      - With a failed check-symbol device, a poisoned all-zero line reads as a
        correctable error and returns OKAY.
      - high
      - A poisoned line is written as eight different fixed words chosen by an
        exhaustive search, so no single stuck device makes the line correct.
-     - ``ecc:poison_device`` and the generator's exhaustive check
+     - ``make test-ecc`` (poison with x4 and x8 device faults) and the
+       generator's exhaustive check (``make ecc-vectors-check``)

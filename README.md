@@ -53,7 +53,8 @@ make synth     # OpenROAD flow synthesis on ASAP7 (outside CI)
 ```
 
 CI runs `.ci/run`, which installs the Python package `galois` and runs
-`make lint`, `make test` and `make elab`.
+`make lint`, `make elab`, `make test`, `make formal` and the mutants of the
+ECC and register units (`make mutants-unit UNIT=ecc` and `UNIT=regs`).
 
 ## Measured results
 
@@ -61,17 +62,33 @@ CI runs `.ci/run`, which installs the Python package `galois` and runs
 |---|---|---|
 | ECC testbench against galois vectors | 2,122 passed, 0 failed | `make test-ecc` |
 | ECC vectors regenerated and compared | identical | `make ecc-vectors-check` |
-| Scheduler testbench (queues, scheduler, timing engine, packer; both builds) | 10 passed, 0 failed | `make test-sched` |
+| Scheduler testbench (queues, scheduler, timing engine, packer; both builds) | 14 passed, 0 failed | `make test-sched` |
 | Register test through the C header (DPI-C), both builds | 1,033 passed, 0 failed each | `make test-regs` |
 | DIMM model self-test | 79 passed, 0 failed | `make test-dimm` |
 | SymbiYosys proofs (queues, scheduler dependencies, per-bank and group timing unbounded; port same-ID order bounded at 12 cycles) | 5 passed, 0 failed | `make formal` |
 | Murphi models (port 5,863 states, pipeline 109,599, starvation 215,853) | no error, no deadlock | `make model` |
 | Mutants of the ECC and register units | 10 of 10 killed | `make mutants-unit UNIT=ecc`, `UNIT=regs` |
-| Mutants of the scheduler testbench's units | 5 of 8 killed (see known issues) | `make mutants-unit UNIT=sched` |
-| Server build cells, SRAM macros excluded (RTL of an earlier commit, see known issues) | 498,301 (limit 250,000) | `make synth-server` |
+| Mutants of the scheduler testbench's units | 7 of 8 killed, 1 proven equivalent (see known issues) | `make mutants-unit UNIT=sched` |
+| Server build cells, SRAM macros excluded (see known issues) | 518,506 (limit 250,000) | `make synth-server` with `ABC_AREA=1` |
 
-Top-level results (`make test-top`) and the performance figures are listed
-below the known issues when their run is complete.
+The top-level tests (`make test-top`) run 18 tests on each build (smoke,
+registers, random mixes with and without backpressure, a hot-line mix, a write
+stream against a top-QoS read stream, out-of-range accesses, same-ID reads
+returning in reverse order, poison after an uncorrectable merge read, partial
+write chains, ECC symbol and device faults, both subchannels returning to one
+port in one cycle, reset in mid-traffic and in mid-burst with the recovery
+list, and the four performance tests). All 36 pass with no DIMM timing
+violation.
+
+Performance, over 50,000 cycles after warm-up with refresh on and the
+reference timing set (`make test-top`, tests `perf_*`):
+
+| measure | target (server) | server | edge (of its two-port ceiling) |
+|---|---|---|---|
+| streaming reads, all ports | 90% of peak | 85.1% | 46.2% of peak (92.4%) |
+| uniformly random 64-byte reads | 65% | 8.8% | 7.6% (15.2%) |
+| random 2:1 read-write mix | 55% | 8.6% | 7.6% (15.3%) |
+| idle page-hit read, AR to first R beat minus RD_LAT | at most 10 cycles | 10 | 10 |
 
 ## Known issues
 
@@ -91,16 +108,38 @@ Features not built yet. Their registers are not in the register map yet.
 
 Misses and open checks.
 
-- Cell count. The server build synthesized to 498,301 cells without SRAM
-  macros against a limit of 250,000 (`make synth-server`, on the RTL of an
-  earlier commit whose register block was not complete). The largest parts are
-  the two schedulers with their queues (about 123,000), the four ports (about
-  112,000) and the two timing engines (about 74,000). The edge build has not
-  been synthesized to completion. Timing at 333 MHz has not been analysed.
-- Mutants m04 (`cmb_bank_timing.sv`), m05 (`cmb_sched.sv`) and m19
-  (`cmb_slot_packer.sv`) survive `make test-sched`. The scheduler share of the
-  mutants is therefore not in CI. The twelve rows checked by top-level tests
-  have not been run.
+- Throughput misses every bandwidth target (table above). The in-order
+  scheduler serves one request at a time per subchannel, so random reads wait
+  out tRCD and tRP for each line. Reordering is the planned fix.
+- In the 2:1 mix and the write-stream test the reads make slow progress
+  against a steady write stream (470 read bursts against 8,837 write bursts in
+  `perf_mix`). The turn rules of the second design review (direction held
+  until a CAS of the new direction issues) are in the RTL, but the read share
+  is still far below two thirds, so read starvation under writes is treated as
+  open.
+
+- Cell count. Two synthesis runs of the server build both miss the limit of
+  250,000 cells (SRAM macros excluded). With the flow's default mapping, on an
+  earlier commit whose register block was not complete, it gave 498,301 cells.
+  With area-oriented mapping (`ABC_AREA=1`) on the RTL of this release it gave
+  518,506 cells. The largest parts are the two schedulers with their queues
+  (101,091), the two timing engines (85,620), the four port read sides
+  (82,496), the two data paths (45,629) and the four port write sides
+  (37,263). The edge build has not been synthesized to completion, and timing
+  at 333 MHz has not been analysed. Reaching the limits needs a rework of the
+  per-bank timing counters, the queue entries and the port slot arrays.
+- Mutants m04 and m05 survived `make test-sched` at first and are now killed
+  by its `ccdl` and `openpage` cases. Mutant m19 (`cmb_slot_packer.sv`)
+  survives: its line is overwritten by the loop that follows, and a Yosys
+  miter of the packer against the mutant proved them equal by induction (run
+  by hand, not yet a make target, and not eqy). The mutant runner has no state
+  for a proven-equivalent row, so the scheduler share of the mutants is not in
+  CI yet. The twelve rows checked by top-level tests have not been run.
+- Tests not written yet: controller reset while the DIMM is in self-refresh or
+  power-down (second review, case 5), the REF-against-ACT same-cycle case at
+  the top level, a scoreboard self-check with a planted stale value (second
+  review, case 3), and the directed cases of the Murphi models
+  (`doc/protocol_models.rst`).
 - The port same-ID proof is bounded at 12 cycles. Deeper runs did not finish
   within five minutes.
 - `cmb_sched.sv` is about 850 lines, past the 600-line guide for one module.
