@@ -111,13 +111,14 @@ Misses and open checks.
 - Throughput misses every bandwidth target (table above). The in-order
   scheduler serves one request at a time per subchannel, so random reads wait
   out tRCD and tRP for each line. Reordering is the planned fix.
-- In the 2:1 mix and the write-stream test the reads make slow progress
-  against a steady write stream (470 read bursts against 8,837 write bursts in
-  `perf_mix`). The turn rules of the second design review (direction held
-  until a CAS of the new direction issues) are in the RTL, but the read share
-  is still far below two thirds, so read starvation under writes is treated as
-  open.
-
+- The `perf_mix` test of this release does not hold its offered load at 2:1.
+  It offers a write whenever a port's write queue is empty, so 8,837 write
+  bursts completed against 470 read bursts, and its 8.6% is not a 2:1
+  figure. Under such a steady write stream the reads still progress, but only
+  at about one line per starvation cap of writes (the same holds in
+  `watermark_qos`). The turn rules of the second design review are in the RTL;
+  whether reads get a fair share under a steady write stream is treated as
+  open until a true 2:1 measurement exists.
 - Cell count. Two synthesis runs of the server build both miss the limit of
   250,000 cells (SRAM macros excluded). With the flow's default mapping, on an
   earlier commit whose register block was not complete, it gave 498,301 cells.
