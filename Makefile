@@ -27,6 +27,7 @@ include mk/model.mk
 include mk/syn.mk
 include mk/mutants.mk
 include mk/formal.mk
+include mk/coverage.mk
 
 # Lint: Verilator -Wall and slang on each shipped build, design and checkers
 lint: lint-server lint-edge

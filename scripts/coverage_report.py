@@ -1,0 +1,199 @@
+#!/usr/bin/env python3
+"""RTL line and branch coverage and test-plan cover points from a Verilator coverage file."""
+
+import argparse
+import os
+import re
+import sys
+from collections import defaultdict
+
+COVER_FILE = "dv/tb/cmb_cover.sv"
+
+
+def parse_data(path):
+    points = []
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for text in handle:
+            match = re.match(r"^C '(.*)' (\d+)\s*$", text)
+            if not match:
+                continue
+            fields = {}
+            for part in match.group(1).split("\x01"):
+                if "\x02" in part:
+                    key, value = part.split("\x02", 1)
+                    fields[key] = value
+            fields["count"] = int(match.group(2))
+            points.append(fields)
+    return points
+
+
+def line_set(spec, default):
+    lines = set()
+    if not spec:
+        return {default}
+    for item in spec.split(","):
+        if "-" in item:
+            first, last = item.split("-", 1)
+            lines.update(range(int(first), int(last) + 1))
+        elif item:
+            lines.add(int(item))
+    return lines or {default}
+
+
+def rtl_file(path):
+    norm = os.path.normpath(path)
+    return os.path.basename(os.path.dirname(norm)) == "rtl" and norm.endswith(".sv")
+
+
+def read_exclusions(path):
+    ranges = []
+    problems = []
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 1)
+            match = re.match(r"^(\S+\.sv):(\d+)(?:-(\d+))?$", parts[0])
+            if not match:
+                problems.append(f"{path}:{number}: expected file:first-last, got '{parts[0]}'")
+                continue
+            if len(parts) < 2 or len(parts[1].strip()) < 10:
+                problems.append(f"{path}:{number}: exclusion of {parts[0]} has no reason")
+                continue
+            first = int(match.group(2))
+            last = int(match.group(3) or first)
+            ranges.append((os.path.normpath(match.group(1)), first, last, parts[1].strip(), number))
+    return ranges, problems
+
+
+def excluded_by(ranges, name, line):
+    for index, (path, first, last, _, _) in enumerate(ranges):
+        if path == name and first <= line <= last:
+            return index
+    return None
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--data", required=True, help="merged coverage data file")
+    parser.add_argument("--exclusions", required=True, help="file:first-last reason, one a line")
+    parser.add_argument("--min", type=float, default=90.0, help="line and branch threshold in percent")
+    parser.add_argument("--uncovered", help="write every uncovered line and branch here")
+    args = parser.parse_args()
+
+    passed = 0
+    failed = 0
+
+    points = parse_data(args.data)
+    ranges, problems = read_exclusions(args.exclusions)
+    for problem in problems:
+        print(f"ERROR {problem}")
+    used = [0] * len(ranges)
+
+    # Points of one source location are merged over instances, parameter sets and benches
+    code = defaultdict(int)
+    code_lines = {}
+    cover = defaultdict(int)
+    for point in points:
+        name = os.path.normpath(point.get("f", ""))
+        kind = point.get("t", "")
+        if kind == "user" and name == os.path.normpath(COVER_FILE):
+            cover[point.get("o", "?")] += point["count"]
+        if kind not in ("line", "branch") or not rtl_file(name):
+            continue
+        line = int(point.get("l", 0))
+        key = (name, line, int(point.get("n", 0)), point.get("o", ""), kind)
+        code[key] += point["count"]
+        code_lines[key] = line_set(point.get("S", ""), line)
+
+    # Lines: a source line is covered when every statement block containing it was hit
+    line_state = {}
+    for key, count in code.items():
+        if key[4] != "line":
+            continue
+        for line in code_lines[key]:
+            where = (key[0], line)
+            index = excluded_by(ranges, key[0], line)
+            if index is not None:
+                used[index] += 1
+                continue
+            line_state[where] = line_state.get(where, True) and count > 0
+
+    # Branches: both arms of every if and ?:, and every case item
+    branch_state = {}
+    for key, count in code.items():
+        if key[4] != "branch" and key[3] != "case":
+            continue
+        index = excluded_by(ranges, key[0], key[1])
+        if index is not None:
+            used[index] += 1
+            continue
+        branch_state[key] = count > 0
+
+    for index, (path, first, last, _, number) in enumerate(ranges):
+        if not used[index]:
+            problems.append(f"{args.exclusions}:{number}: {path}:{first}-{last} excludes no coverage point")
+            print(f"ERROR {problems[-1]}")
+
+    per_unit = defaultdict(lambda: [0, 0, 0, 0])
+    for (name, _), hit in line_state.items():
+        per_unit[name][0] += hit
+        per_unit[name][1] += 1
+    for key, hit in branch_state.items():
+        per_unit[key[0]][2] += hit
+        per_unit[key[0]][3] += 1
+
+    print(f"{'unit':<22}{'lines':>22}{'branches':>22}")
+    totals = [0, 0, 0, 0]
+    for name in sorted(per_unit):
+        lh, lt, bh, bt = per_unit[name]
+        totals = [a + b for a, b in zip(totals, per_unit[name])]
+        unit = os.path.splitext(os.path.basename(name))[0]
+        print(f"{unit:<22}{percent(lh, lt):>9.1f}% {lh:>5}/{lt:<5}{percent(bh, bt):>9.1f}% {bh:>5}/{bt:<5}")
+    lh, lt, bh, bt = totals
+    print(f"{'total':<22}{percent(lh, lt):>9.1f}% {lh:>5}/{lt:<5}{percent(bh, bt):>9.1f}% {bh:>5}/{bt:<5}")
+    print(f"excluded: {len(ranges)} ranges")
+
+    if args.uncovered:
+        with open(args.uncovered, "w", encoding="utf-8") as out:
+            out.write("# Uncovered RTL lines and branch arms, written by scripts/coverage_report.py\n")
+            sources = {}
+            missing = sorted({(n, l, "line") for (n, l), hit in line_state.items() if not hit}
+                             | {(k[0], k[1], k[3]) for k, hit in branch_state.items() if not hit})
+            for name, line, what in missing:
+                if name not in sources:
+                    try:
+                        with open(name, encoding="utf-8") as handle:
+                            sources[name] = handle.read().splitlines()
+                    except OSError:
+                        sources[name] = []
+                text = sources[name][line - 1].strip() if line <= len(sources[name]) else ""
+                out.write(f"{name}:{line}: {what}: {text}\n")
+
+    print("cover points:")
+    for label in sorted(cover):
+        print(f"  {label:<24} {'hit ' + str(cover[label]) if cover[label] else 'NOT HIT'}")
+
+    # One check per metric; an empty metric means nothing was measured
+    checks = [
+        ("lines", lt > 0 and percent(lh, lt) >= args.min, f"{percent(lh, lt):.1f}% of {lt}, need {args.min:g}%"),
+        ("branches", bt > 0 and percent(bh, bt) >= args.min, f"{percent(bh, bt):.1f}% of {bt}, need {args.min:g}%"),
+        ("cover points", bool(cover) and all(cover.values()),
+         f"{sum(1 for c in cover.values() if c)} of {len(cover)} hit"),
+        ("exclusions", not problems, f"{len(ranges)} ranges, {len(problems)} problems"),
+    ]
+    for name, ok, detail in checks:
+        print(f"{'PASS' if ok else 'FAIL'} {name}: {detail}")
+        passed += ok
+        failed += not ok
+    print(f"coverage: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

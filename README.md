@@ -69,6 +69,7 @@ ECC and register units (`make mutants-unit UNIT=ecc` and `UNIT=regs`).
 | Murphi models (port 5,863 states, pipeline 109,599, starvation 215,853) | no error, no deadlock | `make model` |
 | Mutants of the ECC and register units | 10 of 10 killed | `make mutants-unit UNIT=ecc`, `UNIT=regs` |
 | Mutants of the scheduler testbench's units | 7 of 8 killed, 1 proven equivalent (see known issues) | `make mutants-unit UNIT=sched` |
+| Coverage of `rtl/*.sv` over every bench and top-level test, both builds (two exclusions, each with its reason) | 97.2% of lines, 95.0% of branches, 32 of 32 cover points | `make coverage` |
 | Server build cells, SRAM macros excluded (see known issues) | 518,506 (limit 250,000) | `make synth-server` with `ABC_AREA=1` |
 
 The top-level tests (`make test-top`) run 18 tests on each build (smoke,
@@ -104,7 +105,10 @@ Features not built yet. Their registers are not in the register map yet.
   built. SRE, SRX, PDE and PDX can be sent by the command list only.
 - Interrupts are not built, and `irq` is held low. The error log and counters
   are built.
-- `make coverage` and `make pnr` are not part of this release's checks.
+- `make coverage` meets its thresholds but takes about 30 minutes, so it is
+  not in CI yet. In its last run one test (`random_mix`, server) passed its
+  540 s limit on a loaded machine, which makes the target fail, and it passed
+  in 262 s when run alone. `make pnr` is not written yet.
 
 Misses and open checks.
 
