@@ -149,6 +149,12 @@ for the subchannel. At the limit the request is urgent: no new ACT, the banks
 are closed, and the REFab goes out before the next interval, so the debt never
 passes its limit.
 
+Same-bank refresh is not built yet. When it is, its debt is counted in whole
+rounds of four REFsb, one per bank index, with a done flag per index. No index
+gets a second REFsb before all four have had one, because the device advances
+its row counter only after the full set, and a debt kept per index would let
+one busy index fall behind while a quiet one is refreshed twice for nothing.
+
 Data paths
 ----------
 
