@@ -910,6 +910,8 @@ endtask
 // kind 0 streaming reads, 1 random 64-byte reads, 2 random 2:1 read-write mix
 task automatic perf_run(string name, int kind);
   longint unsigned next_line[MaxPorts];
+  int unsigned mix_reads[MaxPorts];
+  int unsigned mix_writes[MaxPorts];
   longint cas_before;
   longint rd_before;
   longint start;
@@ -917,7 +919,11 @@ task automatic perf_run(string name, int kind);
   perf_setup();
   lines = cfg.capacity;
   // Streams start two bank groups apart, so at equal rates they rarely meet in one bank
-  for (int p = 0; p < int'(NumPorts); p++) next_line[p] = 64'h200 * p;
+  for (int p = 0; p < int'(NumPorts); p++) begin
+    next_line[p] = 64'h200 * p;
+    mix_reads[p] = 0;
+    mix_writes[p] = 0;
+  end
   start = -1;
   for (int c = 0; c < int'(PerfWarmup + PerfWindow); c++) begin
     if (c == PerfWarmup) begin
@@ -935,11 +941,17 @@ task automatic perf_run(string name, int kind);
         1:
         if (master[p].ar_q.size() < 2)
           send(p, line_read(p, {$urandom(), $urandom()} % lines, 8'($urandom_range(15))));
+        // Writes are issued at half the read count of the port, so the mix stays 2:1
+        // although writes are answered much sooner than reads
         default: begin
-          if (master[p].ar_q.size() < 2)
+          if (master[p].ar_q.size() < 2) begin
             send(p, line_read(p, {$urandom(), $urandom()} % lines, 8'($urandom_range(15))));
-          if (master[p].aw_q.size() < 1 && $urandom_range(2) == 0)
+            mix_reads[p]++;
+          end
+          if (master[p].aw_q.size() < 1 && 2 * mix_writes[p] < mix_reads[p]) begin
             send(p, line_write(p, {$urandom(), $urandom()} % lines, 8'($urandom_range(15))));
+            mix_writes[p]++;
+          end
         end
       endcase
     end
