@@ -88,7 +88,7 @@ reference timing set (`make test-top`, tests `perf_*`):
 |---|---|---|---|
 | streaming reads, all ports | 90% of peak | 85.1% | 46.2% of peak (92.4%) |
 | uniformly random 64-byte reads | 65% | 8.8% | 7.6% (15.2%) |
-| random 2:1 read-write mix | 55% | 8.6% | 7.6% (15.3%) |
+| random 2:1 read-write mix | 55% | 8.9% | 7.8% (15.6%) |
 | idle page-hit read, AR to first R beat minus RD_LAT | at most 10 cycles | 10 | 10 |
 
 ## Known issues
@@ -115,14 +115,16 @@ Misses and open checks.
 - Throughput misses every bandwidth target (table above). The in-order
   scheduler serves one request at a time per subchannel, so random reads wait
   out tRCD and tRP for each line. Reordering is the planned fix.
-- The `perf_mix` test of this release does not hold its offered load at 2:1.
-  It offers a write whenever a port's write queue is empty, so 8,837 write
-  bursts completed against 470 read bursts, and its 8.6% is not a 2:1
-  figure. Under such a steady write stream the reads still progress, but only
-  at about one line per starvation cap of writes (the same holds in
-  `watermark_qos`). The turn rules of the second design review are in the RTL;
-  whether reads get a fair share under a steady write stream is treated as
-  open until a true 2:1 measurement exists.
+- Reads get a small share against a steady write stream. In `watermark_qos`
+  a top-QoS read stream completes 2.8 read bursts per 1,000 cycles against 176
+  write bursts, about one read line per starvation cap of writes. The turn
+  rules of the second design review are in the RTL, but the scheduler appears
+  to turn back to writes whenever its oldest read is not yet ready, so read
+  starvation under writes is treated as open.
+- The refresh of the performance runs is all-bank at the normal interval, and
+  patrol scrub is off, because same-bank refresh and scrub are not built. The
+  reference conditions of the targets (same-bank refresh, scrub on) are
+  therefore not met by these runs.
 - Cell count. Two synthesis runs of the server build both miss the limit of
   250,000 cells (SRAM macros excluded). With the flow's default mapping, on an
   earlier commit whose register block was not complete, it gave 498,301 cells.
