@@ -71,6 +71,7 @@ ECC and register units (`make mutants-unit UNIT=ecc` and `UNIT=regs`).
 | Mutants of the scheduler testbench's units | 7 of 8 killed, 1 proven equivalent (see known issues) | `make mutants-unit UNIT=sched` |
 | Coverage of `rtl/*.sv` over every bench and top-level test, both builds (two exclusions, each with its reason) | 97.2% of lines, 95.0% of branches, 32 of 32 cover points | `make coverage` |
 | Server build cells, SRAM macros excluded (see known issues) | 518,506 (limit 250,000) | `make synth-server` with `ABC_AREA=1` |
+| Edge build cells, SRAM macros excluded (see known issues) | 329,713 (limit 130,000) | `make synth-edge` |
 
 The top-level tests (`make test-top`) run 18 tests on each build (smoke,
 registers, random mixes with and without backpressure, a hot-line mix, a write
@@ -132,8 +133,9 @@ Misses and open checks.
   518,506 cells. The largest parts are the two schedulers with their queues
   (101,091), the two timing engines (85,620), the four port read sides
   (82,496), the two data paths (45,629) and the four port write sides
-  (37,263). The edge build has not been synthesized to completion, and timing
-  at 333 MHz has not been analysed. Reaching the limits needs a rework of the
+  (37,263). The edge build, with the flow's default mapping on the RTL of
+  this release, gave 329,713 cells against its limit of 130,000. Timing at
+  333 MHz has not been analysed. Reaching the limits needs a rework of the
   per-bank timing counters, the queue entries and the port slot arrays.
 - Mutants m04 and m05 survived `make test-sched` at first and are now killed
   by its `ccdl` and `openpage` cases. Mutant m19 (`cmb_slot_packer.sv`)
