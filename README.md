@@ -41,6 +41,9 @@ registers through `include/cmb_ddrc_regs.h`.
 - `doc/architecture.rst`: how the design works.
 - `doc/design_review.rst`: faults found in review and the tests that cover them.
 - `doc/protocol_models.rst`: the Murphi models of the ordering rules.
+- `doc/formal.rst`: the SymbiYosys proofs.
+- `doc/coverage.rst`: how coverage is measured, and its exclusions.
+- `dv/mutants/README.rst`: the mutant table of deliberate test bugs.
 
 ## Running
 
@@ -50,6 +53,7 @@ make test      # unit benches and top-level tests, both builds
 make elab      # Yosys read_slang: no latch, loop, undriven or multiply driven net
 make model     # Murphi models (outside CI)
 make synth     # OpenROAD flow synthesis on ASAP7 (outside CI)
+make coverage  # line, branch and cover-point coverage (outside CI)
 ```
 
 CI runs `.ci/run`, which installs the Python package `galois` and runs
