@@ -56,7 +56,7 @@ module cmb_axi_port_rd_prove
   logic          [         1:0] rresp;
   logic                         rlast;
 
-  cmb_line_req_t [   NumSc-1:0] req;
+  cmb_port_req_t [   NumSc-1:0] req;
   logic          [   NumSc-1:0] req_valid;
   cmb_ret_t      [   NumSc-1:0] ret;
   logic                         idle;
@@ -159,8 +159,8 @@ module cmb_axi_port_rd_prove
         if (req_valid[s] && fifo_ready[s]) begin
           pending_q[req[s].rslot]    <= 1'b1;
           pending_sc_q[req[s].rslot] <= 1'(s);
-          pending_a_q[req[s].rslot]  <= req[s].row[0];
-          pending_b_q[req[s].rslot]  <= req[s].row[1];
+          pending_a_q[req[s].rslot]  <= req[s].line[2];
+          pending_b_q[req[s].rslot]  <= req[s].line[3];
         end
       end
     end

@@ -68,10 +68,10 @@ module cmb_axi_port
     output logic                s_axi_rlast,
 
     // Line requests, one FIFO head per subchannel and direction
-    output cmb_line_req_t [NumSc-1:0] port_arb_rd_req,
+    output cmb_port_req_t [NumSc-1:0] port_arb_rd_req,
     output logic          [NumSc-1:0] port_arb_rd_valid,
     input  logic          [NumSc-1:0] arb_port_rd_ready,
-    output cmb_line_req_t [NumSc-1:0] port_arb_wr_req,
+    output cmb_port_req_t [NumSc-1:0] port_arb_wr_req,
     output logic          [NumSc-1:0] port_arb_wr_valid,
     input  logic          [NumSc-1:0] arb_port_wr_ready,
 

@@ -34,7 +34,7 @@ module cmb_axi_port_rd
     output logic                s_axi_rlast,
 
     // Read line requests
-    output cmb_line_req_t [NumSc-1:0] port_arb_rd_req,
+    output cmb_port_req_t [NumSc-1:0] port_arb_rd_req,
     output logic          [NumSc-1:0] port_arb_rd_valid,
     input  logic          [NumSc-1:0] arb_port_rd_ready,
 
@@ -100,7 +100,7 @@ module cmb_axi_port_rd
   logic          [      NumSc-1:0]                  fifo_push;
   logic          [      NumSc-1:0]                  fifo_full;
   logic          [      NumSc-1:0]                  fifo_empty;
-  cmb_line_req_t                                    fifo_push_req;
+  cmb_port_req_t                                    fifo_push_req;
 
   // Slot array
   logic          [ReturnSlots-1:0]                  slot_busy_q;
@@ -221,10 +221,7 @@ module cmb_axi_port_rd
     fifo_push_req.port = PortIndex[PortW-1:0];
     fifo_push_req.rslot = alloc_idx;
     fifo_push_req.qos = split_run_qos;
-    fifo_push_req.bg = map_split_addr.bg;
-    fifo_push_req.ba = map_split_addr.ba;
-    fifo_push_req.row = map_split_addr.row;
-    fifo_push_req.col = map_split_addr.col;
+    fifo_push_req.line = split_run_line;
   end
 
   for (genvar s = 0; s < NumSc; s++) begin : g_fifo
@@ -232,7 +229,7 @@ module cmb_axi_port_rd
         (map_split_addr.sc == 1'(s));
 
     cmb_line_fifo #(
-        .Width($bits(cmb_line_req_t)),
+        .Width($bits(cmb_port_req_t)),
         .Depth(FifoDepth)
     ) u_fifo (
         .clk      (clk),

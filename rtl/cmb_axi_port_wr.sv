@@ -37,7 +37,7 @@ module cmb_axi_port_wr
     output logic [       1:0] s_axi_bresp,
 
     // Write line requests
-    output cmb_line_req_t [NumSc-1:0] port_arb_wr_req,
+    output cmb_port_req_t [NumSc-1:0] port_arb_wr_req,
     output logic          [NumSc-1:0] port_arb_wr_valid,
     input  logic          [NumSc-1:0] arb_port_wr_ready,
 
@@ -53,7 +53,7 @@ module cmb_axi_port_wr
   localparam int unsigned BurstW = $clog2(Bursts);
   localparam int unsigned PendingW = 3;
   localparam int unsigned UserW = BurstW + AxiQosW;
-  localparam int unsigned FifoW = BurstW + $bits(cmb_line_req_t);
+  localparam int unsigned FifoW = BurstW + $bits(cmb_port_req_t);
 
   typedef struct packed {
     logic [AxiIdW-1:0]   id;
@@ -65,6 +65,7 @@ module cmb_axi_port_wr
   // Finished line waiting for the write buffer
   typedef struct packed {
     cmb_map_addr_t      addr;
+    logic [LineAddrW-1:0] line;
     logic               partial;
     logic               last;
     logic [BurstW-1:0]  burst;
@@ -154,7 +155,7 @@ module cmb_axi_port_wr
   logic          [        NumSc-1:0]                fifo_pop;
   logic          [        NumSc-1:0][    FifoW-1:0] fifo_head;
   logic          [        NumSc-1:0][   BurstW-1:0] fifo_head_burst;
-  cmb_line_req_t                                    fifo_push_req;
+  cmb_port_req_t                                    fifo_push_req;
 
   // AW split and map
   assign s_axi_awready = cfg.traffic_enable && split_burst_ready && !burst_full_q;
@@ -219,6 +220,7 @@ module cmb_axi_port_wr
   end
 
   assign run_info.addr = map_split_addr;
+  assign run_info.line = split_run_line;
   assign run_info.partial = !(&asm_strobe_d);
   assign run_info.last = split_run_last;
   assign run_info.burst = split_run_burst;
@@ -336,10 +338,7 @@ module cmb_axi_port_wr
     fifo_push_req.wbuf = wbuf_alloc;
     fifo_push_req.strobe_idx = line_info.partial ? strobe_alloc : '0;
     fifo_push_req.qos = line_info.qos;
-    fifo_push_req.bg = line_info.addr.bg;
-    fifo_push_req.ba = line_info.addr.ba;
-    fifo_push_req.row = line_info.addr.row;
-    fifo_push_req.col = line_info.addr.col;
+    fifo_push_req.line = line_info.line;
   end
 
   for (genvar s = 0; s < NumSc; s++) begin : g_fifo

@@ -39,7 +39,7 @@ module cmb_datapath
     input  logic                phy_rddata_valid,
 
     // Patrol scrub requests
-    output cmb_line_req_t dp_arb_scrub_req,
+    output cmb_port_req_t dp_arb_scrub_req,
     output logic          dp_arb_scrub_valid,
     input  logic          arb_dp_scrub_ready,
 

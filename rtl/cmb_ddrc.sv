@@ -87,10 +87,10 @@ module cmb_ddrc
   logic                                       cycle_parity_q;
 
   // Port side
-  cmb_line_req_t   [NumPorts-1:0][NumSc-1:0]  port_arb_rd_req;
+  cmb_port_req_t   [NumPorts-1:0][NumSc-1:0]  port_arb_rd_req;
   logic            [NumPorts-1:0][NumSc-1:0]  port_arb_rd_valid;
   logic            [NumPorts-1:0][NumSc-1:0]  arb_port_rd_ready;
-  cmb_line_req_t   [NumPorts-1:0][NumSc-1:0]  port_arb_wr_req;
+  cmb_port_req_t   [NumPorts-1:0][NumSc-1:0]  port_arb_wr_req;
   logic            [NumPorts-1:0][NumSc-1:0]  port_arb_wr_valid;
   logic            [NumPorts-1:0][NumSc-1:0]  arb_port_wr_ready;
   cmb_fetch_req_t  [NumPorts-1:0][NumSc-1:0]  dp_port_fetch_req;
@@ -99,10 +99,10 @@ module cmb_ddrc
   logic            [NumPorts-1:0]             port_idle;
 
   // Subchannel side, indexed by subchannel first
-  cmb_line_req_t   [NumSc-1:0][NumPorts-1:0]  sc_rd_req;
+  cmb_port_req_t   [NumSc-1:0][NumPorts-1:0]  sc_rd_req;
   logic            [NumSc-1:0][NumPorts-1:0]  sc_rd_valid;
   logic            [NumSc-1:0][NumPorts-1:0]  sc_rd_ready;
-  cmb_line_req_t   [NumSc-1:0][NumPorts-1:0]  sc_wr_req;
+  cmb_port_req_t   [NumSc-1:0][NumPorts-1:0]  sc_wr_req;
   logic            [NumSc-1:0][NumPorts-1:0]  sc_wr_valid;
   logic            [NumSc-1:0][NumPorts-1:0]  sc_wr_ready;
   cmb_fetch_req_t  [NumSc-1:0][NumPorts-1:0]  sc_fetch_req;

@@ -1,6 +1,7 @@
 rtl/cmb_pkg.sv
 rtl/cmb_reset_sync.sv
 rtl/cmb_ram_sp.sv
+rtl/cmb_ram_rf.sv
 rtl/cmb_addr_map.sv
 rtl/cmb_axi_port.sv
 rtl/cmb_port_arb.sv

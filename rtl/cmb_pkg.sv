@@ -63,6 +63,17 @@ package cmb_pkg;
   localparam int unsigned PageTimeoutW = 16;
   localparam int unsigned CapW = 8;
 
+  // Row hammer, arbiter, scrub, power and interrupt configuration
+  localparam int unsigned RhCountW = 9;
+  localparam int unsigned AgeW = 10;
+  localparam int unsigned CapWindowW = 12;
+  localparam int unsigned CapLinesW = 8;
+  localparam int unsigned ScrubIntervalW = 16;
+  localparam int unsigned ScrubPassW = 16;
+  localparam int unsigned PdIdleW = 16;
+  localparam int unsigned SrIdleW = 24;
+  localparam int unsigned CorrThreshW = 16;
+
   // Command list
   localparam int unsigned ListEntries = 64;
   localparam int unsigned ListIdxW = 6;
@@ -146,6 +157,23 @@ package cmb_pkg;
   // Line requests: port to arbiter to queue
   // ---------------------------------------------------------------------------
 
+  // Request as it leaves a port or the scrubber. The port computes only the
+  // subchannel bit and the range check, and the arbiter's mapper fills in the
+  // DRAM address of the granted request.
+  typedef struct packed {
+    logic [PortW-1:0]       port;
+    logic                   write;
+    logic                   partial;
+    logic                   scrub;
+    logic [WriteBufW-1:0]   wbuf;
+    logic [StrobeIdxW-1:0]  strobe_idx;
+    logic [ReturnSlotW-1:0] rslot;
+    logic [AxiQosW-1:0]     qos;
+    logic [LineAddrW-1:0]   line;
+  } cmb_port_req_t;
+
+  // Request as it enters a queue
+
   typedef struct packed {
     logic [PortW-1:0]       port;
     logic                   write;
@@ -208,12 +236,17 @@ package cmb_pkg;
     logic [SlotIdxW-1:0] slot;
   } cmb_issue_t;
 
-  // Refresh request to the scheduler
+  // Refresh, refresh management and activate blocking toward the scheduler.
+  // A same-bank command covers bank index ba in every bank group.
   typedef struct packed {
-    logic           pending;
-    logic           urgent;
-    logic           same_bank;
-    logic [BaW-1:0] ba;
+    logic                pending;
+    logic                urgent;
+    logic                same_bank;
+    logic [BaW-1:0]      ba;
+    logic                rfm_pending;
+    logic                rfm_same_bank;
+    logic [BaW-1:0]      rfm_ba;
+    logic [NumBanks-1:0] act_block;
   } cmb_ref_req_t;
 
   // Queue entry (owned by the scheduler designer; fields may be extended)
@@ -366,6 +399,26 @@ package cmb_pkg;
   };
 
   // ---------------------------------------------------------------------------
+  // Interrupt sources, bit positions of IRQ_STATUS and IRQ_ENABLE
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned NumIrq = 6;
+  localparam int unsigned IrqCorrected = 0;
+  localparam int unsigned IrqUncorrectable = 1;
+  localparam int unsigned IrqPoisoned = 2;
+  localparam int unsigned IrqPhyProtocol = 3;
+  localparam int unsigned IrqRefDebt = 4;
+  localparam int unsigned IrqListDone = 5;
+
+  // Power state reported by the sequencer
+  typedef enum logic [1:0] {
+    PWR_ACTIVE       = 2'd0,
+    PWR_POWER_DOWN   = 2'd1,
+    PWR_SELF_REFRESH = 2'd2,
+    PWR_EXITING      = 2'd3
+  } cmb_power_state_e;
+
+  // ---------------------------------------------------------------------------
   // Configuration from the register block
   // ---------------------------------------------------------------------------
 
@@ -420,6 +473,21 @@ package cmb_pkg;
     logic [RefIntervalW-1:0]             ref_interval;
     logic [RefDebtW-1:0]                 ref_postpone;
     logic [RefDebtW-1:0]                 ref_pullin;
+    logic                                ref_same_bank;
+    logic [RhCountW-1:0]                 rh_rfm_thresh;
+    logic [RhCountW-1:0]                 rh_block_thresh;
+    logic [RhCountW-1:0]                 rh_ref_dec;
+    logic [RhCountW-1:0]                 rh_rfm_dec;
+    logic                                rh_rfm_same_bank;
+    logic [AgeW-1:0]                     arb_age_limit;
+    logic [CapWindowW-1:0]               cap_window;
+    logic [MaxPorts-1:0][CapLinesW-1:0]  cap_lines;
+    logic                                scrub_enable;
+    logic [ScrubIntervalW-1:0]           scrub_interval;
+    logic [PdIdleW-1:0]                  pd_idle;
+    logic [SrIdleW-1:0]                  sr_idle;
+    logic [NumIrq-1:0]                   irq_enable;
+    logic [CorrThreshW-1:0]              corr_threshold;
     logic                                traffic_enable;
   } cmb_cfg_t;
 
@@ -472,6 +540,20 @@ package cmb_pkg;
   localparam logic [ApbAddrW-1:0] RegPage = 12'h164;
   localparam logic [ApbAddrW-1:0] RegRefresh = 12'h170;
   localparam logic [ApbAddrW-1:0] RegRefInterval = 12'h174;
+  localparam logic [ApbAddrW-1:0] RegRowHammer0 = 12'h178;  // RFM and blocking thresholds
+  localparam logic [ApbAddrW-1:0] RegRowHammer1 = 12'h17C;  // REF and RFM decrements
+
+  localparam logic [ApbAddrW-1:0] RegArbAge = 12'h180;
+  localparam logic [ApbAddrW-1:0] RegCapWindow = 12'h184;
+  localparam logic [ApbAddrW-1:0] RegCapLines = 12'h188;  // one byte per port
+
+  localparam logic [ApbAddrW-1:0] RegScrubCtrl = 12'h190;
+  localparam logic [ApbAddrW-1:0] RegScrubAddr = 12'h194;
+  localparam logic [ApbAddrW-1:0] RegScrubPass = 12'h198;
+
+  localparam logic [ApbAddrW-1:0] RegPdIdle = 12'h1A0;
+  localparam logic [ApbAddrW-1:0] RegSrIdle = 12'h1A4;
+  localparam logic [ApbAddrW-1:0] RegPowerCmd = 12'h1A8;
 
   localparam logic [ApbAddrW-1:0] RegErrStatus = 12'h200;
   localparam logic [ApbAddrW-1:0] RegErrCountCorr = 12'h204;
@@ -480,6 +562,9 @@ package cmb_pkg;
   localparam logic [ApbAddrW-1:0] RegErrCountPhy = 12'h210;
   localparam logic [ApbAddrW-1:0] RegErrLog0 = 12'h214;
   localparam logic [ApbAddrW-1:0] RegErrLog1 = 12'h218;
+  localparam logic [ApbAddrW-1:0] RegIrqStatus = 12'h220;
+  localparam logic [ApbAddrW-1:0] RegIrqEnable = 12'h224;
+  localparam logic [ApbAddrW-1:0] RegCorrThresh = 12'h228;
 
   localparam logic [ApbAddrW-1:0] RegListBase = 12'h800;  // 64 entries, two words each, to 12'h9FC
 

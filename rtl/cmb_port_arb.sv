@@ -19,15 +19,15 @@ module cmb_port_arb
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Port FIFO heads for this subchannel
-    input  cmb_line_req_t [NumPorts-1:0] port_arb_rd_req,
+    input  cmb_port_req_t [NumPorts-1:0] port_arb_rd_req,
     input  logic          [NumPorts-1:0] port_arb_rd_valid,
     output logic          [NumPorts-1:0] arb_port_rd_ready,
-    input  cmb_line_req_t [NumPorts-1:0] port_arb_wr_req,
+    input  cmb_port_req_t [NumPorts-1:0] port_arb_wr_req,
     input  logic          [NumPorts-1:0] port_arb_wr_valid,
     output logic          [NumPorts-1:0] arb_port_wr_ready,
 
     // Patrol scrub requests
-    input  cmb_line_req_t dp_arb_scrub_req,
+    input  cmb_port_req_t dp_arb_scrub_req,
     input  logic          dp_arb_scrub_valid,
     output logic          arb_dp_scrub_ready,
 
@@ -54,7 +54,7 @@ module cmb_port_arb
   // Eligible heads
   // A partial write brings its merge read along, and a scrub is a partial write,
   // so both need a read entry too.
-  cmb_line_req_t [NumReq-1:0] req;
+  cmb_port_req_t [NumReq-1:0] req;
   logic          [NumReq-1:0] eligible;
 
   always_comb begin
@@ -107,6 +107,35 @@ module cmb_port_arb
     arb_dp_scrub_ready = grant[ScrubReq];
   end
 
+  // Address map of the granted request
+  cmb_port_req_t grant_req;
+  cmb_map_addr_t grant_addr;
+  cmb_line_req_t grant_line_req;
+
+  assign grant_req = req[grant_idx];
+
+  cmb_addr_map u_addr_map (
+      .cfg           (cfg),
+      .split_map_line(grant_req.line),
+      .map_split_addr(grant_addr)
+  );
+
+  always_comb begin
+    grant_line_req            = '0;
+    grant_line_req.port       = grant_req.port;
+    grant_line_req.write      = grant_req.write;
+    grant_line_req.partial    = grant_req.partial;
+    grant_line_req.scrub      = grant_req.scrub;
+    grant_line_req.wbuf       = grant_req.wbuf;
+    grant_line_req.strobe_idx = grant_req.strobe_idx;
+    grant_line_req.rslot      = grant_req.rslot;
+    grant_line_req.qos        = grant_req.qos;
+    grant_line_req.bg         = grant_addr.bg;
+    grant_line_req.ba         = grant_addr.ba;
+    grant_line_req.row        = grant_addr.row;
+    grant_line_req.col        = grant_addr.col;
+  end
+
   // Insertion register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) arb_sched_ins_valid_s2 <= 1'b0;
@@ -115,7 +144,7 @@ module cmb_port_arb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) arb_sched_ins_req_s2 <= '0;
-    else if (grant_valid) arb_sched_ins_req_s2 <= req[grant_idx];
+    else if (grant_valid) arb_sched_ins_req_s2 <= grant_line_req;
   end
 
 endmodule

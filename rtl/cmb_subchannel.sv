@@ -15,10 +15,10 @@ module cmb_subchannel
     input  logic                              cycle_parity,
 
     // Port request FIFOs
-    input  cmb_line_req_t   [   NumPorts-1:0] port_arb_rd_req,
+    input  cmb_port_req_t   [   NumPorts-1:0] port_arb_rd_req,
     input  logic            [   NumPorts-1:0] port_arb_rd_valid,
     output logic            [   NumPorts-1:0] arb_port_rd_ready,
-    input  cmb_line_req_t   [   NumPorts-1:0] port_arb_wr_req,
+    input  cmb_port_req_t   [   NumPorts-1:0] port_arb_wr_req,
     input  logic            [   NumPorts-1:0] port_arb_wr_valid,
     output logic            [   NumPorts-1:0] arb_port_wr_ready,
 
@@ -52,7 +52,7 @@ module cmb_subchannel
   logic            [QueueIdxW:0]             sched_arb_wr_free;
 
   // Scrub
-  cmb_line_req_t                             dp_arb_scrub_req;
+  cmb_port_req_t                             dp_arb_scrub_req;
   logic                                      dp_arb_scrub_valid;
   logic                                      arb_dp_scrub_ready;
 

@@ -13,8 +13,12 @@ export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE     =
 
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export CORNER          = WC
 export CORNERS         = WC BC
 export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -28,10 +28,10 @@ module cmb_axi_port_chk
     input logic                s_axi_rlast,
 
     // Line requests and data
-    input cmb_line_req_t  [NumSc-1:0] port_arb_rd_req,
+    input cmb_port_req_t  [NumSc-1:0] port_arb_rd_req,
     input logic           [NumSc-1:0] port_arb_rd_valid,
     input logic           [NumSc-1:0] arb_port_rd_ready,
-    input cmb_line_req_t  [NumSc-1:0] port_arb_wr_req,
+    input cmb_port_req_t  [NumSc-1:0] port_arb_wr_req,
     input logic           [NumSc-1:0] port_arb_wr_valid,
     input logic           [NumSc-1:0] arb_port_wr_ready,
     input cmb_fetch_req_t [NumSc-1:0] dp_port_fetch_req,

@@ -10,13 +10,13 @@ module cmb_port_arb_chk
 ) (
     input logic                         clk,
     input logic                         rst_n,
-    input cmb_line_req_t [NumPorts-1:0] port_arb_rd_req,
+    input cmb_port_req_t [NumPorts-1:0] port_arb_rd_req,
     input logic          [NumPorts-1:0] port_arb_rd_valid,
     input logic          [NumPorts-1:0] arb_port_rd_ready,
-    input cmb_line_req_t [NumPorts-1:0] port_arb_wr_req,
+    input cmb_port_req_t [NumPorts-1:0] port_arb_wr_req,
     input logic          [NumPorts-1:0] port_arb_wr_valid,
     input logic          [NumPorts-1:0] arb_port_wr_ready,
-    input cmb_line_req_t                dp_arb_scrub_req,
+    input cmb_port_req_t                dp_arb_scrub_req,
     input logic                         dp_arb_scrub_valid,
     input logic                         arb_dp_scrub_ready,
     input logic          [ QueueIdxW:0] sched_arb_rd_free,
@@ -30,7 +30,8 @@ module cmb_port_arb_chk
   logic          [NumReq-1:0] ready_all;
   logic          [NumReq-1:0] valid_all;
   logic          [NumReq-1:0] eligible;
-  cmb_line_req_t              granted_req;
+  cmb_port_req_t              granted_req;
+  cmb_port_req_t              inserted_fields;
 
   always_comb begin
     granted_req = '0;
@@ -69,10 +70,23 @@ module cmb_port_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (arb_sched_ins_valid_s2 == $past(
       ready_all != '0
   )));
+  // Everything but the address, which the mapper rewrites
+  always_comb begin
+    inserted_fields            = '0;
+    inserted_fields.port       = arb_sched_ins_req_s2.port;
+    inserted_fields.write      = arb_sched_ins_req_s2.write;
+    inserted_fields.partial    = arb_sched_ins_req_s2.partial;
+    inserted_fields.scrub      = arb_sched_ins_req_s2.scrub;
+    inserted_fields.wbuf       = arb_sched_ins_req_s2.wbuf;
+    inserted_fields.strobe_idx = arb_sched_ins_req_s2.strobe_idx;
+    inserted_fields.rslot      = arb_sched_ins_req_s2.rslot;
+    inserted_fields.qos        = arb_sched_ins_req_s2.qos;
+  end
+
   a_insert_req :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ready_all != '0) |=> (arb_sched_ins_req_s2 == $past(
-      granted_req
+      (ready_all != '0) |=> (inserted_fields == $past(
+      {granted_req[$bits(cmb_port_req_t)-1:LineAddrW], LineAddrW'(0)}
   )));
 
   // Round-robin bound: a head that stays eligible wins within one turn
