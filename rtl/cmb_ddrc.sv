@@ -9,123 +9,132 @@ module cmb_ddrc
     localparam int unsigned NumPorts = build_ports(Edge),
     localparam int unsigned QueueDepth = build_queue_depth(Edge)
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // AXI4 write address
-    input  logic          [NumPorts-1:0]               s_axi_awvalid,
-    output logic          [NumPorts-1:0]               s_axi_awready,
-    input  logic          [NumPorts-1:0][  AxiIdW-1:0] s_axi_awid,
-    input  logic          [NumPorts-1:0][AxiAddrW-1:0] s_axi_awaddr,
-    input  logic          [NumPorts-1:0][ AxiLenW-1:0] s_axi_awlen,
-    input  logic          [NumPorts-1:0][         2:0] s_axi_awsize,
-    input  logic          [NumPorts-1:0][         1:0] s_axi_awburst,
-    input  logic          [NumPorts-1:0]               s_axi_awlock,
-    input  logic          [NumPorts-1:0][         3:0] s_axi_awcache,
-    input  logic          [NumPorts-1:0][         2:0] s_axi_awprot,
-    input  logic          [NumPorts-1:0][ AxiQosW-1:0] s_axi_awqos,
+    input  logic [NumPorts-1:0]               s_axi_awvalid,
+    output logic [NumPorts-1:0]               s_axi_awready,
+    input  logic [NumPorts-1:0][  AxiIdW-1:0] s_axi_awid,
+    input  logic [NumPorts-1:0][AxiAddrW-1:0] s_axi_awaddr,
+    input  logic [NumPorts-1:0][ AxiLenW-1:0] s_axi_awlen,
+    input  logic [NumPorts-1:0][         2:0] s_axi_awsize,
+    input  logic [NumPorts-1:0][         1:0] s_axi_awburst,
+    input  logic [NumPorts-1:0]               s_axi_awlock,
+    input  logic [NumPorts-1:0][         3:0] s_axi_awcache,
+    input  logic [NumPorts-1:0][         2:0] s_axi_awprot,
+    input  logic [NumPorts-1:0][ AxiQosW-1:0] s_axi_awqos,
 
     // AXI4 write data
-    input  logic          [NumPorts-1:0]               s_axi_wvalid,
-    output logic          [NumPorts-1:0]               s_axi_wready,
-    input  logic          [NumPorts-1:0][AxiDataW-1:0] s_axi_wdata,
-    input  logic          [NumPorts-1:0][AxiStrbW-1:0] s_axi_wstrb,
-    input  logic          [NumPorts-1:0]               s_axi_wlast,
+    input  logic [NumPorts-1:0]               s_axi_wvalid,
+    output logic [NumPorts-1:0]               s_axi_wready,
+    input  logic [NumPorts-1:0][AxiDataW-1:0] s_axi_wdata,
+    input  logic [NumPorts-1:0][AxiStrbW-1:0] s_axi_wstrb,
+    input  logic [NumPorts-1:0]               s_axi_wlast,
 
     // AXI4 write response
-    output logic          [NumPorts-1:0]               s_axi_bvalid,
-    input  logic          [NumPorts-1:0]               s_axi_bready,
-    output logic          [NumPorts-1:0][  AxiIdW-1:0] s_axi_bid,
-    output logic          [NumPorts-1:0][         1:0] s_axi_bresp,
+    output logic [NumPorts-1:0]             s_axi_bvalid,
+    input  logic [NumPorts-1:0]             s_axi_bready,
+    output logic [NumPorts-1:0][AxiIdW-1:0] s_axi_bid,
+    output logic [NumPorts-1:0][       1:0] s_axi_bresp,
 
     // AXI4 read address
-    input  logic          [NumPorts-1:0]               s_axi_arvalid,
-    output logic          [NumPorts-1:0]               s_axi_arready,
-    input  logic          [NumPorts-1:0][  AxiIdW-1:0] s_axi_arid,
-    input  logic          [NumPorts-1:0][AxiAddrW-1:0] s_axi_araddr,
-    input  logic          [NumPorts-1:0][ AxiLenW-1:0] s_axi_arlen,
-    input  logic          [NumPorts-1:0][         2:0] s_axi_arsize,
-    input  logic          [NumPorts-1:0][         1:0] s_axi_arburst,
-    input  logic          [NumPorts-1:0]               s_axi_arlock,
-    input  logic          [NumPorts-1:0][         3:0] s_axi_arcache,
-    input  logic          [NumPorts-1:0][         2:0] s_axi_arprot,
-    input  logic          [NumPorts-1:0][ AxiQosW-1:0] s_axi_arqos,
+    input  logic [NumPorts-1:0]               s_axi_arvalid,
+    output logic [NumPorts-1:0]               s_axi_arready,
+    input  logic [NumPorts-1:0][  AxiIdW-1:0] s_axi_arid,
+    input  logic [NumPorts-1:0][AxiAddrW-1:0] s_axi_araddr,
+    input  logic [NumPorts-1:0][ AxiLenW-1:0] s_axi_arlen,
+    input  logic [NumPorts-1:0][         2:0] s_axi_arsize,
+    input  logic [NumPorts-1:0][         1:0] s_axi_arburst,
+    input  logic [NumPorts-1:0]               s_axi_arlock,
+    input  logic [NumPorts-1:0][         3:0] s_axi_arcache,
+    input  logic [NumPorts-1:0][         2:0] s_axi_arprot,
+    input  logic [NumPorts-1:0][ AxiQosW-1:0] s_axi_arqos,
 
     // AXI4 read data
-    output logic          [NumPorts-1:0]               s_axi_rvalid,
-    input  logic          [NumPorts-1:0]               s_axi_rready,
-    output logic          [NumPorts-1:0][  AxiIdW-1:0] s_axi_rid,
-    output logic          [NumPorts-1:0][AxiDataW-1:0] s_axi_rdata,
-    output logic          [NumPorts-1:0][         1:0] s_axi_rresp,
-    output logic          [NumPorts-1:0]               s_axi_rlast,
+    output logic [NumPorts-1:0]               s_axi_rvalid,
+    input  logic [NumPorts-1:0]               s_axi_rready,
+    output logic [NumPorts-1:0][  AxiIdW-1:0] s_axi_rid,
+    output logic [NumPorts-1:0][AxiDataW-1:0] s_axi_rdata,
+    output logic [NumPorts-1:0][         1:0] s_axi_rresp,
+    output logic [NumPorts-1:0]               s_axi_rlast,
 
     // APB4
-    input  logic                                       psel,
-    input  logic                                       penable,
-    input  logic                                       pwrite,
-    input  logic          [ApbAddrW-1:0]               paddr,
-    input  logic          [ApbDataW-1:0]               pwdata,
-    input  logic          [ApbDataW/8-1:0]             pstrb,
-    input  logic          [         2:0]               pprot,
-    output logic          [ApbDataW-1:0]               prdata,
-    output logic                                       pready,
-    output logic                                       pslverr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [  ApbAddrW-1:0] paddr,
+    input  logic [  ApbDataW-1:0] pwdata,
+    input  logic [ApbDataW/8-1:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic [  ApbDataW-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
 
     // PHY command slots and data, per subchannel
-    output cmb_slot_vec_t [   NumSc-1:0]               phy_slot,
-    output logic          [   NumSc-1:0][PhyDataW-1:0] phy_wrdata,
-    output logic          [   NumSc-1:0]               phy_wrdata_valid,
-    input  logic          [   NumSc-1:0][PhyDataW-1:0] phy_rddata,
-    input  logic          [   NumSc-1:0]               phy_rddata_valid,
+    output cmb_slot_vec_t [NumSc-1:0]               phy_slot,
+    output logic          [NumSc-1:0][PhyDataW-1:0] phy_wrdata,
+    output logic          [NumSc-1:0]               phy_wrdata_valid,
+    input  logic          [NumSc-1:0][PhyDataW-1:0] phy_rddata,
+    input  logic          [NumSc-1:0]               phy_rddata_valid,
 
-    output logic                                       dram_reset_n,
-    output logic                                       irq
+    output logic dram_reset_n,
+    output logic irq
 );
 
-  logic                                       rst_sync_n;
-  cmb_cfg_t                                   regs_cfg;
-  logic                                       cycle_parity_q;
+  logic                                           rst_sync_n;
+  cmb_cfg_t                                       regs_cfg;
+  logic                                           cycle_parity_q;
 
   // Port side
-  cmb_port_req_t   [NumPorts-1:0][NumSc-1:0]  port_arb_rd_req;
-  logic            [NumPorts-1:0][NumSc-1:0]  port_arb_rd_valid;
-  logic            [NumPorts-1:0][NumSc-1:0]  arb_port_rd_ready;
-  cmb_port_req_t   [NumPorts-1:0][NumSc-1:0]  port_arb_wr_req;
-  logic            [NumPorts-1:0][NumSc-1:0]  port_arb_wr_valid;
-  logic            [NumPorts-1:0][NumSc-1:0]  arb_port_wr_ready;
-  cmb_fetch_req_t  [NumPorts-1:0][NumSc-1:0]  dp_port_fetch_req;
-  cmb_fetch_data_t [NumPorts-1:0]             port_dp_fetch_data;
-  cmb_ret_t        [NumPorts-1:0][NumSc-1:0]  dp_port_ret;
-  logic            [NumPorts-1:0]             port_idle;
+  cmb_port_req_t   [  NumPorts-1:0][   NumSc-1:0] port_arb_rd_req;
+  logic            [  NumPorts-1:0][   NumSc-1:0] port_arb_rd_valid;
+  logic            [  NumPorts-1:0][   NumSc-1:0] arb_port_rd_ready;
+  cmb_port_req_t   [  NumPorts-1:0][   NumSc-1:0] port_arb_wr_req;
+  logic            [  NumPorts-1:0][   NumSc-1:0] port_arb_wr_valid;
+  logic            [  NumPorts-1:0][   NumSc-1:0] arb_port_wr_ready;
+  cmb_fetch_req_t  [  NumPorts-1:0][   NumSc-1:0] dp_port_fetch_req;
+  cmb_fetch_data_t [  NumPorts-1:0]               port_dp_fetch_data;
+  cmb_ret_t        [  NumPorts-1:0][   NumSc-1:0] dp_port_ret;
+  logic            [  NumPorts-1:0]               port_idle;
 
   // Subchannel side, indexed by subchannel first
-  cmb_port_req_t   [NumSc-1:0][NumPorts-1:0]  sc_rd_req;
-  logic            [NumSc-1:0][NumPorts-1:0]  sc_rd_valid;
-  logic            [NumSc-1:0][NumPorts-1:0]  sc_rd_ready;
-  cmb_port_req_t   [NumSc-1:0][NumPorts-1:0]  sc_wr_req;
-  logic            [NumSc-1:0][NumPorts-1:0]  sc_wr_valid;
-  logic            [NumSc-1:0][NumPorts-1:0]  sc_wr_ready;
-  cmb_fetch_req_t  [NumSc-1:0][NumPorts-1:0]  sc_fetch_req;
-  cmb_ret_t        [NumSc-1:0]                sc_ret;
+  cmb_port_req_t   [     NumSc-1:0][NumPorts-1:0] sc_rd_req;
+  logic            [     NumSc-1:0][NumPorts-1:0] sc_rd_valid;
+  logic            [     NumSc-1:0][NumPorts-1:0] sc_rd_ready;
+  cmb_port_req_t   [     NumSc-1:0][NumPorts-1:0] sc_wr_req;
+  logic            [     NumSc-1:0][NumPorts-1:0] sc_wr_valid;
+  logic            [     NumSc-1:0][NumPorts-1:0] sc_wr_ready;
+  cmb_fetch_req_t  [     NumSc-1:0][NumPorts-1:0] sc_fetch_req;
+  cmb_ret_t        [     NumSc-1:0]               sc_ret;
 
   // Command list and status
-  logic                                       regs_init_list_start;
-  logic                                       regs_init_list_wr_en;
-  logic                                       regs_init_list_rd_en;
-  logic            [ListIdxW-1:0]             regs_init_list_idx;
-  logic                                       regs_init_list_word;
-  logic            [ApbDataW-1:0]             regs_init_list_wdata;
-  logic            [ApbDataW-1:0]             init_regs_list_rdata;
-  logic                                       init_regs_busy;
-  logic                                       init_regs_done;
-  logic                                       init_regs_traffic_on;
-  logic                                       init_sched_hold;
-  cmb_slot_t       [NumSc-1:0]                init_sched_cmd;
-  logic            [NumSc-1:0]                sched_init_cmd_done;
-  cmb_err_event_t  [NumSc-1:0]                dp_regs_err;
-  logic            [NumSc-1:0][RefDebtW-1:0]  ref_regs_debt;
-  logic            [NumSc-1:0]                sched_idle;
-  logic                                       idle;
+  logic                                           regs_init_list_start;
+  logic                                           regs_init_list_wr_en;
+  logic                                           regs_init_list_rd_en;
+  logic            [  ListIdxW-1:0]               regs_init_list_idx;
+  logic                                           regs_init_list_word;
+  logic            [  ApbDataW-1:0]               regs_init_list_wdata;
+  logic            [  ApbDataW-1:0]               init_regs_list_rdata;
+  logic                                           init_regs_busy;
+  logic                                           init_regs_done;
+  logic                                           init_regs_traffic_on;
+  logic                                           init_sched_hold;
+  cmb_slot_t       [     NumSc-1:0]               init_sched_cmd;
+  logic            [     NumSc-1:0]               sched_init_cmd_done;
+  cmb_err_event_t  [     NumSc-1:0]               dp_regs_err;
+  logic            [     NumSc-1:0][RefDebtW-1:0] ref_regs_debt;
+  logic            [     NumSc-1:0]               sched_idle;
+  logic                                           init_ref_freeze;
+  logic            [     NumSc-1:0]               ref_init_due;
+  logic            [     NumSc-1:0]               ref_init_sr_ok;
+  logic            [ LineAddrW-1:0]               scrub_regs_addr;
+  logic            [ScrubPassW-1:0]               scrub_regs_pass;
+  logic                                           idle;
+
+  // Patrol scrub status, until the scrubber is built
+  assign scrub_regs_addr = '0;
+  assign scrub_regs_pass = '0;
 
   cmb_reset_sync u_reset_sync (
       .clk       (clk),
@@ -240,6 +249,9 @@ module cmb_ddrc
         .port_dp_fetch_data (port_dp_fetch_data),
         .dp_port_ret        (sc_ret[s]),
         .init_sched_hold    (init_sched_hold),
+        .init_ref_freeze    (init_ref_freeze),
+        .ref_init_due       (ref_init_due[s]),
+        .ref_init_sr_ok     (ref_init_sr_ok[s]),
         .init_sched_cmd     (init_sched_cmd[s]),
         .sched_init_cmd_done(sched_init_cmd_done[s]),
         .phy_slot           (phy_slot[s]),
@@ -256,23 +268,26 @@ module cmb_ddrc
   assign idle = (&port_idle) && (&sched_idle);
 
   cmb_init_power u_init_power (
-      .clk                  (clk),
-      .rst_n                (rst_sync_n),
-      .cfg                  (regs_cfg),
-      .regs_init_list_start (regs_init_list_start),
-      .regs_init_list_wr_en (regs_init_list_wr_en),
-      .regs_init_list_rd_en (regs_init_list_rd_en),
-      .regs_init_list_idx   (regs_init_list_idx),
-      .regs_init_list_word  (regs_init_list_word),
-      .regs_init_list_wdata (regs_init_list_wdata),
-      .init_regs_list_rdata (init_regs_list_rdata),
-      .init_regs_busy       (init_regs_busy),
-      .init_regs_done       (init_regs_done),
-      .init_regs_traffic_on (init_regs_traffic_on),
-      .init_sched_hold      (init_sched_hold),
-      .init_sched_cmd       (init_sched_cmd),
-      .sched_init_cmd_done  (sched_init_cmd_done),
-      .dram_reset_n         (dram_reset_n)
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .cfg                 (regs_cfg),
+      .regs_init_list_start(regs_init_list_start),
+      .regs_init_list_wr_en(regs_init_list_wr_en),
+      .regs_init_list_rd_en(regs_init_list_rd_en),
+      .regs_init_list_idx  (regs_init_list_idx),
+      .regs_init_list_word (regs_init_list_word),
+      .regs_init_list_wdata(regs_init_list_wdata),
+      .init_regs_list_rdata(init_regs_list_rdata),
+      .init_regs_busy      (init_regs_busy),
+      .init_regs_done      (init_regs_done),
+      .init_regs_traffic_on(init_regs_traffic_on),
+      .init_sched_hold     (init_sched_hold),
+      .init_sched_cmd      (init_sched_cmd),
+      .sched_init_cmd_done (sched_init_cmd_done),
+      .init_ref_freeze     (init_ref_freeze),
+      .ref_init_due        (ref_init_due),
+      .ref_init_sr_ok      (ref_init_sr_ok),
+      .dram_reset_n        (dram_reset_n)
   );
 
   cmb_regs #(
@@ -305,6 +320,8 @@ module cmb_ddrc
       .dram_reset_n        (dram_reset_n),
       .dp_regs_err         (dp_regs_err),
       .ref_regs_debt       (ref_regs_debt),
+      .scrub_regs_addr     (scrub_regs_addr),
+      .scrub_regs_pass     (scrub_regs_pass),
       .idle                (idle),
       .irq                 (irq)
   );

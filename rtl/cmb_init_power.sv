@@ -28,8 +28,18 @@ module cmb_init_power
     output cmb_slot_t [NumSc-1:0] init_sched_cmd,
     input  logic      [NumSc-1:0] sched_init_cmd_done,
 
+    // Refresh state per subchannel, for the power states
+    output logic             init_ref_freeze,
+    // Read by the power states, which are not built yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [NumSc-1:0] ref_init_due,
+    input  logic [NumSc-1:0] ref_init_sr_ok,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     output logic dram_reset_n
 );
+
+  assign init_ref_freeze = 1'b0;
 
   localparam int unsigned LowWordW = ApbDataW;
   localparam int unsigned HighWordW = ListEntryW - ApbDataW;

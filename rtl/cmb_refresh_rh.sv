@@ -12,9 +12,14 @@ module cmb_refresh_rh
     input  cmb_cfg_t                    cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        init_ref_hold,
+    input  logic                        init_ref_freeze,
     input  cmb_issue_t   [NumPicks-1:0] pack_issue_s3,
     output cmb_ref_req_t                ref_sched_req,
-    output logic         [RefDebtW-1:0] ref_regs_debt
+    output logic         [RefDebtW-1:0] ref_regs_debt,
+
+    // Power sequencer
+    output logic ref_init_due,
+    output logic ref_init_sr_ok
 );
 
   // Signed debt, negative after pull-in
@@ -57,7 +62,7 @@ module cmb_refresh_rh
   logic                    interval_en;
   logic                    interval_expired;
 
-  assign interval_en = cfg.ref_enable && !self_refresh_q;
+  assign interval_en = cfg.ref_enable && !self_refresh_q && !init_ref_freeze;
   assign interval_expired = interval_en && (interval_left_q == RefIntervalW'(1));
 
   // A zero count after reset or a disable loads the interval without an expiry
@@ -112,6 +117,9 @@ module cmb_refresh_rh
     ref_sched_req.ba        = '0;
   end
 
-  assign ref_regs_debt = owed ? debt_q[RefDebtW-1:0] : '0;
+  assign ref_regs_debt  = owed ? debt_q[RefDebtW-1:0] : '0;
+
+  assign ref_init_due   = owed && !self_refresh_q;
+  assign ref_init_sr_ok = (debt_q < debt_limit);
 
 endmodule

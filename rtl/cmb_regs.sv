@@ -40,10 +40,15 @@ module cmb_regs
     input  logic                dram_reset_n,
 
     // Status and errors
-    input  cmb_err_event_t [NumSc-1:0]               dp_regs_err,
-    input  logic           [NumSc-1:0][RefDebtW-1:0] ref_regs_debt,
-    input  logic                                     idle,
-    output logic                                     irq
+    input  cmb_err_event_t [     NumSc-1:0]               dp_regs_err,
+    input  logic           [     NumSc-1:0][RefDebtW-1:0] ref_regs_debt,
+    // Patrol scrub status, read by registers not built yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic           [ LineAddrW-1:0]               scrub_regs_addr,
+    input  logic           [ScrubPassW-1:0]               scrub_regs_pass,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                          idle,
+    output logic                                          irq
 );
 
   localparam int unsigned ErrKinds = 4;

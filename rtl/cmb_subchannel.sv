@@ -4,75 +4,78 @@
 module cmb_subchannel
   import cmb_pkg::*;
 #(
-    parameter int unsigned NumPorts = 4,
+    parameter int unsigned NumPorts   = 4,
     parameter int unsigned QueueDepth = 32,
-    parameter bit          Edge = 1'b0,
-    parameter int unsigned ScIndex = 0
+    parameter bit          Edge       = 1'b0,
+    parameter int unsigned ScIndex    = 0
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  cmb_cfg_t                          cfg,
-    input  logic                              cycle_parity,
+    input logic     clk,
+    input logic     rst_n,
+    input cmb_cfg_t cfg,
+    input logic     cycle_parity,
 
     // Port request FIFOs
-    input  cmb_port_req_t   [   NumPorts-1:0] port_arb_rd_req,
-    input  logic            [   NumPorts-1:0] port_arb_rd_valid,
-    output logic            [   NumPorts-1:0] arb_port_rd_ready,
-    input  cmb_port_req_t   [   NumPorts-1:0] port_arb_wr_req,
-    input  logic            [   NumPorts-1:0] port_arb_wr_valid,
-    output logic            [   NumPorts-1:0] arb_port_wr_ready,
+    input  cmb_port_req_t [NumPorts-1:0] port_arb_rd_req,
+    input  logic          [NumPorts-1:0] port_arb_rd_valid,
+    output logic          [NumPorts-1:0] arb_port_rd_ready,
+    input  cmb_port_req_t [NumPorts-1:0] port_arb_wr_req,
+    input  logic          [NumPorts-1:0] port_arb_wr_valid,
+    output logic          [NumPorts-1:0] arb_port_wr_ready,
 
     // Port write buffers and return banks
-    output cmb_fetch_req_t  [   NumPorts-1:0] dp_port_fetch_req,
-    input  cmb_fetch_data_t [   NumPorts-1:0] port_dp_fetch_data,
-    output cmb_ret_t                          dp_port_ret,
+    output cmb_fetch_req_t  [NumPorts-1:0] dp_port_fetch_req,
+    input  cmb_fetch_data_t [NumPorts-1:0] port_dp_fetch_data,
+    output cmb_ret_t                       dp_port_ret,
 
     // Command list
-    input  logic                              init_sched_hold,
-    input  cmb_slot_t                         init_sched_cmd,
-    output logic                              sched_init_cmd_done,
+    input  logic      init_sched_hold,
+    input  logic      init_ref_freeze,
+    output logic      ref_init_due,
+    output logic      ref_init_sr_ok,
+    input  cmb_slot_t init_sched_cmd,
+    output logic      sched_init_cmd_done,
 
     // PHY
-    output cmb_slot_vec_t                     phy_slot,
-    output logic            [   PhyDataW-1:0] phy_wrdata,
-    output logic                              phy_wrdata_valid,
-    input  logic            [   PhyDataW-1:0] phy_rddata,
-    input  logic                              phy_rddata_valid,
+    output cmb_slot_vec_t                phy_slot,
+    output logic          [PhyDataW-1:0] phy_wrdata,
+    output logic                         phy_wrdata_valid,
+    input  logic          [PhyDataW-1:0] phy_rddata,
+    input  logic                         phy_rddata_valid,
 
     // Status
-    output cmb_err_event_t                    dp_regs_err,
-    output logic            [   RefDebtW-1:0] ref_regs_debt,
-    output logic                              sched_idle
+    output cmb_err_event_t                dp_regs_err,
+    output logic           [RefDebtW-1:0] ref_regs_debt,
+    output logic                          sched_idle
 );
 
   // Arbiter to queue
-  cmb_line_req_t                             arb_sched_ins_req_s2;
-  logic                                      arb_sched_ins_valid_s2;
-  logic            [QueueIdxW:0]             sched_arb_rd_free;
-  logic            [QueueIdxW:0]             sched_arb_wr_free;
+  cmb_line_req_t                        arb_sched_ins_req_s2;
+  logic                                 arb_sched_ins_valid_s2;
+  logic            [  QueueIdxW:0]      sched_arb_rd_free;
+  logic            [  QueueIdxW:0]      sched_arb_wr_free;
 
   // Scrub
-  cmb_port_req_t                             dp_arb_scrub_req;
-  logic                                      dp_arb_scrub_valid;
-  logic                                      arb_dp_scrub_ready;
+  cmb_port_req_t                        dp_arb_scrub_req;
+  logic                                 dp_arb_scrub_valid;
+  logic                                 arb_dp_scrub_ready;
 
   // Scheduler, timing and packer
-  cmb_bank_ready_t                           timing_sched_ready;
-  cmb_open_row_t                             timing_sched_open_row;
-  cmb_ref_req_t                              ref_sched_req;
-  cmb_slot_t       [NumPicks-1:0]            sched_pack_pick_s3;
-  cmb_slot_t       [NumPicks-1:0]            pack_timing_query_s3;
-  logic            [NumPicks-1:0][3:0]       timing_pack_earliest_s3;
-  cmb_issue_t      [NumPicks-1:0]            pack_issue_s3;
+  cmb_bank_ready_t                      timing_sched_ready;
+  cmb_open_row_t                        timing_sched_open_row;
+  cmb_ref_req_t                         ref_sched_req;
+  cmb_slot_t       [ NumPicks-1:0]      sched_pack_pick_s3;
+  cmb_slot_t       [ NumPicks-1:0]      pack_timing_query_s3;
+  logic            [ NumPicks-1:0][3:0] timing_pack_earliest_s3;
+  cmb_issue_t      [ NumPicks-1:0]      pack_issue_s3;
 
   // Scheduler to data path
-  cmb_rd_tag_t                               sched_dp_rd_tag;
-  cmb_wr_issue_t                             sched_dp_wr_issue;
-  logic                                      dp_sched_tag_full;
-  logic            [MergeBufs-1:0]           dp_sched_mbuf_ready;
-  logic            [MergeBufs-1:0]           dp_sched_mbuf_release;
-  logic                                      dp_sched_scrub_drop;
-  logic            [MergeBufW-1:0]           dp_sched_scrub_drop_mbuf;
+  cmb_rd_tag_t                          sched_dp_rd_tag;
+  cmb_wr_issue_t                        sched_dp_wr_issue;
+  logic                                 dp_sched_tag_full;
+  logic            [MergeBufs-1:0]      dp_sched_mbuf_ready;
+  logic            [MergeBufs-1:0]      dp_sched_mbuf_release;
+  logic                                 dp_sched_scrub_drop;
+  logic            [MergeBufW-1:0]      dp_sched_scrub_drop_mbuf;
 
   cmb_port_arb #(
       .NumPorts  (NumPorts),
@@ -150,13 +153,16 @@ module cmb_subchannel
   );
 
   cmb_refresh_rh u_refresh_rh (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg          (cfg),
-      .init_ref_hold(init_sched_hold),
-      .pack_issue_s3(pack_issue_s3),
-      .ref_sched_req(ref_sched_req),
-      .ref_regs_debt(ref_regs_debt)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .init_ref_hold  (init_sched_hold),
+      .init_ref_freeze(init_ref_freeze),
+      .ref_init_due   (ref_init_due),
+      .ref_init_sr_ok (ref_init_sr_ok),
+      .pack_issue_s3  (pack_issue_s3),
+      .ref_sched_req  (ref_sched_req),
+      .ref_regs_debt  (ref_regs_debt)
   );
 
   cmb_datapath #(
