@@ -40,31 +40,31 @@ Top-level ports
 are packed arrays indexed by port, and per-subchannel signals are indexed by
 subchannel (0 or 1).
 
-=======================  =========  ===================  ==============================================
-Port                     Direction  Width                Meaning
-=======================  =========  ===================  ==============================================
-``clk``                  in         1                    Controller clock
-``rst_n``                in         1                    Asynchronous reset, active low
-``s_axi_aw*``            in/out     per port             AW channel: valid, ready, id (8), addr (36),
-                                                         len (8), size (3), burst (2), lock, cache (4),
-                                                         prot (3), qos (4)
-``s_axi_w*``             in/out     per port             W channel: valid, ready, data (256), strb (32),
-                                                         last
-``s_axi_b*``             out/in     per port             B channel: valid, ready, id (8), resp (2)
-``s_axi_ar*``            in/out     per port             AR channel, same fields as AW
-``s_axi_r*``             out/in     per port             R channel: valid, ready, id (8), data (256),
-                                                         resp (2), last
-``psel`` ... ``pslverr``  in/out     APB4                 PSEL, PENABLE, PWRITE, PADDR (12), PWDATA (32),
-                                                         PSTRB (4), PPROT (3), PRDATA (32), PREADY,
-                                                         PSLVERR
-``phy_slot``             out        2 x 8 x ``cmb_slot_t``  Command slots of the cycle per subchannel
-``phy_wrdata``           out        2 x 640              Write word per subchannel
-``phy_wrdata_valid``     out        2                    Write word valid
-``phy_rddata``           in         2 x 640              Read word per subchannel
-``phy_rddata_valid``     in         2                    Read word valid
-``dram_reset_n``         out        1                    DRAM reset, driven by the command list
-``irq``                  out        1                    Interrupt, level (held low in this release)
-=======================  =========  ===================  ==============================================
+=========================  =========  ======================  ==============================================
+Port                       Direction  Width                   Meaning
+=========================  =========  ======================  ==============================================
+``clk``                    in         1                       Controller clock
+``rst_n``                  in         1                       Asynchronous reset, active low
+``s_axi_aw*``              in/out     per port                AW channel: valid, ready, id (8), addr (36),
+                                                              len (8), size (3), burst (2), lock, cache (4),
+                                                              prot (3), qos (4)
+``s_axi_w*``               in/out     per port                W channel: valid, ready, data (256), strb (32),
+                                                              last
+``s_axi_b*``               out/in     per port                B channel: valid, ready, id (8), resp (2)
+``s_axi_ar*``              in/out     per port                AR channel, same fields as AW
+``s_axi_r*``               out/in     per port                R channel: valid, ready, id (8), data (256),
+                                                              resp (2), last
+``psel`` ... ``pslverr``   in/out     APB4                    PSEL, PENABLE, PWRITE, PADDR (12), PWDATA (32),
+                                                              PSTRB (4), PPROT (3), PRDATA (32), PREADY,
+                                                              PSLVERR
+``phy_slot``               out        2 x 8 x ``cmb_slot_t``  Command slots of the cycle per subchannel
+``phy_wrdata``             out        2 x 640                 Write word per subchannel
+``phy_wrdata_valid``       out        2                       Write word valid
+``phy_rddata``             in         2 x 640                 Read word per subchannel
+``phy_rddata_valid``       in         2                       Read word valid
+``dram_reset_n``           out        1                       DRAM reset, driven by the command list
+``irq``                    out        1                       Interrupt, level, registered (see Interrupts)
+=========================  =========  ======================  ==============================================
 
 AXI behaviour
 -------------
@@ -233,7 +233,8 @@ Code    Command      Notes
 16      PDX          Power-down exit. An awake device treats it as NOPs.
 ======  ===========  ===================================================
 
-The controller issues ACT, RD, WR, PRE and REFAB by itself. Every other
+The controller issues ACT, RD, WR, PRE and REFAB by itself, and the power
+sequencer issues PREA, SRE, SRX, PDE and PDX (see Power states). Every other
 command comes only from the command list.
 
 Data
@@ -350,6 +351,17 @@ only while traffic is disabled. The software header is
 The full map with every field, reset value and access is in the register
 reference below (see :doc:`registers`).
 
+Interrupts
+~~~~~~~~~~
+
+``irq`` is a level output driven from a flop. It is high while any bit of
+``IRQ_STATUS`` is set together with its bit of ``IRQ_ENABLE``, one cycle
+behind the registers. The six sources are corrected errors above
+``CORR_THRESH``, uncorrectable reads, poisoned reads, PHY protocol errors,
+refresh debt at its limit and the end of the command list. Each is set by its
+event, cleared by writing 1, and the event wins over a clear in the same
+cycle. The registers give the exact conditions and their cycle timing.
+
 Command list
 ~~~~~~~~~~~~
 
@@ -389,6 +401,151 @@ op 31 or after entry 63. While it runs, the schedulers issue nothing else and
 ``STATUS.LIST_BUSY`` is set. ``STATUS.LIST_DONE`` is set at the end and stays set
 until the next start.
 
+Power states
+------------
+
+The power sequencer puts the DRAM into power-down or self-refresh when the
+block has had no work for a while, and wakes it when work arrives. It uses the
+command path of the command list. It holds both schedulers, hands its command
+to both subchannels, and waits until each has placed it on ``phy_slot``. While
+the schedulers are held they send no ACT, RD, WR, PRE or refresh, but the AXI
+ports keep accepting requests (while traffic is enabled) and the requests wait
+in the queues. ``STATUS.POWER`` reports the state.
+
+============  ==============  ===================================================
+POWER         State           Schedulers
+============  ==============  ===================================================
+0             Active          Free, unless the command list runs
+1             Power-down      Held from the entry decision until the exit
+2             Self-refresh    Held from the PREA of the entry until the exit
+3             Exiting         Held until tXP or tXS after the exit command
+============  ==============  ===================================================
+
+Idle count
+~~~~~~~~~~
+
+Both timers compare one idle count with ``PD_IDLE`` and ``SR_IDLE``. The count
+goes up by one in every cycle in which the block is idle (``STATUS.IDLE``: no
+port and no subchannel holds work). It restarts at zero in every cycle in which
+any port holds work, which is from an AR or AW handshake until the last R beat
+or the B response of that burst has left and its lines have left the port,
+while traffic is disabled (``CTRL.TRAFFIC_EN`` clear), while the command list
+runs, and when self-refresh is left. In a cycle in which only a subchannel has
+work, such as a refresh, it neither counts nor restarts, so periodic refreshes
+do not keep the block out of self-refresh. The count stops at 2^24 - 1.
+
+Transitions
+~~~~~~~~~~~
+
+Each row is one transition of the sequencer. A command "to both" goes to both
+subchannels, and each places it at the first slot that its timing engine allows.
+A decision taken in cycle t puts the command on ``phy_slot`` in cycle t + 3 at
+the earliest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Transition
+     - Taken when
+     - Commands and timing
+   * - Active to power-down
+     - The idle count reaches ``PD_IDLE`` (not 0), the block is idle, no
+       refresh is owed on either subchannel (debt 0 or below), no
+       self-refresh request is pending, traffic is enabled and the list is not
+       running
+     - PDE to both. The schedulers are held from the decision, and ``POWER``
+       shows 1
+   * - Power-down to active
+     - The block is not idle (a request arrived), a refresh falls due on either
+       subchannel (its debt rises above 0), ``PD_IDLE`` is written to 0, the
+       list is started, or a self-refresh request is made
+     - PDX to both, and ``POWER`` shows 3. The hold is released ceil(tXP / 8)
+       cycles after the later PDX was placed, and ``POWER`` shows 0. A
+       self-refresh request then goes on as below, and a list start runs the
+       list
+   * - Active to self-refresh request
+     - The idle count reaches ``SR_IDLE`` (not 0), or an SR_ENTER command is
+       accepted. In power-down, power-down is left first
+     - ``STATUS.SR_PENDING`` is set, and the schedulers stay free
+   * - Self-refresh request to self-refresh
+     - The block is idle, and on both subchannels the debt is below
+       ``POSTPONE`` and no same-bank round is partly done
+     - PREA to both, then SRE to both. The timing engine places SRE tRP after
+       PREA. ``POWER`` shows 2 from the hold, and ``SR_PENDING`` clears when
+       SRE is handed on
+   * - Self-refresh to active
+     - The block is not idle, or an SR_EXIT command is accepted
+     - SRX to both, and ``POWER`` shows 3. The hold is released ceil(tXS / 8)
+       cycles after the later SRX was placed, and the idle count restarts
+
+The block is idle, and the count has reached its timer, before any entry is
+decided, so PDE reaches ``phy_slot`` no earlier than ``PD_IDLE`` cycles after
+the last AXI handshake and no later than ``PD_IDLE`` + 8 cycles after
+``STATUS.IDLE`` was last set. An exit command reaches ``phy_slot`` within 8
+cycles of the AR or AW handshake that woke the block. The timing engine holds
+every other command until tXP after PDX or tXS after SRX, measured in tCK from
+the slot of the exit.
+
+A self-refresh entry is checked once more when its PREA has been placed. If the
+block is no longer idle, or a subchannel's debt has reached ``POSTPONE`` in the
+meantime, no SRE is sent, the hold is released and ``POWER`` returns to 0. A
+request made by SR_ENTER then stays pending, and one made by the timer is
+dropped, because the work that arrived also restarted the idle count. A
+request made by the timer is also dropped when work arrives while it waits.
+
+Refresh in power states
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In power-down the refresh interval and debt keep running, and no refresh is
+pulled in. A refresh that falls due wakes the DRAM, is sent, and the block goes
+back to power-down as soon as it is idle again with no refresh owed, because the
+idle count has kept its value.
+
+In self-refresh the device refreshes itself, so the refresh interval and the
+debt of both subchannels stand still from the cycle in which the sequencer
+hands SRE to the schedulers until the hold is released after SRX and tXS.
+After the exit the controller owes exactly what it owed at entry, and the
+interval goes on from where it stopped. Because entry waits until the debt is
+below ``POSTPONE``, an exit never leaves a subchannel past its debt limit.
+
+Commands refused
+~~~~~~~~~~~~~~~~
+
+A refused write completes with PSLVERR and has no effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 44
+
+   * - Write
+     - Refused while
+     - Effect when accepted
+   * - ``POWER_CMD.SR_ENTER``
+     - The list runs, ``dram_reset_n`` is low, or ``POWER`` is 3
+     - Makes a self-refresh request, or turns a timer request into a command
+       request. No further effect while an entry is under way or in
+       self-refresh
+   * - ``POWER_CMD.SR_EXIT``
+     - ``SR_PENDING`` is clear and ``POWER`` is not 2
+     - Cancels a pending request (a PREA already handed on still completes),
+       or leaves self-refresh. If the SRE is already handed on, SRX follows
+       it
+   * - Both bits set
+     - Always
+     - None
+   * - ``LIST_CTRL.START``
+     - ``SR_PENDING`` is set, or ``POWER`` is 2 or 3
+     - Starts the list and sets ``LIST_BUSY``. In power-down the sequencer
+       first leaves power-down (PDX and tXP), then runs the list from entry
+       0. A start is ignored without error while the list runs
+
+To run a list while the DRAM is in self-refresh, firmware writes SR_EXIT, waits
+until ``POWER`` reads 0 and then starts the list. To change timing registers,
+firmware clears ``CTRL.TRAFFIC_EN``, waits for ``STATUS.IDLE``, writes
+SR_ENTER, waits until ``POWER`` reads 2 with ``SR_PENDING`` clear, writes the
+registers, writes SR_EXIT and sets ``CTRL.TRAFFIC_EN`` again.
+
 Reset
 -----
 
@@ -405,21 +562,46 @@ burst the reset cut short is undefined (old data, new data or a mix). For
 checking, the testbench treats as undefined every byte written by a write whose
 AW handshake came after the last cycle in which it read ``STATUS.IDLE`` as set.
 
+The power sequencer is reset to active with no request pending, but the DIMM
+stays in whatever power state it was in. The recovery list below deals with
+that.
+
 Recovery after a reset that the DIMM did not see
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``dram_reset_n`` resets low, so firmware must not run an initialization list
-that pulses it. The recovery list is:
+A reset can find the DIMM awake, in power-down or in self-refresh, and with
+banks open. After the reset ``STATUS.POWER`` reads 0 whatever the device's
+state, so firmware recovers with a list that is safe in every case. Its DRAM
+commands begin with the two exits, SRX and PDX, which an awake device treats as
+NOPs, and the list waits tXS before it closes any bank. ``dram_reset_n`` resets
+low, so the list first drives it high and must not pulse it. The recovery list
+is:
 
 1. Drive ``dram_reset_n`` high (op 25).
-2. Send SRX and PDX to both subchannels, then wait tXS. The device may have
-   been in self-refresh or power-down when the controller was reset, and an
-   awake device treats both exits as NOPs, so the list never needs to know.
+2. Send SRX and then PDX to both subchannels, and wait tXS.
 3. Wait out the longest timing that commands before the reset could still be
    owed (tRFC_ab is the longest).
 4. Send PREA to both subchannels.
 5. Send ``POSTPONE`` REFAB commands, tRFC_ab apart.
 6. Enable traffic (op 26) and end.
+
+With the reference timing set and ``POSTPONE`` = 2 the list is as follows. The
+waits are in controller cycles, ceil(tXS / 8) + 1 = 103 and ceil(tRFC_ab / 8) +
+1 = 100, and the extra cycle covers the slot of the command within its cycle.
+
+=====  ==================  =======  =====  ===========================================
+Entry  OP                  SC_MASK  WAIT   Purpose
+=====  ==================  =======  =====  ===========================================
+0      25 DRAM_RESET_HIGH  0        0      Release the DRAM reset
+1      14 SRX              3        0      Leave self-refresh, a NOP when awake
+2      16 PDX              3        103    Leave power-down, then wait tXS
+3      0 NOP               0        100    Commands owed from before the reset
+4      5 PREA              3        0      Close every bank
+5      7 REFAB             3        100    First owed refresh
+6      7 REFAB             3        100    Second owed refresh
+7      26 TRAFFIC_ON       0        0      Enable traffic
+8      31 END              0        0
+=====  ==================  =======  =====  ===========================================
 
 The reset keeps DRAM contents when the time from reset assertion to the first
 recovery REFAB is at most (M - L) x tREFI, where L is the programmed

@@ -3,11 +3,13 @@ Registers
 
 The register block is an APB4 slave with a 12-bit byte address and 32-bit
 data. It holds every DRAM timing, the slot occupancy of each command, the PHY
-data delays, the address map, the scheduler and refresh settings, the error
-log and counters, and a window onto the command list. The units read the
+data delays, the address map, the scheduler, refresh, row-hammer, arbiter,
+scrub and power settings, the error log and counters, the interrupt
+registers, and a window onto the command list. The units read the
 configuration as one struct, so a new value takes effect in the cycle after
 the write. Timing, map and delay registers must only be changed while traffic
-is disabled or the command list holds the schedulers. Software sees the same
+is disabled, while the command list holds the schedulers or while the DRAM is
+in self-refresh (STATUS.POWER 2, with no traffic queued). Software sees the same
 map in ``include/cmb_ddrc_regs.h``.
 
 Bus behaviour
@@ -29,6 +31,11 @@ a multiple of four, completes with PSLVERR. A write there is ignored and a
 read returns zero. A write to a read-only register is ignored without an
 error. PSTRB selects the bytes written in every read-write register and in
 the list window. PPROT is ignored.
+
+Two command writes can be refused by the power sequencer: a write to
+POWER_CMD and a start written to LIST_CTRL. A refused write completes with
+PSLVERR and has no effect. The cases are listed with each register below and
+in the power section of the specification.
 
 Register map
 ------------
@@ -52,7 +59,7 @@ Register map
    * - 0x008
      - STATUS
      - RO
-     - Command list, DRAM reset, idle and refresh debt
+     - Command list, DRAM reset, idle, refresh debt and power state
    * - 0x00C
      - LIST_CTRL
      - WO
@@ -117,6 +124,50 @@ Register map
      - REF_INTERVAL
      - RW
      - Refresh interval
+   * - 0x178
+     - ROW_HAMMER0
+     - RW
+     - RFM and activate blocking thresholds
+   * - 0x17C
+     - ROW_HAMMER1
+     - RW
+     - Activation count decrements of REF and RFM
+   * - 0x180
+     - ARB_AGE
+     - RW
+     - Arbiter aging limit
+   * - 0x184
+     - CAP_WINDOW
+     - RW
+     - Bandwidth cap window
+   * - 0x188
+     - CAP_LINES
+     - RW
+     - Bandwidth cap per port
+   * - 0x190
+     - SCRUB_CTRL
+     - RW
+     - Patrol scrub enable and interval
+   * - 0x194
+     - SCRUB_ADDR
+     - RO
+     - Patrol scrub position
+   * - 0x198
+     - SCRUB_PASS
+     - RO
+     - Completed patrol scrub passes
+   * - 0x1A0
+     - PD_IDLE
+     - RW
+     - Power-down idle timer
+   * - 0x1A4
+     - SR_IDLE
+     - RW
+     - Self-refresh idle timer
+   * - 0x1A8
+     - POWER_CMD
+     - WO
+     - Self-refresh entry and exit commands
    * - 0x200
      - ERR_STATUS
      - W1C
@@ -133,6 +184,18 @@ Register map
      - ERR_LOG1
      - RO
      - Row of the logged error
+   * - 0x220
+     - IRQ_STATUS
+     - W1C
+     - Interrupt sources seen
+   * - 0x224
+     - IRQ_ENABLE
+     - RW
+     - Interrupt enable per source
+   * - 0x228
+     - CORR_THRESH
+     - RW
+     - Corrected error count above which CORR interrupts
    * - 0x800 + 8i, 0x804 + 8i
      - LIST (i = 0 to 63)
      - RW
@@ -217,11 +280,24 @@ Control and status
      - REF_DEBT1
      - 0
      - Refresh debt of subchannel 1
+   * - STATUS
+     - 17:16
+     - POWER
+     - 0
+     - Power state: 0 active, 1 power-down (entering or in), 2 self-refresh
+       (entering or in), 3 exiting
+   * - STATUS
+     - 18
+     - SR_PENDING
+     - 0
+     - A self-refresh entry has been requested and its SRE has not yet been
+       handed to the schedulers
    * - LIST_CTRL
      - 0
      - START
      - 0
-     - Writing 1 starts the list at entry 0. Ignored while the list runs. Reads 0
+     - Writing 1 starts the list at entry 0. Ignored while the list runs.
+       Refused while SR_PENDING is set or POWER is 2 or 3. Reads 0
 
 DRAM timings
 ~~~~~~~~~~~~
@@ -458,6 +534,12 @@ Capacity, scheduler and refresh
      - 0
      - Refresh interval counting enabled
    * - REFRESH
+     - 1
+     - SAME_BANK
+     - 0
+     - Same-bank refresh. Each interval owes one round of four REFsb, one per
+       bank index. When clear, each interval owes one REFab
+   * - REFRESH
      - 7:4
      - POSTPONE
      - 2
@@ -472,7 +554,182 @@ Capacity, scheduler and refresh
      - 15:0
      - INTERVAL
      - 1300
-     - Refresh interval in controller cycles
+     - Refresh interval in controller cycles. With SAME_BANK set it is the
+       interval of one round (650 for the reference set)
+
+Row hammer
+~~~~~~~~~~
+
+Every bank keeps a rolling activation count. An ACT adds one, a refresh that
+covers the bank subtracts REF_DEC and an RFM that covers it subtracts RFM_DEC,
+both saturating at zero. At RFM_THRESH the bank requests an RFM, and at
+BLOCK_THRESH ACTs to the bank are held until its count falls below it. A
+threshold of zero turns its action off, so after reset the counts have no
+effect. BLOCK_THRESH must be above RFM_THRESH when both are used. A typical
+setting is RFM_THRESH 80, BLOCK_THRESH 480 and both decrements 80 (ROW_HAMMER0
+0x01E00050, ROW_HAMMER1 0x00500050).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 18 10 46
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - ROW_HAMMER0
+     - 8:0
+     - RFM_THRESH
+     - 0
+     - Activation count at which the bank requests an RFM, 0 for never
+   * - ROW_HAMMER0
+     - 24:16
+     - BLOCK_THRESH
+     - 0
+     - Activation count at which ACTs to the bank are blocked, 0 for never
+   * - ROW_HAMMER0
+     - 31
+     - RFM_SAME_BANK
+     - 0
+     - Send RFMsb (the bank index in every group) instead of RFMab
+   * - ROW_HAMMER1
+     - 8:0
+     - REF_DEC
+     - 0
+     - Subtracted from the count of each bank a refresh covers
+   * - ROW_HAMMER1
+     - 24:16
+     - RFM_DEC
+     - 0
+     - Subtracted from the count of each bank an RFM covers
+
+Arbiter
+~~~~~~~
+
+Each subchannel's arbiter grants the request of highest AXI QoS. A request
+that has waited AGE_LIMIT cycles at the head of its port's FIFO is granted as
+if its QoS were 15. The bandwidth caps are a budget of lines per port, shared
+by both subchannels. Every CAP_WINDOW cycles each port's budget is reloaded
+from its CAP_LINES field, every line granted to the port uses one, and a port
+with an empty budget is not granted until the next reload. As an example,
+CAP_WINDOW 256 with a port's CAP_LINES at 128 holds that port to a quarter of
+the channel peak of two lines per cycle. Zero turns aging or all caps off, and
+a CAP_LINES field of zero leaves its port uncapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 18 10 46
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - ARB_AGE
+     - 9:0
+     - AGE_LIMIT
+     - 0
+     - Cycles of waiting before a request is granted as QoS 15, 0 for never
+   * - CAP_WINDOW
+     - 11:0
+     - WINDOW
+     - 0
+     - Cycles between budget reloads, 0 for no caps
+   * - CAP_LINES
+     - 8p+7:8p
+     - PORTp
+     - 0
+     - Lines port p may be granted per window, 0 for no cap. The fields of
+       ports 2 and 3 read as zero in the edge build
+
+Patrol scrub
+~~~~~~~~~~~~
+
+When EN is set, each subchannel's scrubber reads one of its lines every
+INTERVAL cycles, in line order over the whole CAPACITY, and writes back a line
+whose read was corrected. SCRUB_ADDR and SCRUB_PASS report its progress. With
+the server capacity of 2^28 lines per subchannel, INTERVAL 32768 gives a full
+pass in about 7.3 hours. Changing INTERVAL takes effect at the next scrub
+read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 18 10 46
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - SCRUB_CTRL
+     - 0
+     - EN
+     - 0
+     - Patrol scrub enabled
+   * - SCRUB_CTRL
+     - 31:16
+     - INTERVAL
+     - 0
+     - Cycles between two scrub reads of one subchannel
+   * - SCRUB_ADDR
+     - 29:0
+     - LINE
+     - 0
+     - Line index (``addr[35:6]``) the scrubber visits next
+   * - SCRUB_PASS
+     - 15:0
+     - PASSES
+     - 0
+     - Completed passes over the capacity, wrapping at 2^16
+
+Power
+~~~~~
+
+The sequencer puts the DRAM into power-down after PD_IDLE idle cycles and into
+self-refresh after SR_IDLE idle cycles or on an SR_ENTER command. The states,
+their timing and the exact idle count are in the specification (section
+Power states). A timer of zero never starts an entry, so both are off after
+reset. SR_IDLE should be larger than PD_IDLE, and PD_IDLE must cover the write
+to power-down time (CWL + 8 + tWR tCK, 17 cycles with the reference set). As
+an example, PD_IDLE 64 and SR_IDLE 333,333 enter power-down after 192 ns and
+self-refresh after 1 ms without traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 18 10 46
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - PD_IDLE
+     - 15:0
+     - CYCLES
+     - 0
+     - Idle cycles before power-down entry, 0 for never
+   * - SR_IDLE
+     - 23:0
+     - CYCLES
+     - 0
+     - Idle cycles before self-refresh entry, 0 for never
+   * - POWER_CMD
+     - 0
+     - SR_ENTER
+     - 0
+     - Writing 1 requests self-refresh. Refused while the list runs, while
+       ``dram_reset_n`` is low or while STATUS.POWER is 3 (exiting). Reads 0
+   * - POWER_CMD
+     - 1
+     - SR_EXIT
+     - 0
+     - Writing 1 cancels a pending self-refresh request or leaves
+       self-refresh. Refused unless STATUS.SR_PENDING is set or STATUS.POWER
+       is 2. Reads 0
+
+A write with both bits set is refused. A write with neither set has no effect
+and no error.
 
 Errors
 ~~~~~~
@@ -483,8 +740,11 @@ the same cycle add two. A write to a counter clears it, and events in the
 clearing cycle are counted after the clear. A counter stops at 0xFFFFFFFF.
 
 The log keeps the first event after it was cleared. A write of any value to
-ERR_LOG0 clears VALID, and an event in that same cycle is logged. When both
-subchannels report in one cycle, subchannel 0 is logged.
+ERR_LOG0 clears VALID and OVERFLOW, and an event in that same cycle is logged.
+When both subchannels report in one cycle, subchannel 0 is logged. OVERFLOW
+records that an event was not logged: it is set by an event that arrives while
+VALID is set, and by the second of two events that arrive together while the
+log is empty.
 
 .. list-table::
    :header-rows: 1
@@ -526,6 +786,11 @@ subchannels report in one cycle, subchannel 0 is logged.
      - 0
      - The log holds an event
    * - ERR_LOG0
+     - 30
+     - OVERFLOW
+     - 0
+     - An event arrived that the log could not hold
+   * - ERR_LOG0
      - 29:28
      - KIND
      - 0
@@ -561,12 +826,76 @@ subchannels report in one cycle, subchannel 0 is logged.
      - 0
      - Row
 
+Interrupts
+~~~~~~~~~~
+
+Each source sets its bit of IRQ_STATUS, and a bit stays set until software
+writes 1 to it. A source that sets its bit in the cycle of the clearing write
+wins. ``irq`` is a registered OR of the bits set in both IRQ_STATUS and
+IRQ_ENABLE, so it rises in the cycle after an enabled bit is set (or enabled)
+and falls in the cycle after the last one is cleared (or disabled). Interrupts
+are all disabled after reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 14 10 50
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Set by
+   * - IRQ_STATUS
+     - 0
+     - CORR
+     - 0
+     - A corrected error after which ERR_COUNT_CORR is above CORR_THRESH.
+       Set two cycles after the error's report, one cycle after the counter
+   * - IRQ_STATUS
+     - 1
+     - UNCORR
+     - 0
+     - An uncorrectable error, one cycle after its report
+   * - IRQ_STATUS
+     - 2
+     - POISON
+     - 0
+     - A poisoned line read, one cycle after its report
+   * - IRQ_STATUS
+     - 3
+     - PHY
+     - 0
+     - A PHY protocol error, one cycle after its report
+   * - IRQ_STATUS
+     - 4
+     - REF_DEBT
+     - 0
+     - Every cycle in which a subchannel's refresh debt (STATUS.REF_DEBT0 or
+       REF_DEBT1) is nonzero and at least REFRESH.POSTPONE
+   * - IRQ_STATUS
+     - 5
+     - LIST_DONE
+     - 0
+     - The command list ending, in the cycle after STATUS.LIST_DONE rises
+   * - IRQ_ENABLE
+     - 5:0
+     - ENABLE
+     - 0
+     - One enable per IRQ_STATUS bit
+   * - CORR_THRESH
+     - 15:0
+     - COUNT
+     - 0
+     - CORR interrupts once ERR_COUNT_CORR is above this value, so 0 reports
+       every corrected error. 16 is a typical value
+
 Command list
 ~~~~~~~~~~~~
 
 Entry i occupies two words. Word 0 is at 0x800 + 8i and word 1 at
-0x804 + 8i. The list RAM has no reset, so its contents survive a controller
-reset and are undefined after power-up.
+0x804 + 8i. The list is held in a 64 x 64 register-file macro, which has no
+reset, so its contents survive a controller reset and are undefined after
+power-up.
 
 .. list-table::
    :header-rows: 1
