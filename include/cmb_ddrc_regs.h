@@ -39,6 +39,16 @@
 #define CMB_STATUS_REF_DEBT0_MASK     0x00000F00u
 #define CMB_STATUS_REF_DEBT1_SHIFT    12u
 #define CMB_STATUS_REF_DEBT1_MASK     0x0000F000u
+#define CMB_STATUS_POWER_SHIFT        16u
+#define CMB_STATUS_POWER_MASK         0x00030000u
+#define CMB_STATUS_SR_PENDING_SHIFT   18u
+#define CMB_STATUS_SR_PENDING_MASK    0x00040000u
+
+/* STATUS.POWER values */
+#define CMB_POWER_ACTIVE              0u
+#define CMB_POWER_POWER_DOWN          1u
+#define CMB_POWER_SELF_REFRESH        2u
+#define CMB_POWER_EXITING             3u
 
 /* Command list control */
 #define CMB_REG_LIST_CTRL             0x00Cu
@@ -246,6 +256,8 @@
 #define CMB_REG_REFRESH               0x170u
 #define CMB_REFRESH_EN_SHIFT          0u
 #define CMB_REFRESH_EN_MASK           0x00000001u
+#define CMB_REFRESH_SAME_BANK_SHIFT   1u
+#define CMB_REFRESH_SAME_BANK_MASK    0x00000002u
 #define CMB_REFRESH_POSTPONE_SHIFT    4u
 #define CMB_REFRESH_POSTPONE_MASK     0x000000F0u
 #define CMB_REFRESH_PULLIN_SHIFT      8u
@@ -256,6 +268,78 @@
 #define CMB_REF_INTERVAL_SHIFT        0u
 #define CMB_REF_INTERVAL_MASK         0x0000FFFFu
 #define CMB_REF_INTERVAL_RESET        1300u
+
+/* Row hammer: activation count thresholds and decrements, 0 turns a threshold off */
+#define CMB_REG_ROW_HAMMER0                 0x178u
+#define CMB_ROW_HAMMER0_RFM_THRESH_SHIFT    0u
+#define CMB_ROW_HAMMER0_RFM_THRESH_MASK     0x000001FFu
+#define CMB_ROW_HAMMER0_BLOCK_THRESH_SHIFT  16u
+#define CMB_ROW_HAMMER0_BLOCK_THRESH_MASK   0x01FF0000u
+#define CMB_ROW_HAMMER0_RFM_SAME_BANK_SHIFT 31u
+#define CMB_ROW_HAMMER0_RFM_SAME_BANK_MASK  0x80000000u
+#define CMB_ROW_HAMMER0_RESET               0x00000000u
+#define CMB_ROW_HAMMER0_EXAMPLE             0x01E00050u
+
+#define CMB_REG_ROW_HAMMER1                 0x17Cu
+#define CMB_ROW_HAMMER1_REF_DEC_SHIFT       0u
+#define CMB_ROW_HAMMER1_REF_DEC_MASK        0x000001FFu
+#define CMB_ROW_HAMMER1_RFM_DEC_SHIFT       16u
+#define CMB_ROW_HAMMER1_RFM_DEC_MASK        0x01FF0000u
+#define CMB_ROW_HAMMER1_RESET               0x00000000u
+#define CMB_ROW_HAMMER1_EXAMPLE             0x00500050u
+
+/* Arbiter aging and bandwidth caps, 0 turns each off */
+#define CMB_REG_ARB_AGE                     0x180u
+#define CMB_ARB_AGE_LIMIT_SHIFT             0u
+#define CMB_ARB_AGE_LIMIT_MASK              0x000003FFu
+#define CMB_ARB_AGE_RESET                   0x00000000u
+
+#define CMB_REG_CAP_WINDOW                  0x184u
+#define CMB_CAP_WINDOW_SHIFT                0u
+#define CMB_CAP_WINDOW_MASK                 0x00000FFFu
+#define CMB_CAP_WINDOW_RESET                0x00000000u
+
+#define CMB_REG_CAP_LINES                   0x188u
+#define CMB_CAP_LINES_SHIFT(port)           (8u * (unsigned)(port))
+#define CMB_CAP_LINES_MASK(port)            (0xFFu << CMB_CAP_LINES_SHIFT(port))
+#define CMB_CAP_LINES_RESET                 0x00000000u
+#define CMB_CAP_LINES_WRITABLE_SERVER       0xFFFFFFFFu
+#define CMB_CAP_LINES_WRITABLE_EDGE         0x0000FFFFu
+
+/* Patrol scrub */
+#define CMB_REG_SCRUB_CTRL                  0x190u
+#define CMB_SCRUB_CTRL_EN_SHIFT             0u
+#define CMB_SCRUB_CTRL_EN_MASK              0x00000001u
+#define CMB_SCRUB_CTRL_INTERVAL_SHIFT       16u
+#define CMB_SCRUB_CTRL_INTERVAL_MASK        0xFFFF0000u
+#define CMB_SCRUB_CTRL_RESET                0x00000000u
+
+#define CMB_REG_SCRUB_ADDR                  0x194u
+#define CMB_SCRUB_ADDR_LINE_SHIFT           0u
+#define CMB_SCRUB_ADDR_LINE_MASK            0x3FFFFFFFu
+#define CMB_SCRUB_ADDR_RESET                0x00000000u
+
+#define CMB_REG_SCRUB_PASS                  0x198u
+#define CMB_SCRUB_PASS_SHIFT                0u
+#define CMB_SCRUB_PASS_MASK                 0x0000FFFFu
+#define CMB_SCRUB_PASS_RESET                0x00000000u
+
+/* Power idle timers in controller cycles, 0 turns each off */
+#define CMB_REG_PD_IDLE                     0x1A0u
+#define CMB_PD_IDLE_SHIFT                   0u
+#define CMB_PD_IDLE_MASK                    0x0000FFFFu
+#define CMB_PD_IDLE_RESET                   0x00000000u
+
+#define CMB_REG_SR_IDLE                     0x1A4u
+#define CMB_SR_IDLE_SHIFT                   0u
+#define CMB_SR_IDLE_MASK                    0x00FFFFFFu
+#define CMB_SR_IDLE_RESET                   0x00000000u
+
+/* Self-refresh commands; a refused write ends with PSLVERR */
+#define CMB_REG_POWER_CMD                   0x1A8u
+#define CMB_POWER_CMD_SR_ENTER_MASK         0x00000001u
+#define CMB_POWER_CMD_SR_EXIT_MASK          0x00000002u
+#define CMB_POWER_CMD_RESET                 0x00000000u
 
 /* Error status, write one to clear */
 #define CMB_REG_ERR_STATUS            0x200u
@@ -292,6 +376,8 @@
 #define CMB_ERR_LOG0_SC_MASK          0x01000000u
 #define CMB_ERR_LOG0_KIND_SHIFT       28u
 #define CMB_ERR_LOG0_KIND_MASK        0x30000000u
+#define CMB_ERR_LOG0_OVERFLOW_SHIFT   30u
+#define CMB_ERR_LOG0_OVERFLOW_MASK    0x40000000u
 #define CMB_ERR_LOG0_VALID_SHIFT      31u
 #define CMB_ERR_LOG0_VALID_MASK       0x80000000u
 #define CMB_ERR_LOG0_RESET            0x00000000u
@@ -300,6 +386,24 @@
 #define CMB_ERR_LOG1_ROW_SHIFT        0u
 #define CMB_ERR_LOG1_ROW_MASK         0x0001FFFFu
 #define CMB_ERR_LOG1_RESET            0x00000000u
+
+/* Interrupt sources: status is write one to clear, irq is status & enable */
+#define CMB_REG_IRQ_STATUS            0x220u
+#define CMB_REG_IRQ_ENABLE            0x224u
+#define CMB_IRQ_CORR_MASK             0x00000001u
+#define CMB_IRQ_UNCORR_MASK           0x00000002u
+#define CMB_IRQ_POISON_MASK           0x00000004u
+#define CMB_IRQ_PHY_MASK              0x00000008u
+#define CMB_IRQ_REF_DEBT_MASK         0x00000010u
+#define CMB_IRQ_LIST_DONE_MASK        0x00000020u
+#define CMB_IRQ_ALL_MASK              0x0000003Fu
+#define CMB_IRQ_STATUS_RESET          0x00000000u
+#define CMB_IRQ_ENABLE_RESET          0x00000000u
+
+#define CMB_REG_CORR_THRESH           0x228u
+#define CMB_CORR_THRESH_SHIFT         0u
+#define CMB_CORR_THRESH_MASK          0x0000FFFFu
+#define CMB_CORR_THRESH_RESET         0x00000000u
 
 /* Command list window: two words per entry */
 #define CMB_REG_LIST_BASE             0x800u

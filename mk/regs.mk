@@ -1,6 +1,6 @@
 # Register block and command list test, programmed through the C register header
 REGS_BUILD := $(BUILD)/regs
-REGS_RTL   := rtl/cmb_pkg.sv rtl/cmb_ram_sp.sv rtl/cmb_regs.sv rtl/cmb_init_power.sv \
+REGS_RTL   := rtl/cmb_pkg.sv rtl/cmb_ram_rf.sv rtl/cmb_regs.sv rtl/cmb_init_power.sv \
               rtl/chk/cmb_regs_chk.sv rtl/chk/cmb_init_power_chk.sv
 REGS_TB    := dv/regs/regs_tb.sv dv/regs/regs_fw.c
 REGS_DEPS  := $(REGS_TB) include/cmb_ddrc_regs.h

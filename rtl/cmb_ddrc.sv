@@ -82,55 +82,62 @@ module cmb_ddrc
     output logic irq
 );
 
-  logic                                           rst_sync_n;
-  cmb_cfg_t                                       regs_cfg;
-  logic                                           cycle_parity_q;
+  logic                                            rst_sync_n;
+  cmb_cfg_t                                        regs_cfg;
+  logic                                            cycle_parity_q;
 
   // Port side
-  cmb_port_req_t   [  NumPorts-1:0][   NumSc-1:0] port_arb_rd_req;
-  logic            [  NumPorts-1:0][   NumSc-1:0] port_arb_rd_valid;
-  logic            [  NumPorts-1:0][   NumSc-1:0] arb_port_rd_ready;
-  cmb_port_req_t   [  NumPorts-1:0][   NumSc-1:0] port_arb_wr_req;
-  logic            [  NumPorts-1:0][   NumSc-1:0] port_arb_wr_valid;
-  logic            [  NumPorts-1:0][   NumSc-1:0] arb_port_wr_ready;
-  cmb_fetch_req_t  [  NumPorts-1:0][   NumSc-1:0] dp_port_fetch_req;
-  cmb_fetch_data_t [  NumPorts-1:0]               port_dp_fetch_data;
-  cmb_ret_t        [  NumPorts-1:0][   NumSc-1:0] dp_port_ret;
-  logic            [  NumPorts-1:0]               port_idle;
+  cmb_port_req_t    [  NumPorts-1:0][   NumSc-1:0] port_arb_rd_req;
+  logic             [  NumPorts-1:0][   NumSc-1:0] port_arb_rd_valid;
+  logic             [  NumPorts-1:0][   NumSc-1:0] arb_port_rd_ready;
+  cmb_port_req_t    [  NumPorts-1:0][   NumSc-1:0] port_arb_wr_req;
+  logic             [  NumPorts-1:0][   NumSc-1:0] port_arb_wr_valid;
+  logic             [  NumPorts-1:0][   NumSc-1:0] arb_port_wr_ready;
+  cmb_fetch_req_t   [  NumPorts-1:0][   NumSc-1:0] dp_port_fetch_req;
+  cmb_fetch_data_t  [  NumPorts-1:0]               port_dp_fetch_data;
+  cmb_ret_t         [  NumPorts-1:0][   NumSc-1:0] dp_port_ret;
+  logic             [  NumPorts-1:0]               port_idle;
 
   // Subchannel side, indexed by subchannel first
-  cmb_port_req_t   [     NumSc-1:0][NumPorts-1:0] sc_rd_req;
-  logic            [     NumSc-1:0][NumPorts-1:0] sc_rd_valid;
-  logic            [     NumSc-1:0][NumPorts-1:0] sc_rd_ready;
-  cmb_port_req_t   [     NumSc-1:0][NumPorts-1:0] sc_wr_req;
-  logic            [     NumSc-1:0][NumPorts-1:0] sc_wr_valid;
-  logic            [     NumSc-1:0][NumPorts-1:0] sc_wr_ready;
-  cmb_fetch_req_t  [     NumSc-1:0][NumPorts-1:0] sc_fetch_req;
-  cmb_ret_t        [     NumSc-1:0]               sc_ret;
+  cmb_port_req_t    [     NumSc-1:0][NumPorts-1:0] sc_rd_req;
+  logic             [     NumSc-1:0][NumPorts-1:0] sc_rd_valid;
+  logic             [     NumSc-1:0][NumPorts-1:0] sc_rd_ready;
+  cmb_port_req_t    [     NumSc-1:0][NumPorts-1:0] sc_wr_req;
+  logic             [     NumSc-1:0][NumPorts-1:0] sc_wr_valid;
+  logic             [     NumSc-1:0][NumPorts-1:0] sc_wr_ready;
+  cmb_fetch_req_t   [     NumSc-1:0][NumPorts-1:0] sc_fetch_req;
+  cmb_ret_t         [     NumSc-1:0]               sc_ret;
 
   // Command list and status
-  logic                                           regs_init_list_start;
-  logic                                           regs_init_list_wr_en;
-  logic                                           regs_init_list_rd_en;
-  logic            [  ListIdxW-1:0]               regs_init_list_idx;
-  logic                                           regs_init_list_word;
-  logic            [  ApbDataW-1:0]               regs_init_list_wdata;
-  logic            [  ApbDataW-1:0]               init_regs_list_rdata;
-  logic                                           init_regs_busy;
-  logic                                           init_regs_done;
-  logic                                           init_regs_traffic_on;
-  logic                                           init_sched_hold;
-  cmb_slot_t       [     NumSc-1:0]               init_sched_cmd;
-  logic            [     NumSc-1:0]               sched_init_cmd_done;
-  cmb_err_event_t  [     NumSc-1:0]               dp_regs_err;
-  logic            [     NumSc-1:0][RefDebtW-1:0] ref_regs_debt;
-  logic            [     NumSc-1:0]               sched_idle;
-  logic                                           init_ref_freeze;
-  logic            [     NumSc-1:0]               ref_init_due;
-  logic            [     NumSc-1:0]               ref_init_sr_ok;
-  logic            [ LineAddrW-1:0]               scrub_regs_addr;
-  logic            [ScrubPassW-1:0]               scrub_regs_pass;
-  logic                                           idle;
+  logic                                            regs_init_list_start;
+  logic                                            regs_init_list_wr_en;
+  logic                                            regs_init_list_rd_en;
+  logic             [  ListIdxW-1:0]               regs_init_list_idx;
+  logic                                            regs_init_list_word;
+  logic             [  ApbDataW-1:0]               regs_init_list_wdata;
+  logic             [  ApbDataW-1:0]               init_regs_list_rdata;
+  logic                                            init_regs_busy;
+  logic                                            init_regs_done;
+  logic                                            init_regs_traffic_on;
+  logic                                            init_sched_hold;
+  cmb_slot_t        [     NumSc-1:0]               init_sched_cmd;
+  logic             [     NumSc-1:0]               sched_init_cmd_done;
+  cmb_err_event_t   [     NumSc-1:0]               dp_regs_err;
+  logic             [     NumSc-1:0][RefDebtW-1:0] ref_regs_debt;
+  logic             [     NumSc-1:0]               sched_idle;
+  logic                                            init_ref_freeze;
+  logic             [     NumSc-1:0]               ref_init_due;
+  logic             [     NumSc-1:0]               ref_init_sr_ok;
+  logic             [ LineAddrW-1:0]               scrub_regs_addr;
+  logic             [ScrubPassW-1:0]               scrub_regs_pass;
+  logic                                            idle;
+  logic                                            port_init_idle;
+  logic                                            sched_init_idle;
+  logic                                            regs_init_sr_enter;
+  logic                                            regs_init_sr_exit;
+  logic                                            init_regs_refused;
+  cmb_power_state_e                                init_regs_power;
+  logic                                            init_regs_sr_pending;
 
   // Patrol scrub status, until the scrubber is built
   assign scrub_regs_addr = '0;
@@ -265,7 +272,9 @@ module cmb_ddrc
     );
   end
 
-  assign idle = (&port_idle) && (&sched_idle);
+  assign port_init_idle  = &port_idle;
+  assign sched_init_idle = &sched_idle;
+  assign idle            = port_init_idle && sched_init_idle;
 
   cmb_init_power u_init_power (
       .clk                 (clk),
@@ -281,6 +290,13 @@ module cmb_ddrc
       .init_regs_busy      (init_regs_busy),
       .init_regs_done      (init_regs_done),
       .init_regs_traffic_on(init_regs_traffic_on),
+      .regs_init_sr_enter  (regs_init_sr_enter),
+      .regs_init_sr_exit   (regs_init_sr_exit),
+      .init_regs_refused   (init_regs_refused),
+      .init_regs_power     (init_regs_power),
+      .init_regs_sr_pending(init_regs_sr_pending),
+      .port_init_idle      (port_init_idle),
+      .sched_init_idle     (sched_init_idle),
       .init_sched_hold     (init_sched_hold),
       .init_sched_cmd      (init_sched_cmd),
       .sched_init_cmd_done (sched_init_cmd_done),
@@ -318,6 +334,11 @@ module cmb_ddrc
       .init_regs_done      (init_regs_done),
       .init_regs_traffic_on(init_regs_traffic_on),
       .dram_reset_n        (dram_reset_n),
+      .regs_init_sr_enter  (regs_init_sr_enter),
+      .regs_init_sr_exit   (regs_init_sr_exit),
+      .init_regs_refused   (init_regs_refused),
+      .init_regs_power     (init_regs_power),
+      .init_regs_sr_pending(init_regs_sr_pending),
       .dp_regs_err         (dp_regs_err),
       .ref_regs_debt       (ref_regs_debt),
       .scrub_regs_addr     (scrub_regs_addr),

@@ -1,9 +1,9 @@
-// Command list sequencer. Firmware fills a 64-entry list through the
-// register window and starts it. The sequencer then holds the schedulers,
-// walks the list from entry 0, hands each DRAM command to the subchannels of
-// its mask and waits for them, waits the entry's cycle count, and stops at an
-// END entry or after entry 63. Other list operations drive the DRAM reset
-// and turn traffic on.
+// Command list sequencer and power states. Firmware fills a 64-entry list
+// through the register window and starts it, and the sequencer then holds the
+// schedulers and walks the list, handing each DRAM command to the subchannels
+// of its mask. The power state machine uses the same command path to send
+// PDE/PDX after the power-down idle time and PREA, SRE and SRX for
+// self-refresh, which is entered by its own idle time or a register command.
 module cmb_init_power
   import cmb_pkg::*;
 (
@@ -23,31 +23,39 @@ module cmb_init_power
     output logic                init_regs_done,
     output logic                init_regs_traffic_on,
 
-    // Scheduler hold and list commands per subchannel
+    // Power commands and state
+    input  logic             regs_init_sr_enter,
+    input  logic             regs_init_sr_exit,
+    output logic             init_regs_refused,
+    output cmb_power_state_e init_regs_power,
+    output logic             init_regs_sr_pending,
+
+    // Work in the ports and the schedulers
+    input logic port_init_idle,
+    input logic sched_init_idle,
+
+    // Scheduler hold and commands per subchannel
     output logic                  init_sched_hold,
     output cmb_slot_t [NumSc-1:0] init_sched_cmd,
     input  logic      [NumSc-1:0] sched_init_cmd_done,
 
-    // Refresh state per subchannel, for the power states
+    // Refresh state per subchannel
     output logic             init_ref_freeze,
-    // Read by the power states, which are not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [NumSc-1:0] ref_init_due,
     input  logic [NumSc-1:0] ref_init_sr_ok,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic dram_reset_n
 );
-
-  assign init_ref_freeze = 1'b0;
 
   localparam int unsigned LowWordW = ApbDataW;
   localparam int unsigned HighWordW = ListEntryW - ApbDataW;
   localparam logic [4:0] FirstDramOp = 5'd1;
   localparam logic [4:0] LastDramOp = 5'd16;
+  localparam int unsigned ExitWaitW = TckW - 2;
 
   typedef enum logic [2:0] {
     SeqIdle,
+    SeqWake,
     SeqFetch,
     SeqLoad,
     SeqExec,
@@ -55,57 +63,79 @@ module cmb_init_power
     SeqWait
   } cmb_seq_state_e;
 
+  typedef enum logic [3:0] {
+    PwrActive,
+    PwrPdEnter,
+    PwrPowerDown,
+    PwrPdExit,
+    PwrSrClose,
+    PwrSrEnter,
+    PwrSelfRefresh,
+    PwrSrExit,
+    PwrExitWait
+  } cmb_pwr_state_e;
+
   // ---------------------------------------------------------------------------
   // List storage
   // ---------------------------------------------------------------------------
 
-  // The two APB words of an entry live in separate RAMs, so a word write
-  // needs no read-modify-write. The sequencer reads both halves together.
-  // APB accesses take the RAMs first and the sequencer retries its fetch.
-  logic                           apb_list_access;
-  logic                           seq_fetch;
-  logic           [ ListIdxW-1:0] seq_idx_q;
-  logic           [ ListIdxW-1:0] ram_addr;
-  logic                           ram_low_en;
-  logic                           ram_high_en;
-  logic                           ram_low_we;
-  logic                           ram_high_we;
-  logic           [ LowWordW-1:0] ram_low_rdata;
-  logic           [HighWordW-1:0] ram_high_rdata;
-  logic                           apb_rd_word_q;
-  cmb_seq_state_e                 seq_state_q;
+  // One register-file entry holds both APB words. An APB word write reads the
+  // entry in its access cycle and writes the merged entry in the next one, so
+  // the bus sees no extra wait. APB accesses take the read port first and the
+  // sequencer retries its fetch.
+  logic                            apb_list_access;
+  logic                            seq_fetch;
+  logic           [  ListIdxW-1:0] seq_idx_q;
+  logic                            ram_rd_en;
+  logic           [  ListIdxW-1:0] ram_rd_addr;
+  logic           [ListEntryW-1:0] ram_rd_data;
+  logic           [ListEntryW-1:0] ram_wr_data;
+  logic                            merge_valid_q;
+  logic           [  ListIdxW-1:0] merge_idx_q;
+  logic                            merge_word_q;
+  logic           [  ApbDataW-1:0] merge_data_q;
+  logic                            apb_rd_word_q;
+  cmb_seq_state_e                  seq_state_q;
 
   assign apb_list_access = regs_init_list_wr_en || regs_init_list_rd_en;
   assign seq_fetch       = (seq_state_q == SeqFetch) && !apb_list_access;
+  assign ram_rd_en       = apb_list_access || seq_fetch;
+  assign ram_rd_addr     = apb_list_access ? regs_init_list_idx : seq_idx_q;
 
-  assign ram_addr        = apb_list_access ? regs_init_list_idx : seq_idx_q;
-  assign ram_low_we      = regs_init_list_wr_en && !regs_init_list_word;
-  assign ram_high_we     = regs_init_list_wr_en && regs_init_list_word;
-  assign ram_low_en      = seq_fetch || regs_init_list_rd_en || ram_low_we;
-  assign ram_high_en     = seq_fetch || regs_init_list_rd_en || ram_high_we;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_valid_q <= 1'b0;
+    end else begin
+      merge_valid_q <= regs_init_list_wr_en;
+    end
+  end
 
-  cmb_ram_sp #(
-      .Width(LowWordW),
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_idx_q  <= '0;
+      merge_word_q <= 1'b0;
+      merge_data_q <= '0;
+    end else if (regs_init_list_wr_en) begin
+      merge_idx_q  <= regs_init_list_idx;
+      merge_word_q <= regs_init_list_word;
+      merge_data_q <= regs_init_list_wdata;
+    end
+  end
+
+  assign ram_wr_data = merge_word_q ? {merge_data_q[HighWordW-1:0], ram_rd_data[LowWordW-1:0]} :
+      {ram_rd_data[ListEntryW-1:LowWordW], merge_data_q};
+
+  cmb_ram_rf #(
+      .Width(ListEntryW),
       .Depth(ListEntries)
-  ) u_list_low (
-      .clk  (clk),
-      .en   (ram_low_en),
-      .we   (ram_low_we),
-      .addr (ram_addr),
-      .wdata(regs_init_list_wdata),
-      .rdata(ram_low_rdata)
-  );
-
-  cmb_ram_sp #(
-      .Width(HighWordW),
-      .Depth(ListEntries)
-  ) u_list_high (
-      .clk  (clk),
-      .en   (ram_high_en),
-      .we   (ram_high_we),
-      .addr (ram_addr),
-      .wdata(regs_init_list_wdata[HighWordW-1:0]),
-      .rdata(ram_high_rdata)
+  ) u_list (
+      .clk    (clk),
+      .wr_en  (merge_valid_q),
+      .wr_addr(merge_idx_q),
+      .wr_data(ram_wr_data),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -116,45 +146,256 @@ module cmb_init_power
     end
   end
 
-  assign init_regs_list_rdata = apb_rd_word_q ? ApbDataW'(ram_high_rdata) : ram_low_rdata;
+  assign init_regs_list_rdata = apb_rd_word_q ? ApbDataW'(ram_rd_data[ListEntryW-1:LowWordW]) :
+      ram_rd_data[LowWordW-1:0];
 
   // ---------------------------------------------------------------------------
-  // Sequencer
+  // Power state and command acceptance
+  // ---------------------------------------------------------------------------
+
+  cmb_pwr_state_e                   pwr_state_q;
+  cmb_pwr_state_e                   pwr_state_d;
+  cmb_power_state_e                 power;
+  logic                             busy_q;
+  logic                             dram_reset_n_q;
+  logic                             sr_request_q;
+  logic                             sr_command_q;
+  logic                             sr_exit_q;
+  logic                             exit_from_sr_q;
+  logic             [    NumSc-1:0] pwr_pending_q;
+  logic             [    NumSc-1:0] pwr_pending_d;
+  logic             [ExitWaitW-1:0] exit_wait_q;
+  logic             [  SrIdleW-1:0] idle_count_q;
+
+  always_comb begin
+    unique case (pwr_state_q)
+      PwrActive: power = PWR_ACTIVE;
+      PwrPdEnter, PwrPowerDown: power = PWR_POWER_DOWN;
+      PwrSrClose, PwrSrEnter, PwrSelfRefresh: power = PWR_SELF_REFRESH;
+      default: power = PWR_EXITING;
+    endcase
+  end
+
+  logic sr_enter_refused;
+  logic sr_exit_refused;
+  logic start_refused;
+  logic sr_enter_ok;
+  logic sr_exit_ok;
+  logic start_ok;
+
+  assign sr_enter_refused = busy_q || !dram_reset_n_q || (power == PWR_EXITING) ||
+      regs_init_sr_exit;
+  assign sr_exit_refused = (!sr_request_q && (power != PWR_SELF_REFRESH)) || regs_init_sr_enter;
+  assign start_refused = sr_request_q || (power == PWR_SELF_REFRESH) || (power == PWR_EXITING);
+
+  assign sr_enter_ok = regs_init_sr_enter && !sr_enter_refused;
+  assign sr_exit_ok = regs_init_sr_exit && !sr_exit_refused;
+  assign start_ok = regs_init_list_start && !busy_q && !start_refused;
+
+  assign init_regs_refused = (regs_init_sr_enter && sr_enter_refused) ||
+      (regs_init_sr_exit && sr_exit_refused) ||
+      (regs_init_list_start && !busy_q && start_refused);
+
+  // ---------------------------------------------------------------------------
+  // Idle count
+  // ---------------------------------------------------------------------------
+
+  // Ports see every new request first, so only port work restarts the count.
+  // Work left in the schedulers alone, such as a refresh, pauses it.
+  logic idle;
+  logic count_restart;
+  logic count_step;
+  logic pd_due;
+  logic sr_due;
+
+  assign idle = port_init_idle && sched_init_idle;
+  assign count_restart = !port_init_idle || !cfg.traffic_enable || !dram_reset_n_q || busy_q ||
+      (pwr_state_q == PwrSrExit);
+  assign count_step = idle && (idle_count_q != '1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_count_q <= '0;
+    end else if (count_restart) begin
+      idle_count_q <= '0;
+    end else if (count_step) begin
+      idle_count_q <= idle_count_q + 1'b1;
+    end
+  end
+
+  assign pd_due = (cfg.pd_idle != '0) && (idle_count_q >= SrIdleW'(cfg.pd_idle));
+  assign sr_due = (cfg.sr_idle != '0) && (idle_count_q >= cfg.sr_idle);
+
+  // ---------------------------------------------------------------------------
+  // Power state machine
+  // ---------------------------------------------------------------------------
+
+  logic pwr_cmds_done;
+  logic sr_entry_go;
+  logic sr_timer_request;
+  logic sr_request_drop;
+  logic [ExitWaitW-1:0] xp_cycles;
+  logic [ExitWaitW-1:0] xs_cycles;
+
+  // Transitions wait for the registered done, which keeps the packer's
+  // placement out of the state machine's paths.
+  assign pwr_pending_d = pwr_pending_q & ~sched_init_cmd_done;
+  assign pwr_cmds_done = (pwr_pending_q == '0);
+
+  // tCK to controller cycles, rounded up
+  assign xp_cycles = ExitWaitW'((TckW + 1)'(cfg.tim.xp) + (TckW + 1)'(7) >> 3);
+  assign xs_cycles = ExitWaitW'((TckW + 1)'(cfg.tim.xs) + (TckW + 1)'(7) >> 3);
+
+  assign sr_timer_request = sr_due && !sr_request_q && !busy_q && !regs_init_list_start &&
+      ((pwr_state_q == PwrActive) || (pwr_state_q == PwrPowerDown));
+
+  // A timer request lapses when work arrives, since that also restarts the count
+  assign sr_request_drop = sr_request_q && !sr_command_q && !port_init_idle;
+
+  // The entry is checked again once every bank is closed
+  assign sr_entry_go = (pwr_state_q == PwrSrClose) && pwr_cmds_done && sr_request_q &&
+      !sr_request_drop && !sr_exit_ok && port_init_idle && (&ref_init_sr_ok);
+
+  always_comb begin
+    pwr_state_d = pwr_state_q;
+    unique case (pwr_state_q)
+      PwrActive: begin
+        if (sr_request_q && !sr_request_drop && !sr_exit_ok && idle && (&ref_init_sr_ok)) begin
+          pwr_state_d = PwrSrClose;
+        end else if (pd_due && idle && !(|ref_init_due) && !sr_request_q && !sr_due &&
+                     !sr_enter_ok && cfg.traffic_enable && !busy_q && !regs_init_list_start) begin
+          pwr_state_d = PwrPdEnter;
+        end
+      end
+      PwrPdEnter: begin
+        if (pwr_cmds_done) pwr_state_d = PwrPowerDown;
+      end
+      PwrPowerDown: begin
+        if (!idle || (|ref_init_due) || (cfg.pd_idle == '0) || busy_q || sr_request_q) begin
+          pwr_state_d = PwrPdExit;
+        end
+      end
+      PwrPdExit: begin
+        if (pwr_cmds_done) pwr_state_d = PwrExitWait;
+      end
+      PwrSrClose: begin
+        if (pwr_cmds_done) pwr_state_d = sr_entry_go ? PwrSrEnter : PwrActive;
+      end
+      PwrSrEnter: begin
+        if (pwr_cmds_done) pwr_state_d = PwrSelfRefresh;
+      end
+      PwrSelfRefresh: begin
+        if (!idle || sr_exit_q || sr_exit_ok) pwr_state_d = PwrSrExit;
+      end
+      PwrSrExit: begin
+        if (pwr_cmds_done) pwr_state_d = PwrExitWait;
+      end
+      PwrExitWait: begin
+        if (exit_wait_q <= ExitWaitW'(1)) pwr_state_d = PwrActive;
+      end
+      default: pwr_state_d = PwrActive;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_state_q <= PwrActive;
+    end else begin
+      pwr_state_q <= pwr_state_d;
+    end
+  end
+
+  // Power commands outstanding per subchannel, loaded on entering each
+  // command state
+  logic pwr_cmd_start;
+
+  assign pwr_cmd_start = (pwr_state_d != pwr_state_q) &&
+      ((pwr_state_d == PwrPdEnter) || (pwr_state_d == PwrPdExit) ||
+       (pwr_state_d == PwrSrClose) || (pwr_state_d == PwrSrEnter) ||
+       (pwr_state_d == PwrSrExit));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_pending_q <= '0;
+    end else if (pwr_cmd_start) begin
+      pwr_pending_q <= '1;
+    end else begin
+      pwr_pending_q <= pwr_pending_d;
+    end
+  end
+
+  // Exit wait in controller cycles, tXP after PDX or tXS after SRX
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_wait_q    <= '0;
+      exit_from_sr_q <= 1'b0;
+    end else if (pwr_state_d == PwrExitWait && pwr_state_q != PwrExitWait) begin
+      exit_wait_q    <= (pwr_state_q == PwrSrExit) ? xs_cycles : xp_cycles;
+      exit_from_sr_q <= (pwr_state_q == PwrSrExit);
+    end else if ((pwr_state_q == PwrExitWait) && (exit_wait_q != '0)) begin
+      exit_wait_q <= exit_wait_q - 1'b1;
+    end
+  end
+
+  // Self-refresh request, its origin, and an exit asked for during entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sr_request_q <= 1'b0;
+      sr_command_q <= 1'b0;
+    end else if (sr_entry_go || sr_exit_ok || sr_request_drop ||
+                 ((pwr_state_q == PwrSrClose) && pwr_cmds_done && !sr_command_q)) begin
+      sr_request_q <= 1'b0;
+      sr_command_q <= 1'b0;
+    end else if (sr_enter_ok && (pwr_state_q != PwrSrEnter) &&
+                 (pwr_state_q != PwrSelfRefresh)) begin
+      sr_request_q <= 1'b1;
+      sr_command_q <= 1'b1;
+    end else if (sr_timer_request) begin
+      sr_request_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sr_exit_q <= 1'b0;
+    end else if (pwr_state_q == PwrSelfRefresh) begin
+      sr_exit_q <= 1'b0;
+    end else if (sr_exit_ok && (pwr_state_q == PwrSrEnter)) begin
+      sr_exit_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // List sequencer
   // ---------------------------------------------------------------------------
 
   cmb_seq_state_e                  seq_state_d;
   cmb_list_entry_t                 entry_q;
-  logic            [    NumSc-1:0] cmd_pending_q;
-  logic            [    NumSc-1:0] cmd_pending_d;
+  logic            [    NumSc-1:0] list_pending_q;
+  logic            [    NumSc-1:0] list_pending_d;
   logic            [ListWaitW-1:0] wait_count_q;
-  logic                            busy_q;
   logic                            done_q;
-  logic                            dram_reset_n_q;
   logic                            traffic_on_q;
   logic                            entry_is_cmd;
   logic                            list_last;
   logic                            list_finish;
-  logic                            seq_start;
 
-  assign seq_start    = regs_init_list_start && !busy_q;
-  assign entry_is_cmd = (entry_q.op >= FirstDramOp) && (entry_q.op <= LastDramOp);
-  assign list_last    = (seq_idx_q == ListIdxW'(ListEntries - 1));
-
-  assign cmd_pending_d = cmd_pending_q & ~sched_init_cmd_done;
+  assign entry_is_cmd   = (entry_q.op >= FirstDramOp) && (entry_q.op <= LastDramOp);
+  assign list_last      = (seq_idx_q == ListIdxW'(ListEntries - 1));
+  assign list_pending_d = list_pending_q & ~sched_init_cmd_done;
 
   always_comb begin
     seq_state_d = seq_state_q;
     list_finish = 1'b0;
     unique case (seq_state_q)
       SeqIdle: begin
-        if (seq_start) begin
-          seq_state_d = SeqFetch;
-        end
+        if (start_ok) seq_state_d = SeqWake;
+      end
+      SeqWake: begin
+        if (pwr_state_q == PwrActive) seq_state_d = SeqFetch;
       end
       SeqFetch: begin
-        if (seq_fetch) begin
-          seq_state_d = SeqLoad;
-        end
+        if (seq_fetch) seq_state_d = SeqLoad;
       end
       SeqLoad: seq_state_d = SeqExec;
       SeqExec: begin
@@ -168,9 +409,7 @@ module cmb_init_power
         end
       end
       SeqCmd: begin
-        if (cmd_pending_d == '0) begin
-          seq_state_d = SeqWait;
-        end
+        if (list_pending_d == '0) seq_state_d = SeqWait;
       end
       SeqWait: begin
         if (wait_count_q == '0) begin
@@ -194,7 +433,7 @@ module cmb_init_power
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_idx_q <= '0;
-    end else if (seq_start) begin
+    end else if (start_ok) begin
       seq_idx_q <= '0;
     end else if ((seq_state_q == SeqWait) && (wait_count_q == '0) && !list_last) begin
       seq_idx_q <= seq_idx_q + 1'b1;
@@ -206,7 +445,7 @@ module cmb_init_power
     if (!rst_n) begin
       entry_q <= '0;
     end else if (seq_state_q == SeqLoad) begin
-      entry_q <= cmb_list_entry_t'({ram_high_rdata, ram_low_rdata});
+      entry_q <= cmb_list_entry_t'(ram_rd_data);
     end
   end
 
@@ -221,14 +460,14 @@ module cmb_init_power
     end
   end
 
-  // Commands outstanding per subchannel
+  // List commands outstanding per subchannel
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmd_pending_q <= '0;
+      list_pending_q <= '0;
     end else if ((seq_state_q == SeqExec) && entry_is_cmd) begin
-      cmd_pending_q <= entry_q.sc_mask;
+      list_pending_q <= entry_q.sc_mask;
     end else if (seq_state_q == SeqCmd) begin
-      cmd_pending_q <= cmd_pending_d;
+      list_pending_q <= list_pending_d;
     end
   end
 
@@ -237,8 +476,8 @@ module cmb_init_power
     if (!rst_n) begin
       busy_q <= 1'b0;
       done_q <= 1'b0;
-    end else if (seq_start || list_finish) begin
-      busy_q <= seq_start;
+    end else if (start_ok || list_finish) begin
+      busy_q <= start_ok;
       done_q <= list_finish;
     end
   end
@@ -265,27 +504,57 @@ module cmb_init_power
   // Outputs
   // ---------------------------------------------------------------------------
 
+  cmb_cmd_e pwr_cmd;
+  logic     pwr_hold;
+
+  always_comb begin
+    unique case (pwr_state_q)
+      PwrPdEnter: pwr_cmd = CMD_PDE;
+      PwrPdExit:  pwr_cmd = CMD_PDX;
+      PwrSrClose: pwr_cmd = CMD_PREA;
+      PwrSrEnter: pwr_cmd = CMD_SRE;
+      PwrSrExit:  pwr_cmd = CMD_SRX;
+      default:    pwr_cmd = CMD_NOP;
+    endcase
+  end
+
+  assign pwr_hold = (pwr_state_q != PwrActive);
+
   // A command stays valid until its done pulse has been registered, so the
-  // scheduler must not pick it again while one pick is still in flight.
+  // scheduler must not pick it again while one pick is still in flight. The
+  // list runs only while the power state is active, so the two never share.
   always_comb begin
     for (int s = 0; s < NumSc; s++) begin
-      init_sched_cmd[s].valid = cmd_pending_q[s];
-      init_sched_cmd[s].cmd   = cmb_cmd_e'(entry_q.op);
-      init_sched_cmd[s].rank  = entry_q.rank;
-      init_sched_cmd[s].bg    = entry_q.bg;
-      init_sched_cmd[s].ba    = entry_q.ba;
-      init_sched_cmd[s].addr  = entry_q.addr;
-      init_sched_cmd[s].ap    = entry_q.ap;
+      init_sched_cmd[s] = '0;
+      if (pwr_pending_q[s]) begin
+        init_sched_cmd[s].valid = 1'b1;
+        init_sched_cmd[s].cmd   = pwr_cmd;
+      end else begin
+        init_sched_cmd[s].valid = list_pending_q[s];
+        init_sched_cmd[s].cmd   = cmb_cmd_e'(entry_q.op);
+        init_sched_cmd[s].rank  = entry_q.rank;
+        init_sched_cmd[s].bg    = entry_q.bg;
+        init_sched_cmd[s].ba    = entry_q.ba;
+        init_sched_cmd[s].addr  = entry_q.addr;
+        init_sched_cmd[s].ap    = entry_q.ap;
+      end
     end
   end
 
-  assign init_sched_hold      = busy_q;
-  assign init_regs_busy       = busy_q;
-  assign init_regs_done       = done_q;
-  assign init_regs_traffic_on = traffic_on_q;
-  assign dram_reset_n         = dram_reset_n_q;
+  // The refresh interval stands still from the SRE decision until the hold
+  // is released after tXS, so an expiry cannot slip in before the SRE.
+  assign init_ref_freeze = sr_entry_go || (pwr_state_q == PwrSrEnter) ||
+      (pwr_state_q == PwrSelfRefresh) || (pwr_state_q == PwrSrExit) ||
+      ((pwr_state_q == PwrExitWait) && exit_from_sr_q);
 
-  // Power states are not built yet
+  assign init_sched_hold = busy_q || pwr_hold;
+  assign init_regs_busy = busy_q;
+  assign init_regs_done = done_q;
+  assign init_regs_traffic_on = traffic_on_q;
+  assign init_regs_power = power;
+  assign init_regs_sr_pending = sr_request_q;
+  assign dram_reset_n = dram_reset_n_q;
+
   logic unused_inputs;
   assign unused_inputs = ^{cfg, entry_q.reserved, regs_init_list_wdata[ApbDataW-1:HighWordW]};
 

@@ -1,8 +1,8 @@
 // APB4 register block. It holds the configuration that every unit reads as
-// one struct, the status and error log, and a window onto the command list
-// RAM in the sequencer. Read data is taken in the setup phase and registered,
-// so ordinary registers answer without wait states. List accesses wait for
-// the RAM, and partial-strobe list writes read, merge and write back.
+// one struct, the status, error log and interrupts, and a window onto the
+// command list RAM in the sequencer. Read data is taken in the setup phase and
+// registered, so ordinary registers answer without wait states. List reads
+// wait for the RAM, and partial-strobe list writes read, merge and write back.
 module cmb_regs
   import cmb_pkg::*;
 #(
@@ -39,14 +39,18 @@ module cmb_regs
     input  logic                init_regs_traffic_on,
     input  logic                dram_reset_n,
 
+    // Power commands and state
+    output logic             regs_init_sr_enter,
+    output logic             regs_init_sr_exit,
+    input  logic             init_regs_refused,
+    input  cmb_power_state_e init_regs_power,
+    input  logic             init_regs_sr_pending,
+
     // Status and errors
     input  cmb_err_event_t [     NumSc-1:0]               dp_regs_err,
     input  logic           [     NumSc-1:0][RefDebtW-1:0] ref_regs_debt,
-    // Patrol scrub status, read by registers not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic           [ LineAddrW-1:0]               scrub_regs_addr,
     input  logic           [ScrubPassW-1:0]               scrub_regs_pass,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                          idle,
     output logic                                          irq
 );
@@ -77,7 +81,17 @@ module cmb_regs
   localparam int unsigned RwPage = RwSched + 1;
   localparam int unsigned RwRefresh = RwPage + 1;
   localparam int unsigned RwRefInterval = RwRefresh + 1;
-  localparam int unsigned NumRw = RwRefInterval + 1;
+  localparam int unsigned RwRowHammer0 = RwRefInterval + 1;
+  localparam int unsigned RwRowHammer1 = RwRowHammer0 + 1;
+  localparam int unsigned RwArbAge = RwRowHammer1 + 1;
+  localparam int unsigned RwCapWindow = RwArbAge + 1;
+  localparam int unsigned RwCapLines = RwCapWindow + 1;
+  localparam int unsigned RwScrubCtrl = RwCapLines + 1;
+  localparam int unsigned RwPdIdle = RwScrubCtrl + 1;
+  localparam int unsigned RwSrIdle = RwPdIdle + 1;
+  localparam int unsigned RwIrqEnable = RwSrIdle + 1;
+  localparam int unsigned RwCorrThresh = RwIrqEnable + 1;
+  localparam int unsigned NumRw = RwCorrThresh + 1;
 
   typedef logic [ApbDataW-1:0] cmb_reg_word_t;
   typedef cmb_reg_word_t [NumRw-1:0] cmb_reg_table_t;
@@ -100,7 +114,17 @@ module cmb_regs
     if (i == RwSched) return RegSched;
     if (i == RwPage) return RegPage;
     if (i == RwRefresh) return RegRefresh;
-    return RegRefInterval;
+    if (i == RwRefInterval) return RegRefInterval;
+    if (i == RwRowHammer0) return RegRowHammer0;
+    if (i == RwRowHammer1) return RegRowHammer1;
+    if (i == RwArbAge) return RegArbAge;
+    if (i == RwCapWindow) return RegCapWindow;
+    if (i == RwCapLines) return RegCapLines;
+    if (i == RwScrubCtrl) return RegScrubCtrl;
+    if (i == RwPdIdle) return RegPdIdle;
+    if (i == RwSrIdle) return RegSrIdle;
+    if (i == RwIrqEnable) return RegIrqEnable;
+    return RegCorrThresh;
   endfunction
 
   function automatic cmb_reg_word_t rw_mask(int unsigned i);
@@ -116,8 +140,18 @@ module cmb_regs
     if (i == RwCapacity) return 32'h7FFF_FFFF;
     if (i == RwSched) return 32'h00FF_3F3F;
     if (i == RwPage) return 32'h01FF_FFFF;
-    if (i == RwRefresh) return 32'h0000_0FF1;
-    return 32'h0000_FFFF;
+    if (i == RwRefresh) return 32'h0000_0FF3;
+    if (i == RwRefInterval) return 32'h0000_FFFF;
+    if (i == RwRowHammer0) return 32'h81FF_01FF;
+    if (i == RwRowHammer1) return 32'h01FF_01FF;
+    if (i == RwArbAge) return cmb_reg_word_t'((1 << AgeW) - 1);
+    if (i == RwCapWindow) return cmb_reg_word_t'((1 << CapWindowW) - 1);
+    if (i == RwCapLines) return cmb_reg_word_t'((64'd1 << (CapLinesW * NumPorts)) - 1);
+    if (i == RwScrubCtrl) return 32'hFFFF_0001;
+    if (i == RwPdIdle) return cmb_reg_word_t'((1 << PdIdleW) - 1);
+    if (i == RwSrIdle) return cmb_reg_word_t'((1 << SrIdleW) - 1);
+    if (i == RwIrqEnable) return cmb_reg_word_t'((1 << NumIrq) - 1);
+    return cmb_reg_word_t'((1 << CorrThreshW) - 1);
   endfunction
 
   // Line address bit feeding each mapped bit after reset. Select 31 reads zero.
@@ -223,8 +257,9 @@ module cmb_regs
 
   always_comb begin
     unique case (paddr)
-      RegId, RegCtrl, RegStatus, RegListCtrl, RegErrStatus, RegErrCountCorr, RegErrCountUncorr,
-          RegErrCountPoison, RegErrCountPhy, RegErrLog0, RegErrLog1: begin
+      RegId, RegCtrl, RegStatus, RegListCtrl, RegScrubAddr, RegScrubPass, RegPowerCmd,
+          RegErrStatus, RegErrCountCorr, RegErrCountUncorr, RegErrCountPoison, RegErrCountPhy,
+          RegErrLog0, RegErrLog1, RegIrqStatus: begin
         addr_hit = 1'b1;
       end
       default: addr_hit = (|rw_hit) || list_window;
@@ -347,18 +382,38 @@ module cmb_regs
     for (int unsigned a = 0; a < BaW; a++) begin
       regs_cfg.map.ba_xor[a] = rw_q[RwXorBa0+a][RowW-1:0];
     end
-    regs_cfg.capacity       = rw_q[RwCapacity][LineAddrW:0];
+    regs_cfg.capacity         = rw_q[RwCapacity][LineAddrW:0];
 
-    regs_cfg.wq_high        = rw_q[RwSched][QueueIdxW:0];
-    regs_cfg.wq_low         = rw_q[RwSched][8+:QueueIdxW+1];
-    regs_cfg.starve_cap     = rw_q[RwSched][16+:CapW];
-    regs_cfg.page_timeout   = rw_q[RwPage][PageTimeoutW-1:0];
-    regs_cfg.hit_cap        = rw_q[RwPage][16+:CapW];
-    regs_cfg.page_close     = rw_q[RwPage][24];
-    regs_cfg.ref_enable     = rw_q[RwRefresh][0];
-    regs_cfg.ref_postpone   = rw_q[RwRefresh][4+:RefDebtW];
-    regs_cfg.ref_pullin     = rw_q[RwRefresh][8+:RefDebtW];
-    regs_cfg.ref_interval   = rw_q[RwRefInterval][RefIntervalW-1:0];
+    regs_cfg.wq_high          = rw_q[RwSched][QueueIdxW:0];
+    regs_cfg.wq_low           = rw_q[RwSched][8+:QueueIdxW+1];
+    regs_cfg.starve_cap       = rw_q[RwSched][16+:CapW];
+    regs_cfg.page_timeout     = rw_q[RwPage][PageTimeoutW-1:0];
+    regs_cfg.hit_cap          = rw_q[RwPage][16+:CapW];
+    regs_cfg.page_close       = rw_q[RwPage][24];
+    regs_cfg.ref_enable       = rw_q[RwRefresh][0];
+    regs_cfg.ref_postpone     = rw_q[RwRefresh][4+:RefDebtW];
+    regs_cfg.ref_pullin       = rw_q[RwRefresh][8+:RefDebtW];
+    regs_cfg.ref_interval     = rw_q[RwRefInterval][RefIntervalW-1:0];
+    regs_cfg.ref_same_bank    = rw_q[RwRefresh][1];
+
+    regs_cfg.rh_rfm_thresh    = rw_q[RwRowHammer0][RhCountW-1:0];
+    regs_cfg.rh_block_thresh  = rw_q[RwRowHammer0][16+:RhCountW];
+    regs_cfg.rh_rfm_same_bank = rw_q[RwRowHammer0][31];
+    regs_cfg.rh_ref_dec       = rw_q[RwRowHammer1][RhCountW-1:0];
+    regs_cfg.rh_rfm_dec       = rw_q[RwRowHammer1][16+:RhCountW];
+
+    regs_cfg.arb_age_limit    = rw_q[RwArbAge][AgeW-1:0];
+    regs_cfg.cap_window       = rw_q[RwCapWindow][CapWindowW-1:0];
+    for (int unsigned p = 0; p < MaxPorts; p++) begin
+      regs_cfg.cap_lines[p] = rw_q[RwCapLines][CapLinesW*p+:CapLinesW];
+    end
+
+    regs_cfg.scrub_enable   = rw_q[RwScrubCtrl][0];
+    regs_cfg.scrub_interval = rw_q[RwScrubCtrl][16+:ScrubIntervalW];
+    regs_cfg.pd_idle        = rw_q[RwPdIdle][PdIdleW-1:0];
+    regs_cfg.sr_idle        = rw_q[RwSrIdle][SrIdleW-1:0];
+    regs_cfg.irq_enable     = rw_q[RwIrqEnable][NumIrq-1:0];
+    regs_cfg.corr_threshold = rw_q[RwCorrThresh][CorrThreshW-1:0];
 
     regs_cfg.traffic_enable = traffic_en_q;
   end
@@ -413,25 +468,37 @@ module cmb_regs
     end
   end
 
-  // First event since the log was cleared. Subchannel 0 wins a tie.
+  // First event since the log was cleared. Subchannel 0 wins a tie, and the
+  // event it beats counts as an overflow.
   cmb_err_event_t log_event_q;
   logic           log_valid_q;
+  logic           log_overflow_q;
   logic           log_sc_q;
   logic           log_clear;
   logic           log_capture;
   logic           log_capture_sc;
   logic           log_event;
+  logic           log_lost;
 
   assign log_event = dp_regs_err[0].valid || dp_regs_err[NumSc-1].valid;
   assign log_clear = apb_write && (paddr == RegErrLog0);
   assign log_capture = (!log_valid_q || log_clear) && log_event;
   assign log_capture_sc = !dp_regs_err[0].valid;
+  assign log_lost = log_capture ? (dp_regs_err[0].valid && dp_regs_err[NumSc-1].valid) : log_event;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       log_valid_q <= 1'b0;
     end else if (log_capture || log_clear) begin
       log_valid_q <= log_capture;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_overflow_q <= 1'b0;
+    end else if (log_lost || log_clear) begin
+      log_overflow_q <= log_lost;
     end
   end
 
@@ -444,6 +511,67 @@ module cmb_regs
       log_sc_q    <= log_capture_sc;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Interrupts
+  // ---------------------------------------------------------------------------
+
+  // The corrected source compares the counter after its update, one cycle
+  // behind the event, to keep the 32-bit add and compare in separate cycles.
+  logic [NumIrq-1:0] irq_set;
+  logic [NumIrq-1:0] irq_clear;
+  logic [NumIrq-1:0] irq_status_q;
+  logic              irq_q;
+  logic              corr_event_q;
+  logic              list_done_q;
+  logic [ NumSc-1:0] debt_at_limit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_event_q <= 1'b0;
+      list_done_q  <= 1'b0;
+    end else begin
+      corr_event_q <= err_seen[ERR_CORRECTED];
+      list_done_q  <= init_regs_done;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumSc; s++) begin
+      debt_at_limit[s] = (ref_regs_debt[s] != '0) && (ref_regs_debt[s] >= regs_cfg.ref_postpone);
+    end
+  end
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IrqCorrected]     = corr_event_q &&
+        (err_count_q[ERR_CORRECTED] > ApbDataW'(regs_cfg.corr_threshold));
+    irq_set[IrqUncorrectable] = err_seen[ERR_UNCORRECTABLE];
+    irq_set[IrqPoisoned] = err_seen[ERR_POISONED];
+    irq_set[IrqPhyProtocol] = err_seen[ERR_PHY_PROTOCOL];
+    irq_set[IrqRefDebt] = |debt_at_limit;
+    irq_set[IrqListDone] = init_regs_done && !list_done_q;
+  end
+
+  assign irq_clear = (apb_write && (paddr == RegIrqStatus) && pstrb[0]) ? pwdata[NumIrq-1:0] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else if ((irq_set != '0) || (irq_clear != '0)) begin
+      irq_status_q <= irq_set | (irq_status_q & ~irq_clear);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(irq_status_q & regs_cfg.irq_enable);
+    end
+  end
+
+  assign irq = irq_q;
 
   // ---------------------------------------------------------------------------
   // Read data
@@ -472,7 +600,11 @@ module cmb_regs
         read_word[4]     = idle;
         read_word[11:8]  = ref_regs_debt[0];
         read_word[15:12] = ref_regs_debt[1];
+        read_word[17:16] = init_regs_power;
+        read_word[18]    = init_regs_sr_pending;
       end
+      RegScrubAddr:      read_word[LineAddrW-1:0] = scrub_regs_addr;
+      RegScrubPass:      read_word[ScrubPassW-1:0] = scrub_regs_pass;
       RegErrStatus:      read_word[ErrKinds-1:0] = err_status_q;
       RegErrCountCorr:   read_word = err_count_q[ERR_CORRECTED];
       RegErrCountUncorr: read_word = err_count_q[ERR_UNCORRECTABLE];
@@ -480,6 +612,7 @@ module cmb_regs
       RegErrCountPhy:    read_word = err_count_q[ERR_PHY_PROTOCOL];
       RegErrLog0: begin
         read_word[31]    = log_valid_q;
+        read_word[30]    = log_overflow_q;
         read_word[29:28] = log_event_q.kind;
         read_word[24]    = log_sc_q;
         read_word[19:16] = log_event_q.device;
@@ -488,6 +621,7 @@ module cmb_regs
         read_word[6:0]   = log_event_q.col;
       end
       RegErrLog1:        read_word[RowW-1:0] = log_event_q.row;
+      RegIrqStatus:      read_word[NumIrq-1:0] = irq_status_q;
       default:           ;
     endcase
   end
@@ -503,7 +637,8 @@ module cmb_regs
   end
 
   assign prdata  = (list_window && list_step_q) ? init_regs_list_rdata : prdata_q;
-  assign pslverr = apb_access && pslverr_q;
+  // A power command or list start refused by the sequencer ends in an error
+  assign pslverr = apb_access && (pslverr_q || (apb_write && init_regs_refused));
 
   // ---------------------------------------------------------------------------
   // Command list window and start
@@ -527,8 +662,9 @@ module cmb_regs
 
   assign regs_init_list_start = apb_write && (paddr == RegListCtrl) && pstrb[0] && pwdata[0];
 
-  // Interrupts are not built yet
-  assign irq = 1'b0;
+  // Power commands
+  assign regs_init_sr_enter = apb_write && (paddr == RegPowerCmd) && pstrb[0] && pwdata[0];
+  assign regs_init_sr_exit = apb_write && (paddr == RegPowerCmd) && pstrb[0] && pwdata[1];
 
   logic unused_inputs;
   assign unused_inputs = ^{pprot, log_event_q.valid};

@@ -13,7 +13,8 @@ enum {
   OP_EVENT = 4,
   OP_OBSERVE = 5,
   OP_RESET = 6,
-  OP_IDLE = 7
+  OP_IDLE = 7,
+  OP_DRIVE = 8
 };
 
 /* Testbench observations, matched by regs_tb.sv */
@@ -23,6 +24,11 @@ enum {
   OBS_CMD_COUNT = 2, /* + subchannel */
   OBS_CMD_OUTSIDE_HOLD = 4,
   OBS_HOLD_CYCLES = 5,
+  OBS_FREEZE = 6,
+  OBS_IRQ = 7,
+  OBS_LAST_CMD = 8, /* + subchannel */
+  OBS_HOLD = 10,
+  OBS_PREV_CMD = 12, /* + subchannel */
   OBS_CMD_FIELDS = 16, /* + 8 * subchannel + n */
   OBS_CMD_ADDR = 48,   /* + 8 * subchannel + n */
   OBS_CFG = 80         /* + configuration field, see check_config_fields */
@@ -43,7 +49,34 @@ enum {
   CFG_RD_LAT = 10,
   CFG_WR_DLY = 11,
   CFG_CAPACITY = 12,
-  CFG_FIELDS = 13
+  CFG_REF_SAME_BANK = 13,
+  CFG_RH_RFM_THRESH = 14,
+  CFG_RH_BLOCK_THRESH = 15,
+  CFG_RH_RFM_SAME_BANK = 16,
+  CFG_RH_REF_DEC = 17,
+  CFG_RH_RFM_DEC = 18,
+  CFG_ARB_AGE = 19,
+  CFG_CAP_WINDOW = 20,
+  CFG_CAP_LINES0 = 21, /* + port */
+  CFG_SCRUB_ENABLE = 25,
+  CFG_SCRUB_INTERVAL = 26,
+  CFG_PD_IDLE = 27,
+  CFG_SR_IDLE = 28,
+  CFG_IRQ_ENABLE = 29,
+  CFG_CORR_THRESHOLD = 30,
+  CFG_FIELDS = 31
+};
+
+/* Stand-ins the testbench drives in place of the rest of the controller */
+enum {
+  DRV_PORT_IDLE = 0,
+  DRV_SCHED_IDLE = 1,
+  DRV_REF_DUE = 2,
+  DRV_SR_OK = 3,
+  DRV_DEBT0 = 4,
+  DRV_DEBT1 = 5,
+  DRV_SCRUB_ADDR = 6,
+  DRV_SCRUB_PASS = 7
 };
 
 /* Refresh debt and idle levels the testbench drives, or those of the idle
@@ -67,7 +100,7 @@ typedef struct {
   char what[64];
 } fw_op_t;
 
-#define MAX_OPS 4096
+#define MAX_OPS 8192
 static fw_op_t ops[MAX_OPS];
 static int num_ops;
 static int next_op;
@@ -112,6 +145,16 @@ static void observe(unsigned which, unsigned expect, const char *what) {
   add(OP_OBSERVE, which, what)->expect = expect;
 }
 
+static void wr_err(unsigned addr, unsigned data, const char *what) {
+  fw_op_t *op = add(OP_WRITE, addr, what);
+  op->data = data;
+  op->expect_err = 1;
+}
+
+static void idle_cycles(unsigned cycles) { add(OP_IDLE, 0, "idle")->arg = cycles; }
+
+static void drive(unsigned which, unsigned value) { add(OP_DRIVE, which, "drive")->data = value; }
+
 /* sc_mask selects the subchannels that report the event in the same cycle */
 static void event(unsigned sc_mask, unsigned kind, unsigned device, unsigned bg, unsigned ba,
                   unsigned row, unsigned col) {
@@ -138,7 +181,7 @@ typedef struct {
   unsigned writable;
 } reg_t;
 
-static reg_t regs[64];
+static reg_t regs[96];
 static int num_regs;
 
 static void reg(const char *name, unsigned addr, unsigned reset, unsigned writable) {
@@ -206,8 +249,25 @@ static void build_reg_table(int edge) {
   reg("PAGE", CMB_REG_PAGE, CMB_PAGE_RESET,
       CMB_PAGE_TIMEOUT_MASK | CMB_PAGE_HIT_CAP_MASK | CMB_PAGE_CLOSE_MASK);
   reg("REFRESH", CMB_REG_REFRESH, CMB_REFRESH_RESET,
-      CMB_REFRESH_EN_MASK | CMB_REFRESH_POSTPONE_MASK | CMB_REFRESH_PULLIN_MASK);
+      CMB_REFRESH_EN_MASK | CMB_REFRESH_SAME_BANK_MASK | CMB_REFRESH_POSTPONE_MASK |
+          CMB_REFRESH_PULLIN_MASK);
   reg("REF_INTERVAL", CMB_REG_REF_INTERVAL, CMB_REF_INTERVAL_RESET, CMB_REF_INTERVAL_MASK);
+  reg("ROW_HAMMER0", CMB_REG_ROW_HAMMER0, CMB_ROW_HAMMER0_RESET,
+      CMB_ROW_HAMMER0_RFM_THRESH_MASK | CMB_ROW_HAMMER0_BLOCK_THRESH_MASK |
+          CMB_ROW_HAMMER0_RFM_SAME_BANK_MASK);
+  reg("ROW_HAMMER1", CMB_REG_ROW_HAMMER1, CMB_ROW_HAMMER1_RESET,
+      CMB_ROW_HAMMER1_REF_DEC_MASK | CMB_ROW_HAMMER1_RFM_DEC_MASK);
+  reg("ARB_AGE", CMB_REG_ARB_AGE, CMB_ARB_AGE_RESET, CMB_ARB_AGE_LIMIT_MASK);
+  reg("CAP_WINDOW", CMB_REG_CAP_WINDOW, CMB_CAP_WINDOW_RESET, CMB_CAP_WINDOW_MASK);
+  reg("CAP_LINES", CMB_REG_CAP_LINES, CMB_CAP_LINES_RESET,
+      edge ? CMB_CAP_LINES_WRITABLE_EDGE : CMB_CAP_LINES_WRITABLE_SERVER);
+  reg("SCRUB_CTRL", CMB_REG_SCRUB_CTRL, CMB_SCRUB_CTRL_RESET,
+      CMB_SCRUB_CTRL_EN_MASK | CMB_SCRUB_CTRL_INTERVAL_MASK);
+  reg("SCRUB_ADDR", CMB_REG_SCRUB_ADDR, CMB_SCRUB_ADDR_RESET, 0);
+  reg("SCRUB_PASS", CMB_REG_SCRUB_PASS, CMB_SCRUB_PASS_RESET, 0);
+  reg("PD_IDLE", CMB_REG_PD_IDLE, CMB_PD_IDLE_RESET, CMB_PD_IDLE_MASK);
+  reg("SR_IDLE", CMB_REG_SR_IDLE, CMB_SR_IDLE_RESET, CMB_SR_IDLE_MASK);
+  reg("POWER_CMD", CMB_REG_POWER_CMD, CMB_POWER_CMD_RESET, 0);
   reg("ERR_STATUS", CMB_REG_ERR_STATUS, CMB_ERR_STATUS_RESET, 0);
   reg("ERR_COUNT_CORR", CMB_REG_ERR_COUNT_CORR, CMB_ERR_COUNT_RESET, 0);
   reg("ERR_COUNT_UNCORR", CMB_REG_ERR_COUNT_UNCORR, CMB_ERR_COUNT_RESET, 0);
@@ -215,6 +275,8 @@ static void build_reg_table(int edge) {
   reg("ERR_COUNT_PHY", CMB_REG_ERR_COUNT_PHY, CMB_ERR_COUNT_RESET, 0);
   reg("ERR_LOG0", CMB_REG_ERR_LOG0, CMB_ERR_LOG0_RESET, 0);
   reg("ERR_LOG1", CMB_REG_ERR_LOG1, CMB_ERR_LOG1_RESET, 0);
+  reg("IRQ_ENABLE", CMB_REG_IRQ_ENABLE, CMB_IRQ_ENABLE_RESET, CMB_IRQ_ALL_MASK);
+  reg("CORR_THRESH", CMB_REG_CORR_THRESH, CMB_CORR_THRESH_RESET, CMB_CORR_THRESH_MASK);
 }
 
 static void check_reset_values(const char *when) {
@@ -229,6 +291,12 @@ static void check_reset_values(const char *when) {
      (TB_IDLE << CMB_STATUS_IDLE_SHIFT) | (tb_debt0 << CMB_STATUS_REF_DEBT0_SHIFT) |
          (tb_debt1 << CMB_STATUS_REF_DEBT1_SHIFT),
      0xFFFFFFFFu, what);
+
+  /* The stand-in debts are at the limit of 2, so the refresh source is set */
+  snprintf(what, sizeof(what), "%s reset IRQ_STATUS", when);
+  rd(CMB_REG_IRQ_STATUS, tb_whole_top ? CMB_IRQ_STATUS_RESET : CMB_IRQ_REF_DEBT_MASK,
+     0xFFFFFFFFu, what);
+  observe(OBS_IRQ, 0, "irq low after reset");
 }
 
 static void check_read_write(void) {
@@ -239,7 +307,8 @@ static void check_read_write(void) {
     if (r->writable == 0) {
       /* Read-only registers ignore writes without an error, except the
          clearing registers, which are covered with the error log. */
-      if (r->addr == CMB_REG_ID) {
+      if ((r->addr == CMB_REG_ID) || (r->addr == CMB_REG_SCRUB_ADDR) ||
+          (r->addr == CMB_REG_SCRUB_PASS)) {
         snprintf(what, sizeof(what), "write ignored %s", r->name);
         wr(r->addr, 0xFFFFFFFFu, what);
         rd(r->addr, r->reset, 0xFFFFFFFFu, what);
@@ -266,8 +335,9 @@ static void check_read_write(void) {
 
 static void check_unmapped(void) {
   static const unsigned addrs[] = {0x010u, 0x03Cu, 0x08Cu, 0x09Cu, 0x0ACu, 0x0B4u, 0x0FCu,
-                                   0x124u, 0x12Cu, 0x148u, 0x154u, 0x168u, 0x178u, 0x1FCu,
-                                   0x21Cu, 0x7FCu, 0xA00u, 0xFFCu, 0x001u, 0x042u, 0x802u};
+                                   0x124u, 0x12Cu, 0x148u, 0x154u, 0x168u, 0x16Cu, 0x18Cu,
+                                   0x19Cu, 0x1ACu, 0x1FCu, 0x21Cu, 0x22Cu, 0x7FCu, 0xA00u,
+                                   0xFFCu, 0x001u, 0x042u, 0x802u, 0x1A9u};
   char what[64];
   unsigned i;
   for (i = 0; i < sizeof(addrs) / sizeof(addrs[0]); i++) {
@@ -292,13 +362,30 @@ static unsigned list_pattern1(unsigned i) { return (i * 0x85EBCA77u) ^ 0x0001A5A
 
 /* The configuration the units see must follow the registers, including the
    top bit of every field, so all-ones and all-zeros values are written. */
-static void check_config_fields(void) {
-  static const unsigned ones[CFG_FIELDS] = {
-      0x3Fu, 0x3Fu, 0xFFu, 0xFFFFu, 0xFFu, 1u, 1u, 0xFu, 0xFu, 0xFFFFu, 0x3Fu, 0x3Fu, 0x7FFFFFFFu};
+static void check_config_fields(int edge) {
+  unsigned ones[CFG_FIELDS] = {
+      0x3Fu,  0x3Fu,  0xFFu,   0xFFFFu, 0xFFu,  1u,     1u,     0xFu,     0xFu,      0xFFFFu,
+      0x3Fu,  0x3Fu,  0x7FFFFFFFu, 1u,  0x1FFu, 0x1FFu, 1u,     0x1FFu,   0x1FFu,    0x3FFu,
+      0xFFFu, 0xFFu,  0xFFu,   0xFFu,   0xFFu,  1u,     0xFFFFu, 0xFFFFu, 0xFFFFFFu, 0x3Fu,
+      0xFFFFu};
   int pass;
+  if (edge) {
+    ones[CFG_CAP_LINES0 + 2] = 0;
+    ones[CFG_CAP_LINES0 + 3] = 0;
+  }
   for (pass = 0; pass < 2; pass++) {
     unsigned all = pass == 0 ? 0xFFFFFFFFu : 0u;
     int f;
+    wr(CMB_REG_ROW_HAMMER0, all, "config ROW_HAMMER0");
+    wr(CMB_REG_ROW_HAMMER1, all, "config ROW_HAMMER1");
+    wr(CMB_REG_ARB_AGE, all, "config ARB_AGE");
+    wr(CMB_REG_CAP_WINDOW, all, "config CAP_WINDOW");
+    wr(CMB_REG_CAP_LINES, all, "config CAP_LINES");
+    wr(CMB_REG_SCRUB_CTRL, all, "config SCRUB_CTRL");
+    wr(CMB_REG_PD_IDLE, all, "config PD_IDLE");
+    wr(CMB_REG_SR_IDLE, all, "config SR_IDLE");
+    wr(CMB_REG_IRQ_ENABLE, all, "config IRQ_ENABLE");
+    wr(CMB_REG_CORR_THRESH, all, "config CORR_THRESH");
     wr(CMB_REG_SCHED, all, "config SCHED");
     wr(CMB_REG_PAGE, all, "config PAGE");
     wr(CMB_REG_REFRESH, all, "config REFRESH");
@@ -312,6 +399,27 @@ static void check_config_fields(void) {
     }
   }
   wr(CMB_REG_REFRESH, 0u, "config REFRESH off");
+
+  /* Distinct values show that neighbouring fields are not swapped */
+  wr(CMB_REG_ROW_HAMMER0, 0x81230145u, "config ROW_HAMMER0 pattern");
+  wr(CMB_REG_ROW_HAMMER1, 0x015500AAu, "config ROW_HAMMER1 pattern");
+  wr(CMB_REG_CAP_LINES, 0x44332211u, "config CAP_LINES pattern");
+  wr(CMB_REG_SCRUB_CTRL, 0xBEEF0001u, "config SCRUB_CTRL pattern");
+  observe(OBS_CFG + CFG_RH_RFM_THRESH, 0x145u, "config RFM threshold");
+  observe(OBS_CFG + CFG_RH_BLOCK_THRESH, 0x123u, "config blocking threshold");
+  observe(OBS_CFG + CFG_RH_RFM_SAME_BANK, 1u, "config RFM same bank");
+  observe(OBS_CFG + CFG_RH_REF_DEC, 0xAAu, "config REF decrement");
+  observe(OBS_CFG + CFG_RH_RFM_DEC, 0x155u, "config RFM decrement");
+  observe(OBS_CFG + CFG_CAP_LINES0 + 0, 0x11u, "config cap port 0");
+  observe(OBS_CFG + CFG_CAP_LINES0 + 1, 0x22u, "config cap port 1");
+  observe(OBS_CFG + CFG_CAP_LINES0 + 2, edge ? 0u : 0x33u, "config cap port 2");
+  observe(OBS_CFG + CFG_CAP_LINES0 + 3, edge ? 0u : 0x44u, "config cap port 3");
+  observe(OBS_CFG + CFG_SCRUB_ENABLE, 1u, "config scrub enable");
+  observe(OBS_CFG + CFG_SCRUB_INTERVAL, 0xBEEFu, "config scrub interval");
+  wr(CMB_REG_ROW_HAMMER0, 0u, "config ROW_HAMMER0 off");
+  wr(CMB_REG_ROW_HAMMER1, 0u, "config ROW_HAMMER1 off");
+  wr(CMB_REG_CAP_LINES, 0u, "config CAP_LINES off");
+  wr(CMB_REG_SCRUB_CTRL, 0u, "config SCRUB_CTRL off");
 }
 
 static void check_list_window(void) {
@@ -422,7 +530,8 @@ static void check_errors(void) {
   rd(CMB_REG_ERR_COUNT_UNCORR, 2, 0xFFFFFFFFu, "uncorrectable count (both subchannels)");
   rd(CMB_REG_ERR_COUNT_POISON, 1, 0xFFFFFFFFu, "poisoned count");
   rd(CMB_REG_ERR_COUNT_PHY, 1, 0xFFFFFFFFu, "phy protocol count");
-  rd(CMB_REG_ERR_LOG0, log0(CMB_ERR_KIND_CORRECTED, 0, 5, 2, 1, 0x55u), 0xFFFFFFFFu,
+  rd(CMB_REG_ERR_LOG0,
+     log0(CMB_ERR_KIND_CORRECTED, 0, 5, 2, 1, 0x55u) | CMB_ERR_LOG0_OVERFLOW_MASK, 0xFFFFFFFFu,
      "log keeps first event");
   rd(CMB_REG_ERR_LOG1, 0x1234u, 0xFFFFFFFFu, "log row");
 
@@ -437,13 +546,15 @@ static void check_errors(void) {
   wr(CMB_REG_ERR_LOG0, 0, "log clear");
   rd(CMB_REG_ERR_LOG0, 0, CMB_ERR_LOG0_VALID_MASK, "log cleared");
   event(3, CMB_ERR_KIND_POISONED, 0, 4, 2, 0x0AAAAu, 0x33u);
-  rd(CMB_REG_ERR_LOG0, log0(CMB_ERR_KIND_POISONED, 0, 0, 4, 2, 0x33u), 0xFFFFFFFFu,
+  rd(CMB_REG_ERR_LOG0,
+     log0(CMB_ERR_KIND_POISONED, 0, 0, 4, 2, 0x33u) | CMB_ERR_LOG0_OVERFLOW_MASK, 0xFFFFFFFFu,
      "log tie goes to subchannel 0");
   rd(CMB_REG_ERR_LOG1, 0x0AAAAu, 0xFFFFFFFFu, "log tie row");
   wr(CMB_REG_ERR_LOG0, 0, "log clear again");
   event(2, CMB_ERR_KIND_CORRECTED, 7, 3, 3, 0x15555u, 0x12u);
   event(1, CMB_ERR_KIND_UNCORRECTABLE, 0, 1, 1, 0x1u, 0x1u);
-  rd(CMB_REG_ERR_LOG0, log0(CMB_ERR_KIND_CORRECTED, 1, 7, 3, 3, 0x12u), 0xFFFFFFFFu,
+  rd(CMB_REG_ERR_LOG0,
+     log0(CMB_ERR_KIND_CORRECTED, 1, 7, 3, 3, 0x12u) | CMB_ERR_LOG0_OVERFLOW_MASK, 0xFFFFFFFFu,
      "log subchannel 1");
   rd(CMB_REG_ERR_LOG1, 0x15555u, 0xFFFFFFFFu, "log subchannel 1 row");
   rd(CMB_REG_ERR_COUNT_POISON, 3, 0xFFFFFFFFu, "poisoned count after tie");
@@ -452,6 +563,405 @@ static void check_errors(void) {
   rd(CMB_REG_ERR_LOG1, 0x15555u, 0xFFFFFFFFu, "log row kept");
   wr(CMB_REG_ERR_STATUS, all, "w1c all");
   rd(CMB_REG_ERR_STATUS, 0, 0xFFFFFFFFu, "error status cleared");
+
+  /* Overflow: an event the log cannot hold */
+  {
+    unsigned flags = CMB_ERR_LOG0_VALID_MASK | CMB_ERR_LOG0_OVERFLOW_MASK;
+    wr(CMB_REG_ERR_LOG0, 0, "overflow log clear");
+    rd(CMB_REG_ERR_LOG0, 0, flags, "log empty");
+    event(1, CMB_ERR_KIND_CORRECTED, 2, 1, 1, 0x00010u, 0x10u);
+    rd(CMB_REG_ERR_LOG0, CMB_ERR_LOG0_VALID_MASK, flags, "one event, no overflow");
+    event(2, CMB_ERR_KIND_UNCORRECTABLE, 0, 2, 2, 0x00020u, 0x20u);
+    rd(CMB_REG_ERR_LOG0, log0(CMB_ERR_KIND_CORRECTED, 0, 2, 1, 1, 0x10u) | flags, 0xFFFFFFFFu,
+       "second event overflows and keeps the first");
+    rd(CMB_REG_ERR_LOG1, 0x00010u, 0xFFFFFFFFu, "overflow keeps the first row");
+    wr(CMB_REG_ERR_LOG0, 0, "overflow cleared with the log");
+    rd(CMB_REG_ERR_LOG0, 0, flags, "overflow cleared");
+    event(3, CMB_ERR_KIND_PHY_PROTOCOL, 0, 0, 0, 0, 0);
+    rd(CMB_REG_ERR_LOG0, log0(CMB_ERR_KIND_PHY_PROTOCOL, 0, 0, 0, 0, 0) | flags, 0xFFFFFFFFu,
+       "two events at once overflow an empty log");
+    wr(CMB_REG_ERR_LOG0, 0, "overflow test log clear");
+    wr(CMB_REG_ERR_STATUS, all, "overflow test w1c all");
+  }
+}
+
+/* The corrected source compares the updated counter, one cycle later */
+static void corrected_event(unsigned sc_mask) {
+  event(sc_mask, CMB_ERR_KIND_CORRECTED, 1, 0, 0, 0, 0);
+  idle_cycles(1);
+}
+
+/* Interrupt sources, write-one-to-clear status, enables and the irq line */
+static void check_interrupts(void) {
+  unsigned all = CMB_IRQ_ALL_MASK;
+
+  if (!tb_whole_top) {
+    drive(DRV_DEBT0, 0);
+    drive(DRV_DEBT1, 1);
+  }
+  wr(CMB_REG_REFRESH, CMB_REFRESH_RESET, "irq refresh limits at reset values");
+  wr(CMB_REG_IRQ_ENABLE, 0, "irq disable all");
+  wr(CMB_REG_IRQ_STATUS, all, "irq clear all");
+  rd(CMB_REG_IRQ_STATUS, 0, 0xFFFFFFFFu, "irq status cleared");
+  idle_cycles(2);
+  observe(OBS_IRQ, 0, "irq low with nothing set");
+
+  /* Corrected errors count against the threshold */
+  wr(CMB_REG_ERR_COUNT_CORR, 0, "irq clear corrected count");
+  wr(CMB_REG_CORR_THRESH, 1, "irq threshold 1");
+  corrected_event(1);
+  rd(CMB_REG_IRQ_STATUS, 0, all, "corrected count at threshold");
+  corrected_event(2);
+  rd(CMB_REG_IRQ_STATUS, CMB_IRQ_CORR_MASK, all, "corrected count above threshold");
+  idle_cycles(2);
+  observe(OBS_IRQ, 0, "irq stays low while disabled");
+  wr(CMB_REG_IRQ_ENABLE, CMB_IRQ_CORR_MASK, "irq enable corrected");
+  idle_cycles(2);
+  observe(OBS_IRQ, 1, "irq follows an enabled source");
+  wr(CMB_REG_IRQ_STATUS, CMB_IRQ_CORR_MASK, "irq w1c corrected");
+  rd(CMB_REG_IRQ_STATUS, 0, all, "corrected cleared");
+  idle_cycles(2);
+  observe(OBS_IRQ, 0, "irq falls after the clear");
+  corrected_event(1);
+  rd(CMB_REG_IRQ_STATUS, CMB_IRQ_CORR_MASK, all, "every corrected error above threshold sets");
+  wr(CMB_REG_IRQ_STATUS, CMB_IRQ_CORR_MASK, "irq w1c corrected again");
+  wr(CMB_REG_CORR_THRESH, 0xFFFFFFFFu, "irq threshold max");
+  rd(CMB_REG_CORR_THRESH, CMB_CORR_THRESH_MASK, 0xFFFFFFFFu, "threshold width");
+  corrected_event(2);
+  rd(CMB_REG_IRQ_STATUS, 0, all, "corrected below a high threshold");
+  wr(CMB_REG_CORR_THRESH, 0, "irq threshold 0");
+  corrected_event(1);
+  rd(CMB_REG_IRQ_STATUS, CMB_IRQ_CORR_MASK, all, "threshold 0 reports every corrected error");
+
+  /* Uncorrectable, poisoned and PHY sources */
+  wr(CMB_REG_IRQ_STATUS, all, "irq clear before errors");
+  event(1, CMB_ERR_KIND_UNCORRECTABLE, 0, 0, 0, 0, 0);
+  rd(CMB_REG_IRQ_STATUS, CMB_IRQ_UNCORR_MASK, all, "uncorrectable source");
+  event(2, CMB_ERR_KIND_POISONED, 0, 0, 0, 0, 0);
+  event(1, CMB_ERR_KIND_PHY_PROTOCOL, 0, 0, 0, 0, 0);
+  rd(CMB_REG_IRQ_STATUS, CMB_IRQ_UNCORR_MASK | CMB_IRQ_POISON_MASK | CMB_IRQ_PHY_MASK, all,
+     "poisoned and phy sources");
+  wr(CMB_REG_IRQ_STATUS, CMB_IRQ_POISON_MASK, "irq w1c poisoned only");
+  rd(CMB_REG_IRQ_STATUS, CMB_IRQ_UNCORR_MASK | CMB_IRQ_PHY_MASK, 0xFFFFFFFFu,
+     "w1c leaves the other sources");
+  wr(CMB_REG_IRQ_STATUS, ~all, "irq write of unused bits");
+  wr_strb(CMB_REG_IRQ_STATUS, all, 0xEu, "irq write without byte 0");
+  rd(CMB_REG_IRQ_STATUS, CMB_IRQ_UNCORR_MASK | CMB_IRQ_PHY_MASK, 0xFFFFFFFFu,
+     "writes without a set status bit clear nothing");
+  wr(CMB_REG_IRQ_ENABLE, CMB_IRQ_POISON_MASK, "irq enable poisoned only");
+  idle_cycles(2);
+  observe(OBS_IRQ, 0, "irq ignores disabled sources");
+  wr(CMB_REG_IRQ_ENABLE, CMB_IRQ_PHY_MASK, "irq enable phy");
+  idle_cycles(2);
+  observe(OBS_IRQ, 1, "irq from phy source");
+  wr(CMB_REG_IRQ_ENABLE, 0, "irq disable again");
+  idle_cycles(2);
+  observe(OBS_IRQ, 0, "irq falls when disabled");
+  wr(CMB_REG_IRQ_STATUS, all, "irq clear after errors");
+
+  /* Refresh debt at its limit, only with the stand-in refresh managers */
+  if (!tb_whole_top) {
+    rd(CMB_REG_IRQ_STATUS, 0, all, "debt below limit");
+    drive(DRV_DEBT0, 2);
+    idle_cycles(1);
+    drive(DRV_DEBT0, 0);
+    rd(CMB_REG_IRQ_STATUS, CMB_IRQ_REF_DEBT_MASK, all, "debt at limit sets and holds");
+    wr(CMB_REG_IRQ_STATUS, CMB_IRQ_REF_DEBT_MASK, "irq w1c debt");
+    rd(CMB_REG_IRQ_STATUS, 0, all, "debt source cleared");
+    wr(CMB_REG_REFRESH, CMB_REFRESH_RESET & ~CMB_REFRESH_POSTPONE_MASK, "postpone 0");
+    idle_cycles(1);
+    rd(CMB_REG_IRQ_STATUS, CMB_IRQ_REF_DEBT_MASK, all, "any debt is at a limit of 0");
+    drive(DRV_DEBT1, 0);
+    wr(CMB_REG_IRQ_STATUS, CMB_IRQ_REF_DEBT_MASK, "irq w1c debt at limit 0");
+    rd(CMB_REG_IRQ_STATUS, 0, all, "no debt is not at a limit of 0");
+    wr(CMB_REG_REFRESH, CMB_REFRESH_RESET, "postpone restored");
+    drive(DRV_DEBT1, 1);
+    rd(CMB_REG_IRQ_STATUS, 0, all, "debt one below limit");
+  }
+
+  /* End of the command list */
+  list_entry(0, CMB_LIST_WORD0(CMB_LIST_OP_END, 0, 0, 0, 0, 0, 0), 0);
+  wr(CMB_REG_LIST_CTRL, CMB_LIST_CTRL_START_MASK, "irq list start");
+  poll(CMB_REG_STATUS, CMB_STATUS_LIST_DONE_MASK, CMB_STATUS_LIST_DONE_MASK, 50, "irq list done");
+  rd(CMB_REG_IRQ_STATUS, CMB_IRQ_LIST_DONE_MASK, all, "list end source");
+  wr(CMB_REG_IRQ_ENABLE, all, "irq enable all");
+  idle_cycles(2);
+  observe(OBS_IRQ, 1, "irq from list end");
+  wr(CMB_REG_IRQ_STATUS, all, "irq clear all at end");
+  idle_cycles(2);
+  observe(OBS_IRQ, 0, "irq low at end");
+  wr(CMB_REG_IRQ_ENABLE, 0, "irq disable at end");
+  wr(CMB_REG_ERR_STATUS, CMB_ERR_STATUS_CORR_MASK | CMB_ERR_STATUS_UNCORR_MASK |
+                             CMB_ERR_STATUS_POISON_MASK | CMB_ERR_STATUS_PHY_MASK,
+     "irq test error status clear");
+}
+
+static unsigned power_state(unsigned power, int pending) {
+  return (power << CMB_STATUS_POWER_SHIFT) | (pending ? CMB_STATUS_SR_PENDING_MASK : 0u);
+}
+
+static void power_is(unsigned power, int pending, const char *what) {
+  rd(CMB_REG_STATUS, power_state(power, pending),
+     CMB_STATUS_POWER_MASK | CMB_STATUS_SR_PENDING_MASK, what);
+}
+
+static void last_cmds(unsigned prev, unsigned last, const char *what) {
+  observe(OBS_LAST_CMD + 0, last, what);
+  observe(OBS_LAST_CMD + 1, last, what);
+  if (prev != 0) {
+    observe(OBS_PREV_CMD + 0, prev, what);
+    observe(OBS_PREV_CMD + 1, prev, what);
+  }
+}
+
+/* With tXS of 814 tCK the exit holds the schedulers for 102 cycles */
+#define TXS_CYCLES 102u
+
+static void sr_exit_to_active(const char *what) {
+  wr(CMB_REG_POWER_CMD, CMB_POWER_CMD_SR_EXIT_MASK, what);
+  idle_cycles(TXS_CYCLES + 12u);
+  power_is(CMB_POWER_ACTIVE, 0, what);
+}
+
+/* Power states with stand-ins for the ports, schedulers and refresh managers */
+static void check_power(void) {
+  unsigned sre = CMB_POWER_CMD_SR_ENTER_MASK;
+  unsigned srx = CMB_POWER_CMD_SR_EXIT_MASK;
+
+  drive(DRV_PORT_IDLE, 1);
+  drive(DRV_SCHED_IDLE, 1);
+  drive(DRV_REF_DUE, 0);
+  drive(DRV_SR_OK, 3);
+  wr(CMB_REG_CTRL, CMB_CTRL_TRAFFIC_EN_MASK, "power traffic on");
+  power_is(CMB_POWER_ACTIVE, 0, "power active at start");
+  idle_cycles(50);
+  power_is(CMB_POWER_ACTIVE, 0, "timers off after reset");
+
+  /* Commands refused while active */
+  wr_err(CMB_REG_POWER_CMD, srx, "SR_EXIT refused with nothing to leave");
+  wr_err(CMB_REG_POWER_CMD, sre | srx, "both commands refused");
+  wr(CMB_REG_POWER_CMD, 0, "empty command accepted");
+  power_is(CMB_POWER_ACTIVE, 0, "refused commands had no effect");
+
+  /* Power-down after the idle time, left on work */
+  wr(CMB_REG_PD_IDLE, 20, "PD_IDLE 20");
+  idle_cycles(40);
+  power_is(CMB_POWER_POWER_DOWN, 0, "power-down after idle time");
+  last_cmds(0, CMB_CMD_PDE, "PDE to both subchannels");
+  observe(OBS_HOLD, 1, "schedulers held in power-down");
+  observe(OBS_FREEZE, 0, "refresh runs in power-down");
+  drive(DRV_PORT_IDLE, 0);
+  idle_cycles(12);
+  power_is(CMB_POWER_ACTIVE, 0, "work wakes power-down");
+  last_cmds(CMB_CMD_PDE, CMB_CMD_PDX, "PDX to both subchannels");
+  observe(OBS_HOLD, 0, "schedulers free after tXP");
+  drive(DRV_PORT_IDLE, 1);
+  idle_cycles(10);
+  power_is(CMB_POWER_ACTIVE, 0, "port work restarted the count");
+  idle_cycles(20);
+  power_is(CMB_POWER_POWER_DOWN, 0, "power-down again");
+
+  /* A refresh falling due wakes it, and the kept count sends it back */
+  drive(DRV_REF_DUE, 2);
+  idle_cycles(12);
+  power_is(CMB_POWER_ACTIVE, 0, "refresh due wakes power-down");
+  idle_cycles(30);
+  power_is(CMB_POWER_ACTIVE, 0, "no power-down while a refresh is owed");
+  drive(DRV_REF_DUE, 0);
+  idle_cycles(6);
+  power_is(CMB_POWER_POWER_DOWN, 0, "power-down at once after the refresh");
+
+  /* Scheduler work alone wakes it and pauses the count */
+  drive(DRV_SCHED_IDLE, 0);
+  idle_cycles(12);
+  power_is(CMB_POWER_ACTIVE, 0, "scheduler work wakes power-down");
+  drive(DRV_SCHED_IDLE, 1);
+  idle_cycles(6);
+  power_is(CMB_POWER_POWER_DOWN, 0, "scheduler work paused the count");
+
+  /* PD_IDLE written to zero leaves power-down */
+  wr(CMB_REG_PD_IDLE, 0, "PD_IDLE 0");
+  idle_cycles(12);
+  power_is(CMB_POWER_ACTIVE, 0, "PD_IDLE 0 leaves power-down");
+  idle_cycles(40);
+  power_is(CMB_POWER_ACTIVE, 0, "no power-down with PD_IDLE 0");
+
+  /* A list started in power-down runs after the exit */
+  wr(CMB_REG_PD_IDLE, 20, "PD_IDLE 20 again");
+  idle_cycles(40);
+  power_is(CMB_POWER_POWER_DOWN, 0, "power-down before list start");
+  list_entry(0, CMB_LIST_WORD0(CMB_CMD_MPC, 3, 0, 0, 0, 0, 0), 0x00045u);
+  list_entry(1, CMB_LIST_WORD0(CMB_LIST_OP_END, 0, 0, 0, 0, 0, 0), 0);
+  wr(CMB_REG_LIST_CTRL, CMB_LIST_CTRL_START_MASK, "list start in power-down");
+  poll(CMB_REG_STATUS, CMB_STATUS_LIST_DONE_MASK, CMB_STATUS_LIST_DONE_MASK, 50,
+       "list done after power-down exit");
+  last_cmds(CMB_CMD_PDX, CMB_CMD_MPC, "list command after PDX");
+  wr(CMB_REG_PD_IDLE, 0, "PD_IDLE off");
+  idle_cycles(12);
+  power_is(CMB_POWER_ACTIVE, 0, "active before self-refresh tests");
+
+  /* Self-refresh by command, left by command after tXS */
+  wr(CMB_REG_POWER_CMD, sre, "SR_ENTER accepted");
+  idle_cycles(20);
+  power_is(CMB_POWER_SELF_REFRESH, 0, "in self-refresh");
+  last_cmds(CMB_CMD_PREA, CMB_CMD_SRE, "PREA then SRE");
+  observe(OBS_FREEZE, 1, "refresh frozen in self-refresh");
+  observe(OBS_HOLD, 1, "schedulers held in self-refresh");
+  wr_err(CMB_REG_LIST_CTRL, CMB_LIST_CTRL_START_MASK, "list start refused in self-refresh");
+  wr(CMB_REG_POWER_CMD, sre, "SR_ENTER in self-refresh has no effect");
+  idle_cycles(50);
+  power_is(CMB_POWER_SELF_REFRESH, 0, "self-refresh held while idle");
+  wr(CMB_REG_POWER_CMD, srx, "SR_EXIT accepted");
+  power_is(CMB_POWER_EXITING, 0, "exiting");
+  observe(OBS_FREEZE, 1, "refresh frozen until tXS");
+  wr_err(CMB_REG_POWER_CMD, sre, "SR_ENTER refused while exiting");
+  wr_err(CMB_REG_LIST_CTRL, CMB_LIST_CTRL_START_MASK, "list start refused while exiting");
+  wr_err(CMB_REG_POWER_CMD, srx, "SR_EXIT refused while exiting");
+  idle_cycles(TXS_CYCLES - 20u);
+  power_is(CMB_POWER_EXITING, 0, "still exiting before tXS");
+  idle_cycles(30);
+  power_is(CMB_POWER_ACTIVE, 0, "active after tXS");
+  last_cmds(CMB_CMD_SRE, CMB_CMD_SRX, "SRX to both subchannels");
+  observe(OBS_FREEZE, 0, "refresh runs after tXS");
+  observe(OBS_HOLD, 0, "schedulers free after tXS");
+
+  /* SR_ENTER in power-down leaves it first */
+  wr(CMB_REG_PD_IDLE, 20, "PD_IDLE 20 before SR_ENTER");
+  idle_cycles(40);
+  power_is(CMB_POWER_POWER_DOWN, 0, "power-down before SR_ENTER");
+  wr(CMB_REG_POWER_CMD, sre, "SR_ENTER in power-down");
+  idle_cycles(30);
+  power_is(CMB_POWER_SELF_REFRESH, 0, "self-refresh from power-down");
+  last_cmds(CMB_CMD_PREA, CMB_CMD_SRE, "PREA and SRE after PDX");
+
+  /* Work wakes self-refresh */
+  drive(DRV_PORT_IDLE, 0);
+  idle_cycles(4);
+  power_is(CMB_POWER_EXITING, 0, "work wakes self-refresh");
+  idle_cycles(TXS_CYCLES + 10u);
+  power_is(CMB_POWER_ACTIVE, 0, "active after wake by work");
+  last_cmds(CMB_CMD_SRE, CMB_CMD_SRX, "SRX on work");
+  drive(DRV_PORT_IDLE, 1);
+  wr(CMB_REG_PD_IDLE, 0, "PD_IDLE off again");
+
+  /* Entry waits until the refresh debt allows it */
+  drive(DRV_SR_OK, 1);
+  wr(CMB_REG_POWER_CMD, sre, "SR_ENTER at the debt limit");
+  idle_cycles(10);
+  power_is(CMB_POWER_ACTIVE, 1, "request pending at the debt limit");
+  observe(OBS_HOLD, 0, "schedulers free while pending");
+  wr_err(CMB_REG_LIST_CTRL, CMB_LIST_CTRL_START_MASK, "list start refused while pending");
+  drive(DRV_SR_OK, 3);
+  idle_cycles(20);
+  power_is(CMB_POWER_SELF_REFRESH, 0, "entry once the debt allows");
+  sr_exit_to_active("leave after debt wait");
+
+  /* SR_EXIT cancels a pending request */
+  drive(DRV_SR_OK, 0);
+  wr(CMB_REG_POWER_CMD, sre, "SR_ENTER to cancel");
+  power_is(CMB_POWER_ACTIVE, 1, "pending before cancel");
+  wr(CMB_REG_POWER_CMD, srx, "SR_EXIT cancels");
+  power_is(CMB_POWER_ACTIVE, 0, "request cancelled");
+  drive(DRV_SR_OK, 3);
+  idle_cycles(20);
+  power_is(CMB_POWER_ACTIVE, 0, "no entry after cancel");
+
+  /* A command request waits for the schedulers to empty */
+  drive(DRV_SCHED_IDLE, 0);
+  wr(CMB_REG_POWER_CMD, sre, "SR_ENTER with work queued");
+  idle_cycles(20);
+  power_is(CMB_POWER_ACTIVE, 1, "pending while work is queued");
+  drive(DRV_SCHED_IDLE, 1);
+  idle_cycles(20);
+  power_is(CMB_POWER_SELF_REFRESH, 0, "entry once idle");
+  sr_exit_to_active("leave after idle wait");
+
+  /* The debt reaches its limit while the banks close: no SRE, request kept */
+  wr(CMB_REG_POWER_CMD, sre, "SR_ENTER before the debt rises");
+  idle_cycles(2);
+  drive(DRV_SR_OK, 2);
+  idle_cycles(20);
+  power_is(CMB_POWER_ACTIVE, 1, "entry abandoned after PREA, request kept");
+  observe(OBS_LAST_CMD + 0, CMB_CMD_PREA, "PREA without SRE");
+  observe(OBS_HOLD, 0, "schedulers released after abandoned entry");
+  drive(DRV_SR_OK, 3);
+  idle_cycles(20);
+  power_is(CMB_POWER_SELF_REFRESH, 0, "entry on the second try");
+  last_cmds(CMB_CMD_PREA, CMB_CMD_SRE, "second PREA then SRE");
+  sr_exit_to_active("leave after second try");
+
+  /* Timer self-refresh through power-down, left on work, and entered again */
+  wr(CMB_REG_PD_IDLE, 20, "PD_IDLE 20 for the timer");
+  wr(CMB_REG_SR_IDLE, 60, "SR_IDLE 60");
+  idle_cycles(100);
+  power_is(CMB_POWER_SELF_REFRESH, 0, "timer self-refresh after power-down");
+  last_cmds(CMB_CMD_PREA, CMB_CMD_SRE, "timer entry commands");
+  drive(DRV_PORT_IDLE, 0);
+  idle_cycles(TXS_CYCLES + 12u);
+  power_is(CMB_POWER_ACTIVE, 0, "timer self-refresh left on work");
+  drive(DRV_PORT_IDLE, 1);
+  idle_cycles(40);
+  power_is(CMB_POWER_POWER_DOWN, 0, "power-down first after the exit");
+  idle_cycles(50);
+  power_is(CMB_POWER_SELF_REFRESH, 0, "timer self-refresh again");
+  wr(CMB_REG_PD_IDLE, 0, "PD_IDLE off after timer");
+  wr(CMB_REG_SR_IDLE, 0, "SR_IDLE off");
+  sr_exit_to_active("command leaves timer self-refresh");
+  idle_cycles(100);
+  power_is(CMB_POWER_ACTIVE, 0, "no entry with both timers off");
+
+  /* A timer request lapses when work arrives */
+  drive(DRV_SR_OK, 1);
+  wr(CMB_REG_SR_IDLE, 30, "SR_IDLE 30 with the debt at its limit");
+  idle_cycles(40);
+  power_is(CMB_POWER_ACTIVE, 1, "timer request pending");
+  drive(DRV_PORT_IDLE, 0);
+  idle_cycles(2);
+  power_is(CMB_POWER_ACTIVE, 0, "timer request dropped on work");
+  wr(CMB_REG_SR_IDLE, 0, "SR_IDLE off after drop");
+  drive(DRV_PORT_IDLE, 1);
+  drive(DRV_SR_OK, 3);
+
+  /* Commands refused while the list runs and while the DRAM is in reset */
+  list_entry(0, CMB_LIST_WORD0(CMB_LIST_OP_NOP, 0, 0, 0, 0, 0, 40), 0);
+  list_entry(1, CMB_LIST_WORD0(CMB_LIST_OP_DRAM_RESET_LOW, 0, 0, 0, 0, 0, 0), 0);
+  list_entry(2, CMB_LIST_WORD0(CMB_LIST_OP_END, 0, 0, 0, 0, 0, 0), 0);
+  wr(CMB_REG_LIST_CTRL, CMB_LIST_CTRL_START_MASK, "power list start");
+  wr_err(CMB_REG_POWER_CMD, sre, "SR_ENTER refused while the list runs");
+  poll(CMB_REG_STATUS, CMB_STATUS_LIST_DONE_MASK, CMB_STATUS_LIST_DONE_MASK, 50,
+       "power list done");
+  wr_err(CMB_REG_POWER_CMD, sre, "SR_ENTER refused with dram_reset_n low");
+  list_entry(0, CMB_LIST_WORD0(CMB_LIST_OP_DRAM_RESET_HIGH, 0, 0, 0, 0, 0, 0), 0);
+  list_entry(1, CMB_LIST_WORD0(CMB_LIST_OP_END, 0, 0, 0, 0, 0, 0), 0);
+  wr(CMB_REG_LIST_CTRL, CMB_LIST_CTRL_START_MASK, "power list release reset");
+  poll(CMB_REG_STATUS, CMB_STATUS_LIST_DONE_MASK, CMB_STATUS_LIST_DONE_MASK, 50,
+       "power list release done");
+  power_is(CMB_POWER_ACTIVE, 0, "active after power tests");
+
+  drive(DRV_DEBT0, TB_DEBT0);
+  drive(DRV_DEBT1, TB_DEBT1);
+}
+
+/* The whole controller, idle, with refresh off */
+static void check_power_top(void) {
+  unsigned sre = CMB_POWER_CMD_SR_ENTER_MASK;
+  unsigned srx = CMB_POWER_CMD_SR_EXIT_MASK;
+
+  wr(CMB_REG_CTRL, CMB_CTRL_TRAFFIC_EN_MASK, "top traffic on");
+  wr_err(CMB_REG_POWER_CMD, srx, "top SR_EXIT refused when active");
+  wr(CMB_REG_PD_IDLE, 20, "top PD_IDLE 20");
+  idle_cycles(60);
+  power_is(CMB_POWER_POWER_DOWN, 0, "top power-down after idle time");
+  last_cmds(0, CMB_CMD_PDE, "top PDE");
+  wr(CMB_REG_POWER_CMD, sre, "top SR_ENTER in power-down");
+  idle_cycles(40);
+  power_is(CMB_POWER_SELF_REFRESH, 0, "top self-refresh");
+  last_cmds(CMB_CMD_PREA, CMB_CMD_SRE, "top PREA then SRE");
+  observe(OBS_FREEZE, 1, "top refresh frozen");
+  wr(CMB_REG_PD_IDLE, 0, "top PD_IDLE off");
+  sr_exit_to_active("top SR_EXIT");
+  last_cmds(CMB_CMD_SRE, CMB_CMD_SRX, "top SRX");
+  observe(OBS_FREEZE, 0, "top refresh runs again");
 }
 
 /* ---------------------------------------------------------------------------
@@ -485,11 +995,17 @@ void fw_init(int edge, int whole_top) {
       edge ? CMB_ID_RESET_EDGE : CMB_ID_RESET_SERVER;
   check_reset_values("power-on");
   check_read_write();
-  if (!tb_whole_top) check_config_fields();
+  if (!tb_whole_top) check_config_fields(edge);
   check_unmapped();
   check_list_window();
   check_list_run();
   check_errors();
+  check_interrupts();
+  if (tb_whole_top) {
+    check_power_top();
+  } else {
+    check_power();
+  }
 
   /* A second reset brings every register back */
   add(OP_RESET, CMB_REG_ID, "first access after second reset")->expect =

@@ -17,12 +17,18 @@ module regs_tb
   localparam int OpObserve = 5;
   localparam int OpReset = 6;
   localparam int OpIdle = 7;
+  localparam int OpDrive = 8;
 
   localparam int ObsResetRise = 0;
   localparam int ObsResetFall = 1;
   localparam int ObsCmdCount = 2;
   localparam int ObsCmdOutsideHold = 4;
   localparam int ObsHoldCycles = 5;
+  localparam int ObsFreeze = 6;
+  localparam int ObsIrq = 7;
+  localparam int ObsLastCmd = 8;
+  localparam int ObsHold = 10;
+  localparam int ObsPrevCmd = 12;
   localparam int ObsCmdFields = 16;
   localparam int ObsCmdAddr = 48;
   localparam int ObsCfg = 80;
@@ -68,6 +74,8 @@ module regs_tb
 
   // Observed inside the block
   logic                           init_sched_hold;
+  logic                           init_ref_freeze;
+  cmb_cfg_t                       regs_cfg;
   logic                           dram_reset_n;
   logic                           irq;
   logic                           rst_sync_n;
@@ -142,7 +150,14 @@ module regs_tb
   );
 
   assign init_sched_hold = u_ddrc.init_sched_hold;
+  assign init_ref_freeze = u_ddrc.init_ref_freeze;
+  assign regs_cfg        = u_ddrc.regs_cfg;
   assign rst_sync_n      = u_ddrc.rst_sync_n;
+
+  // The whole top has no stand-ins to drive
+  task automatic drive(input int which, input int value);
+    if (which >= 0) $display("FAIL drive %0d=%0d has no stand-in in the whole top", which, value);
+  endtask
 
   // Error events stand in for the data paths' own
   task automatic drive_events(input cmb_err_event_t [NumSc-1:0] events);
@@ -155,25 +170,50 @@ module regs_tb
   localparam int WholeTop = 0;
 
   // Register block and sequencer alone, with stand-ins for the subchannels
-  cmb_cfg_t                                    regs_cfg;
-  logic                                        regs_init_list_start;
-  logic                                        regs_init_list_wr_en;
-  logic                                        regs_init_list_rd_en;
-  logic           [ListIdxW-1:0]               regs_init_list_idx;
-  logic                                        regs_init_list_word;
-  logic           [ApbDataW-1:0]               regs_init_list_wdata;
-  logic           [ApbDataW-1:0]               init_regs_list_rdata;
-  logic                                        init_regs_busy;
-  logic                                        init_regs_done;
-  logic                                        init_regs_traffic_on;
-  cmb_slot_t      [   NumSc-1:0]               init_sched_cmd;
-  logic           [   NumSc-1:0]               sched_init_cmd_done;
-  cmb_err_event_t [   NumSc-1:0]               dp_regs_err = '0;
-  logic           [   NumSc-1:0][RefDebtW-1:0] ref_regs_debt;
+  logic                                            regs_init_list_start;
+  logic                                            regs_init_list_wr_en;
+  logic                                            regs_init_list_rd_en;
+  logic             [  ListIdxW-1:0]               regs_init_list_idx;
+  logic                                            regs_init_list_word;
+  logic             [  ApbDataW-1:0]               regs_init_list_wdata;
+  logic             [  ApbDataW-1:0]               init_regs_list_rdata;
+  logic                                            init_regs_busy;
+  logic                                            init_regs_done;
+  logic                                            init_regs_traffic_on;
+  cmb_slot_t        [     NumSc-1:0]               init_sched_cmd;
+  logic             [     NumSc-1:0]               sched_init_cmd_done;
+  cmb_err_event_t   [     NumSc-1:0]               dp_regs_err = '0;
+  logic                                            regs_init_sr_enter;
+  logic                                            regs_init_sr_exit;
+  logic                                            init_regs_refused;
+  cmb_power_state_e                                init_regs_power;
+  logic                                            init_regs_sr_pending;
 
-  assign ref_regs_debt[0] = RefDebtW'(3);
-  assign ref_regs_debt[1] = RefDebtW'(5);
-  assign rst_sync_n       = rst_n;
+  // Levels the program drives in place of the ports, schedulers, refresh
+  // managers and scrubbers
+  logic             [     NumSc-1:0][RefDebtW-1:0] ref_regs_debt = '{RefDebtW'(5), RefDebtW'(3)};
+  logic                                            port_init_idle = 1'b1;
+  logic                                            sched_init_idle = 1'b1;
+  logic             [     NumSc-1:0]               ref_init_due = '0;
+  logic             [     NumSc-1:0]               ref_init_sr_ok = '1;
+  logic             [ LineAddrW-1:0]               scrub_regs_addr = '0;
+  logic             [ScrubPassW-1:0]               scrub_regs_pass = '0;
+
+  assign rst_sync_n = rst_n;
+
+  task automatic drive(input int which, input int value);
+    unique case (which)
+      0: port_init_idle = value[0];
+      1: sched_init_idle = value[0];
+      2: ref_init_due = value[NumSc-1:0];
+      3: ref_init_sr_ok = value[NumSc-1:0];
+      4: ref_regs_debt[0] = value[RefDebtW-1:0];
+      5: ref_regs_debt[1] = value[RefDebtW-1:0];
+      6: scrub_regs_addr = value[LineAddrW-1:0];
+      7: scrub_regs_pass = value[ScrubPassW-1:0];
+      default: $display("FAIL drive of unknown stand-in %0d", which);
+    endcase
+  endtask
 
   task automatic drive_events(input cmb_err_event_t [NumSc-1:0] events);
     dp_regs_err = events;
@@ -210,9 +250,16 @@ module regs_tb
       .init_regs_done      (init_regs_done),
       .init_regs_traffic_on(init_regs_traffic_on),
       .dram_reset_n        (dram_reset_n),
+      .regs_init_sr_enter  (regs_init_sr_enter),
+      .regs_init_sr_exit   (regs_init_sr_exit),
+      .init_regs_refused   (init_regs_refused),
+      .init_regs_power     (init_regs_power),
+      .init_regs_sr_pending(init_regs_sr_pending),
       .dp_regs_err         (dp_regs_err),
       .ref_regs_debt       (ref_regs_debt),
-      .idle                (1'b1),
+      .scrub_regs_addr     (scrub_regs_addr),
+      .scrub_regs_pass     (scrub_regs_pass),
+      .idle                (port_init_idle && sched_init_idle),
       .irq                 (irq)
   );
 
@@ -230,9 +277,19 @@ module regs_tb
       .init_regs_busy      (init_regs_busy),
       .init_regs_done      (init_regs_done),
       .init_regs_traffic_on(init_regs_traffic_on),
+      .regs_init_sr_enter  (regs_init_sr_enter),
+      .regs_init_sr_exit   (regs_init_sr_exit),
+      .init_regs_refused   (init_regs_refused),
+      .init_regs_power     (init_regs_power),
+      .init_regs_sr_pending(init_regs_sr_pending),
+      .port_init_idle      (port_init_idle),
+      .sched_init_idle     (sched_init_idle),
       .init_sched_hold     (init_sched_hold),
       .init_sched_cmd      (init_sched_cmd),
       .sched_init_cmd_done (sched_init_cmd_done),
+      .init_ref_freeze     (init_ref_freeze),
+      .ref_init_due        (ref_init_due),
+      .ref_init_sr_ok      (ref_init_sr_ok),
       .dram_reset_n        (dram_reset_n)
   );
 
@@ -276,6 +333,8 @@ module regs_tb
   int unsigned cmd_fields[NumSc][CmdLog] = '{default: '{default: 0}};
   int unsigned cmd_addr[NumSc][CmdLog] = '{default: '{default: 0}};
   int unsigned cmd_outside_hold = 0;
+  int unsigned last_cmd[NumSc] = '{default: 0};
+  int unsigned prev_cmd[NumSc] = '{default: 0};
   int unsigned hold_cycles = 0;
   int unsigned reset_rise = 0;
   int unsigned reset_fall = 0;
@@ -295,6 +354,10 @@ module regs_tb
       for (int s = 0; s < NumSc; s++) begin
         for (int k = 0; k < SlotsPerCycle; k++) begin
           if (phy_slot[s][k].valid) begin
+            if (init_sched_hold || hold_prev) begin
+              last_cmd[s] <= 32'(phy_slot[s][k].cmd);
+              prev_cmd[s] <= last_cmd[s];
+            end
             if (!init_sched_hold && !hold_prev) begin
               cmd_outside_hold <= cmd_outside_hold + 1;
             end else if (cmd_count[s] < CmdLog) begin
@@ -390,6 +453,15 @@ module regs_tb
     if (which == ObsResetFall) return int'(reset_fall);
     if (which == ObsCmdOutsideHold) return int'(cmd_outside_hold);
     if (which == ObsHoldCycles) return int'(hold_cycles);
+    if (which == ObsFreeze) return int'(init_ref_freeze);
+    if (which == ObsIrq) return int'(irq);
+    if (which == ObsHold) return int'(init_sched_hold);
+    if ((which >= ObsLastCmd) && (which < ObsLastCmd + NumSc)) begin
+      return int'(last_cmd[which-ObsLastCmd]);
+    end
+    if ((which >= ObsPrevCmd) && (which < ObsPrevCmd + NumSc)) begin
+      return int'(prev_cmd[which-ObsPrevCmd]);
+    end
     if ((which >= ObsCmdCount) && (which < ObsCmdCount + NumSc)) begin
       return int'(cmd_count[which-ObsCmdCount]);
     end
@@ -413,6 +485,24 @@ module regs_tb
       10: return int'(regs_cfg.rd_lat);
       11: return int'(regs_cfg.wr_dly);
       12: return int'(regs_cfg.capacity);
+      13: return int'(regs_cfg.ref_same_bank);
+      14: return int'(regs_cfg.rh_rfm_thresh);
+      15: return int'(regs_cfg.rh_block_thresh);
+      16: return int'(regs_cfg.rh_rfm_same_bank);
+      17: return int'(regs_cfg.rh_ref_dec);
+      18: return int'(regs_cfg.rh_rfm_dec);
+      19: return int'(regs_cfg.arb_age_limit);
+      20: return int'(regs_cfg.cap_window);
+      21: return int'(regs_cfg.cap_lines[0]);
+      22: return int'(regs_cfg.cap_lines[1]);
+      23: return int'(regs_cfg.cap_lines[2]);
+      24: return int'(regs_cfg.cap_lines[3]);
+      25: return int'(regs_cfg.scrub_enable);
+      26: return int'(regs_cfg.scrub_interval);
+      27: return int'(regs_cfg.pd_idle);
+      28: return int'(regs_cfg.sr_idle);
+      29: return int'(regs_cfg.irq_enable);
+      30: return int'(regs_cfg.corr_threshold);
       default: return -1;
     endcase
   endfunction
@@ -450,6 +540,11 @@ module regs_tb
         OpObserve: rdata = observation(addr);
         OpReset: reset_and_read(addr[ApbAddrW-1:0], rdata, err, waits);
         OpIdle: repeat (arg) @(posedge clk);
+        // Drives land away from the clock edge, so no flop sees them early
+        OpDrive: begin
+          #1;
+          drive(addr, data);
+        end
         default: $display("FAIL unknown operation %0d", kind);
       endcase
       fw_result(int'(rdata), int'(err), waits);

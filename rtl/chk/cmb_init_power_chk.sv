@@ -1,4 +1,4 @@
-// Assertions of the command list sequencer
+// Assertions of the command list sequencer and the power states
 // The assertions sample rst_n for disable iff, which Verilator counts as a
 // synchronous use of the asynchronous reset. The checker takes whole structs
 // and looks at a few of their fields.
@@ -7,32 +7,63 @@
 module cmb_init_power_chk
   import cmb_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  regs_init_list_start,
-    input logic                  regs_init_list_wr_en,
-    input logic                  regs_init_list_rd_en,
-    input logic                  init_regs_busy,
-    input logic                  init_regs_done,
-    input logic                  init_regs_traffic_on,
-    input logic                  init_sched_hold,
-    input cmb_slot_t [NumSc-1:0] init_sched_cmd,
-    input logic      [NumSc-1:0] sched_init_cmd_done,
-    input logic      [NumSc-1:0] cmd_pending_q
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         regs_init_list_start,
+    input logic                         regs_init_list_wr_en,
+    input logic                         regs_init_list_rd_en,
+    input logic                         init_regs_busy,
+    input logic                         init_regs_done,
+    input logic                         init_regs_traffic_on,
+    input logic                         init_regs_refused,
+    input cmb_power_state_e             init_regs_power,
+    input logic                         init_regs_sr_pending,
+    input logic                         init_sched_hold,
+    input cmb_slot_t        [NumSc-1:0] init_sched_cmd,
+    input logic             [NumSc-1:0] sched_init_cmd_done,
+    input logic                         init_ref_freeze,
+    input logic             [NumSc-1:0] ref_init_sr_ok,
+    input logic             [NumSc-1:0] list_pending_q,
+    input logic             [NumSc-1:0] pwr_pending_q,
+    input logic                         start_ok,
+    input logic                         sr_entry_go
 );
 
-  a_hold_is_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) init_sched_hold == init_regs_busy);
+  logic [NumSc-1:0] cmd_pending;
+  assign cmd_pending = list_pending_q | pwr_pending_q;
+
+  a_hold_covers_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) init_regs_busy |-> init_sched_hold);
+  a_hold_is_list_or_power :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_sched_hold |-> init_regs_busy || (init_regs_power != PWR_ACTIVE));
   a_busy_or_done :
   assert property (@(posedge clk) disable iff (!rst_n) !(init_regs_busy && init_regs_done));
   a_start_runs :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_init_list_start |=> init_regs_busy && !init_regs_done);
+      start_ok |=> init_regs_busy && !init_regs_done);
+  a_refused_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_init_list_start && init_regs_refused && !init_regs_busy |=> !init_regs_busy);
   a_traffic_on_in_list :
   assert property (@(posedge clk) disable iff (!rst_n) init_regs_traffic_on |-> init_regs_busy);
   a_apb_one_access :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(regs_init_list_wr_en && regs_init_list_rd_en));
+
+  // The list and the power states never share the command path
+  a_list_only_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (list_pending_q != '0) |-> (init_regs_power == PWR_ACTIVE) && (pwr_pending_q == '0));
+  a_no_request_in_list :
+  assert property (@(posedge clk) disable iff (!rst_n) !(init_regs_busy && init_regs_sr_pending));
+
+  // Self-refresh entry only below the debt limit, with the refresh frozen
+  a_sre_debt_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) sr_entry_go |-> &ref_init_sr_ok);
+  a_sr_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (init_regs_power == PWR_SELF_REFRESH) && !init_regs_sr_pending |-> init_ref_freeze);
 
   for (genvar s = 0; s < NumSc; s++) begin : g_sc
     a_cmd_in_hold :
@@ -49,7 +80,10 @@ module cmb_init_power_chk
     ));
     a_cmd_dropped :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sched_init_cmd_done[s] |=> !cmd_pending_q[s]);
+        sched_init_cmd_done[s] |=> !cmd_pending[s]);
+    a_sre_frozen :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        init_sched_cmd[s].valid && (init_sched_cmd[s].cmd == CMD_SRE) |-> init_ref_freeze);
   end
 
 endmodule
@@ -65,8 +99,16 @@ bind cmb_init_power cmb_init_power_chk u_init_power_chk (
     .init_regs_busy      (init_regs_busy),
     .init_regs_done      (init_regs_done),
     .init_regs_traffic_on(init_regs_traffic_on),
+    .init_regs_refused   (init_regs_refused),
+    .init_regs_power     (init_regs_power),
+    .init_regs_sr_pending(init_regs_sr_pending),
     .init_sched_hold     (init_sched_hold),
     .init_sched_cmd      (init_sched_cmd),
     .sched_init_cmd_done (sched_init_cmd_done),
-    .cmd_pending_q       (cmd_pending_q)
+    .init_ref_freeze     (init_ref_freeze),
+    .ref_init_sr_ok      (ref_init_sr_ok),
+    .list_pending_q      (list_pending_q),
+    .pwr_pending_q       (pwr_pending_q),
+    .start_ok            (start_ok),
+    .sr_entry_go         (sr_entry_go)
 );

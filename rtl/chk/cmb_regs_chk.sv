@@ -22,7 +22,11 @@ module cmb_regs_chk
     input logic                                list_step_q,
     input logic                                list_wait,
     input logic [           3:0]               err_count_clear,
-    input logic [           3:0][ApbDataW-1:0] err_count_q
+    input logic [           3:0][ApbDataW-1:0] err_count_q,
+    input logic [    NumIrq-1:0]               irq_status_q,
+    input logic [    NumIrq-1:0]               irq_set,
+    input logic [    NumIrq-1:0]               irq_enable,
+    input logic                                irq
 );
 
   // Bus protocol seen from the master
@@ -66,6 +70,18 @@ module cmb_regs_chk
     ));
   end
 
+  // Interrupt status and line
+  a_irq_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 irq == $past(
+      |(irq_status_q & irq_enable)
+  ));
+  a_irq_set_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) (irq_set != '0) |=> ((irq_status_q & $past(
+      irq_set
+  )) == $past(
+      irq_set
+  )));
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 
@@ -87,5 +103,9 @@ bind cmb_regs cmb_regs_chk u_regs_chk (
     .list_step_q         (list_step_q),
     .list_wait           (list_wait),
     .err_count_clear     (err_count_clear),
-    .err_count_q         (err_count_q)
+    .err_count_q         (err_count_q),
+    .irq_status_q        (irq_status_q),
+    .irq_set             (irq_set),
+    .irq_enable          (regs_cfg.irq_enable),
+    .irq                 (irq)
 );
