@@ -43,8 +43,9 @@ Unit                   Instances       Job
                                        routing, merge buffers, read tag FIFO
 ``cmb_ecc_*``          8 per sc        RS(10,8) encoder and decoder of one codeword, and
                                        their line wrappers with the symbol mapping
-``cmb_init_power``     one             Runs the firmware command list
-``cmb_regs``           one             APB4 registers, status and error log
+``cmb_init_power``     one             Runs the firmware command list, and power-down and
+                                       self-refresh with idle timers
+``cmb_regs``           one             APB4 registers, status, error log and interrupts
 ``cmb_ram_sp``         wrapper         Every RAM of the block
 ``cmb_reset_sync``     wrapper         Reset synchronizer
 =====================  ==============  =====================================================
@@ -194,19 +195,59 @@ only detected. The decoder is one register stage. Poison is a set of eight
 different fixed words, chosen so that no single device stuck at any value can
 make the whole line read as good.
 
-Initialization and reset
-------------------------
+Initialization, power and reset
+-------------------------------
 
 Firmware writes a 64-entry command list through APB and starts it. The list
 drives ``dram_reset_n``, sends mode-register writes, ZQ calibration, precharges
 and refreshes through the packer's maintenance pick, and ends by enabling
-traffic. While it runs the schedulers issue nothing of their own.
+traffic. While it runs the schedulers issue nothing of their own. The list
+lives in a 64 x 64 register-file macro with one read and one write port. An
+APB write of one word reads the entry in its access cycle and writes the merged
+entry in the next, so the bus timing of the list window did not change when the
+list moved out of flops.
+
+The power states reuse the list's command path. A second state machine in
+``cmb_init_power`` holds the schedulers and hands PDE, PDX, PREA, SRE or SRX to
+both subchannels, and the packer places them like list commands, in a cycle of
+their own. One idle count serves both timers. It restarts whenever a port holds
+work, because every new request shows up in a port first, and it only pauses
+while a subchannel alone is busy, so the refreshes that wake power-down do not
+keep the block out of self-refresh. A refresh falling due wakes power-down, and
+the count, which kept its value, sends the DRAM back as soon as the refresh is
+done.
+
+Self-refresh entry waits, with the schedulers free, until the block is idle and
+both refresh managers report the debt below its limit with no same-bank round
+open. The sequencer then holds the schedulers, closes every bank with PREA and
+checks once more before it sends SRE, because an interval can expire while the
+banks close. From the SRE decision until tXS after SRX it freezes the refresh
+interval (``init_ref_freeze``), so an exit cannot leave a subchannel past its
+debt limit. The exit waits are counted in controller cycles, rounded up from
+tXP and tXS, and the timing engine keeps its own exact tCK check on top.
+
+Register commands can be refused. SR_ENTER while the list runs, or a list start
+while the DRAM is in or leaving self-refresh, would make the two machines fight
+over the command path, so the register block answers those writes with
+PSLVERR instead of queuing them.
 
 A reset clears every queue, slot, counter and register, but not the DIMM. APB
 works right after the synchronized reset is released, and the AXI ports stay
-closed until traffic is enabled. The recovery list of the specification first
-sends both power exits, which an awake device ignores, so the controller never
-needs to know whether the DIMM was asleep when it was reset.
+closed until traffic is enabled. The power sequencer comes out of reset
+active, whatever state the DIMM is in. The recovery list of the specification
+therefore first sends both power exits, which an awake device ignores, and
+waits tXS before it closes any bank, so the controller never needs to know
+whether the DIMM was asleep when it was reset.
+
+Interrupts
+----------
+
+The register block turns error reports, the refresh debt and the end of the
+command list into six sticky status bits, cleared by writing 1. A status bit
+that is set in the cycle of its clearing write stays set, so no event is lost.
+The corrected-error source compares the 32-bit counter with its threshold one
+cycle after the count, to keep the add and the compare in separate cycles.
+``irq`` is a flop, the OR of the enabled status bits.
 
 RAMs
 ----
@@ -216,7 +257,7 @@ RAM                        Instances (server)  Size       Kind
 =========================  ==================  =========  ===========================
 Write buffer               4                   32 x 512   single-port macro
 Return bank                8                   32 x 512   single-port macro
-Command list               1                   64 x 49    flops (under 4,096 bits)
+Command list               1                   64 x 49    register-file macro (64 x 64)
 =========================  ==================  =========  ===========================
 
 Budgets

@@ -460,8 +460,9 @@ the earliest.
      - The block is not idle (a request arrived), a refresh falls due on either
        subchannel (its debt rises above 0), ``PD_IDLE`` is written to 0, the
        list is started, or a self-refresh request is made
-     - PDX to both, and ``POWER`` shows 3. The hold is released ceil(tXP / 8)
-       cycles after the later PDX was placed, and ``POWER`` shows 0. A
+     - PDX to both, and ``POWER`` shows 3. If the later PDX is on
+       ``phy_slot`` in cycle q, the hold is released and ``POWER`` shows 0
+       from cycle q + 1 + max(1, ceil(tXP / 8)). A
        self-refresh request then goes on as below, and a list start runs the
        list
    * - Active to self-refresh request
@@ -476,8 +477,10 @@ the earliest.
        SRE is handed on
    * - Self-refresh to active
      - The block is not idle, or an SR_EXIT command is accepted
-     - SRX to both, and ``POWER`` shows 3. The hold is released ceil(tXS / 8)
-       cycles after the later SRX was placed, and the idle count restarts
+     - SRX to both, and ``POWER`` shows 3. If the later SRX is on
+       ``phy_slot`` in cycle q, the hold and the refresh freeze end and
+       ``POWER`` shows 0 from cycle q + 1 + max(1, ceil(tXS / 8)). The idle
+       count restarts
 
 The block is idle, and the count has reached its timer, before any entry is
 decided, so PDE reaches ``phy_slot`` no earlier than ``PD_IDLE`` cycles after
@@ -487,7 +490,8 @@ cycles of the AR or AW handshake that woke the block. The timing engine holds
 every other command until tXP after PDX or tXS after SRX, measured in tCK from
 the slot of the exit.
 
-A self-refresh entry is checked once more when its PREA has been placed. If the
+A self-refresh entry is checked once more in the cycle after its PREA has been
+placed on both subchannels. If the
 block is no longer idle, or a subchannel's debt has reached ``POSTPONE`` in the
 meantime, no SRE is sent, the hold is released and ``POWER`` returns to 0. A
 request made by SR_ENTER then stays pending, and one made by the timer is
@@ -504,7 +508,7 @@ idle count has kept its value.
 
 In self-refresh the device refreshes itself, so the refresh interval and the
 debt of both subchannels stand still from the cycle in which the sequencer
-hands SRE to the schedulers until the hold is released after SRX and tXS.
+decides to send SRE until the hold is released after SRX and tXS.
 After the exit the controller owes exactly what it owed at entry, and the
 interval goes on from where it stopped. Because entry waits until the debt is
 below ``POSTPONE``, an exit never leaves a subchannel past its debt limit.

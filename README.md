@@ -67,7 +67,7 @@ ECC and register units (`make mutants-unit UNIT=ecc` and `UNIT=regs`).
 | ECC testbench against galois vectors | 2,122 passed, 0 failed | `make test-ecc` |
 | ECC vectors regenerated and compared | identical | `make ecc-vectors-check` |
 | Scheduler testbench (queues, scheduler, timing engine, packer; both builds) | 14 passed, 0 failed | `make test-sched` |
-| Register test through the C header (DPI-C), both builds | 1,033 passed, 0 failed each | `make test-regs` |
+| Register test through the C header (DPI-C), both builds, including interrupts and power states | 1,467 passed, 0 failed each | `make test-regs` |
 | DIMM model self-test | 79 passed, 0 failed | `make test-dimm` |
 | SymbiYosys proofs (queues, scheduler dependencies, per-bank and group timing unbounded; port same-ID order bounded at 12 cycles) | 5 passed, 0 failed | `make formal` |
 | Murphi models (port 5,863 states, pipeline 109,599, starvation 215,853) | no error, no deadlock | `make model` |
@@ -98,7 +98,8 @@ reference timing set (`make test-top`, tests `perf_*`):
 
 ## Known issues
 
-Features not built yet. Their registers are not in the register map yet.
+Features not built yet. Their registers are in the map, and their fields have
+no effect until the unit is built.
 
 - The scheduler selects in order. First-ready oldest-first selection, QoS,
   aging and per-port bandwidth caps in the arbiter are not built.
@@ -106,10 +107,6 @@ Features not built yet. Their registers are not in the register map yet.
   activation counters, RFM and activate blocking are not built. Refresh is
   all-bank only.
 - Patrol scrub is not built. Its arbiter input and data path hooks are tied off.
-- Power-down and self-refresh entry by idle timers or register command are not
-  built. SRE, SRX, PDE and PDX can be sent by the command list only.
-- Interrupts are not built, and `irq` is held low. The error log and counters
-  are built.
 - `make coverage` meets its thresholds but takes about 30 minutes, so it is
   not in CI yet. In its last run one test (`random_mix`, server) passed its
   540 s limit on a loaded machine, which makes the target fail, and it passed
@@ -117,6 +114,9 @@ Features not built yet. Their registers are not in the register map yet.
 
 Misses and open checks.
 
+- Power-down, self-refresh and interrupts are covered by the register test
+  (`make test-regs`, with stand-ins for the rest of the controller). No
+  top-level test with AXI traffic covers them yet.
 - Throughput misses every bandwidth target (table above). The in-order
   scheduler serves one request at a time per subchannel, so random reads wait
   out tRCD and tRP for each line. Reordering is the planned fix.
