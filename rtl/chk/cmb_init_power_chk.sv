@@ -26,7 +26,8 @@ module cmb_init_power_chk
     input logic             [NumSc-1:0] list_pending_q,
     input logic             [NumSc-1:0] pwr_pending_q,
     input logic                         start_ok,
-    input logic                         sr_entry_go
+    input logic                         sr_entry_go,
+    input logic                         in_self_refresh
 );
 
   logic [NumSc-1:0] cmd_pending;
@@ -62,8 +63,7 @@ module cmb_init_power_chk
   a_sre_debt_ok :
   assert property (@(posedge clk) disable iff (!rst_n) sr_entry_go |-> &ref_init_sr_ok);
   a_sr_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (init_regs_power == PWR_SELF_REFRESH) && !init_regs_sr_pending |-> init_ref_freeze);
+  assert property (@(posedge clk) disable iff (!rst_n) in_self_refresh |-> init_ref_freeze);
 
   for (genvar s = 0; s < NumSc; s++) begin : g_sc
     a_cmd_in_hold :
@@ -110,5 +110,6 @@ bind cmb_init_power cmb_init_power_chk u_init_power_chk (
     .list_pending_q      (list_pending_q),
     .pwr_pending_q       (pwr_pending_q),
     .start_ok            (start_ok),
-    .sr_entry_go         (sr_entry_go)
+    .sr_entry_go         (sr_entry_go),
+    .in_self_refresh     (pwr_state_q == PwrSelfRefresh)
 );
