@@ -97,6 +97,7 @@ typedef struct {
   unsigned expect;
   unsigned mask;
   int expect_err;
+  int expect_waits; /* -1 when not checked */
   char what[64];
 } fw_op_t;
 
@@ -114,6 +115,7 @@ static fw_op_t *add(int kind, unsigned addr, const char *what) {
   op->addr = addr;
   op->strb = 0xFu;
   op->mask = 0xFFFFFFFFu;
+  op->expect_waits = -1;
   snprintf(op->what, sizeof(op->what), "%s", what);
   return op;
 }
@@ -434,6 +436,25 @@ static void check_list_window(void) {
     rd(CMB_REG_LIST_WORD0(i), list_pattern0(i), 0xFFFFFFFFu, what);
     snprintf(what, sizeof(what), "list entry %u word 1", i);
     rd(CMB_REG_LIST_WORD1(i), list_pattern1(i) & CMB_LIST_ADDR_MASK, 0xFFFFFFFFu, what);
+  }
+  /* Wait states of the list window: a read and a partial write take one */
+  {
+    fw_op_t *op;
+    op = add(OP_WRITE, CMB_REG_LIST_WORD0(7), "list full write without wait");
+    op->data = list_pattern0(7);
+    op->expect_waits = 0;
+    op = add(OP_READ, CMB_REG_LIST_WORD0(7), "list read with one wait");
+    op->expect = list_pattern0(7);
+    op->expect_waits = 1;
+    op = add(OP_WRITE, CMB_REG_LIST_WORD1(7), "list partial write with one wait");
+    op->data = list_pattern1(7);
+    op->strb = 0x3u;
+    op->expect_waits = 1;
+    op = add(OP_READ, CMB_REG_CTRL, "register read without wait");
+    op->expect = CMB_CTRL_RESET;
+    op->expect_waits = 0;
+    rd(CMB_REG_LIST_WORD1(7), list_pattern1(7) & CMB_LIST_ADDR_MASK, 0xFFFFFFFFu,
+       "list word 1 after partial write");
   }
   wr_strb(CMB_REG_LIST_WORD0(5), 0x00C30000u, 0x4u, "list strobe byte 2");
   rd(CMB_REG_LIST_WORD0(5), (list_pattern0(5) & 0xFF00FFFFu) | 0x00C30000u, 0xFFFFFFFFu,
@@ -1045,11 +1066,14 @@ void fw_result(int rdata, int slverr, int waits) {
   unsigned got = (unsigned)rdata;
   switch (op->kind) {
     case OP_WRITE:
-      check(slverr == op->expect_err, op, got);
+      check((slverr == op->expect_err) && ((op->expect_waits < 0) || (waits == op->expect_waits)),
+            op, got);
       break;
     case OP_READ:
     case OP_POLL:
-      check(((got & op->mask) == op->expect) && (slverr == op->expect_err), op, got);
+      check(((got & op->mask) == op->expect) && (slverr == op->expect_err) &&
+                ((op->expect_waits < 0) || (waits == op->expect_waits)),
+            op, got);
       break;
     case OP_OBSERVE:
       check(got == op->expect, op, got);

@@ -67,7 +67,7 @@ ECC and register units (`make mutants-unit UNIT=ecc` and `UNIT=regs`).
 | ECC testbench against galois vectors | 2,122 passed, 0 failed | `make test-ecc` |
 | ECC vectors regenerated and compared | identical | `make ecc-vectors-check` |
 | Scheduler testbench (queues, scheduler, timing engine, packer; both builds) | 14 passed, 0 failed | `make test-sched` |
-| Register test through the C header (DPI-C), both builds, including interrupts and power states | 1,467 passed, 0 failed each | `make test-regs` |
+| Register test through the C header (DPI-C), both builds, including interrupts and power states | 1,472 passed, 0 failed each | `make test-regs` |
 | DIMM model self-test | 79 passed, 0 failed | `make test-dimm` |
 | SymbiYosys proofs (queues, scheduler dependencies, per-bank and group timing unbounded; port same-ID order bounded at 12 cycles) | 5 passed, 0 failed | `make formal` |
 | Murphi models (port 5,863 states, pipeline 109,599, starvation 215,853) | no error, no deadlock | `make model` |
