@@ -221,9 +221,10 @@ Self-refresh entry waits, with the schedulers free, until the block is idle and
 both refresh managers report the debt below its limit with no same-bank round
 open. The sequencer then holds the schedulers, closes every bank with PREA and
 checks once more before it sends SRE, because an interval can expire while the
-banks close. From the SRE decision until tXS after SRX it freezes the refresh
-interval (``init_ref_freeze``), so an exit cannot leave a subchannel past its
-debt limit. The exit waits are counted in controller cycles, rounded up from
+banks close. The refresh manager stops its interval on SRE by itself, and the
+sequencer keeps it stopped after SRX until tXS has passed
+(``init_ref_freeze``), so an exit cannot leave a subchannel past its debt
+limit. The exit waits are counted in controller cycles, rounded up from
 tXP and tXS, and the timing engine keeps its own exact tCK check on top.
 
 Register commands can be refused. SR_ENTER while the list runs, or a list start

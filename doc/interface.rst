@@ -507,11 +507,16 @@ back to power-down as soon as it is idle again with no refresh owed, because the
 idle count has kept its value.
 
 In self-refresh the device refreshes itself, so the refresh interval and the
-debt of both subchannels stand still from the cycle in which the sequencer
-decides to send SRE until the hold is released after SRX and tXS.
-After the exit the controller owes exactly what it owed at entry, and the
-interval goes on from where it stopped. Because entry waits until the debt is
-below ``POSTPONE``, an exit never leaves a subchannel past its debt limit.
+debt of both subchannels stand still from the cycle in which SRE is on
+``phy_slot`` until the hold is released after SRX, that is up to and including
+cycle q + max(1, ceil(tXS / 8)) when SRX is on ``phy_slot`` in cycle q. After
+the exit the controller owes exactly what it owed at entry, and the interval
+goes on from where it stopped. Entry waits until the debt is below
+``POSTPONE``. An interval can still expire in the few cycles between the last
+check and the SRE, so a subchannel can enter self-refresh with its debt at the
+limit, but then its interval has just restarted and the refresh owed goes out
+in the interval that follows the exit. An exit never leaves a subchannel past
+its debt limit.
 
 Commands refused
 ~~~~~~~~~~~~~~~~

@@ -541,10 +541,10 @@ module cmb_init_power
     end
   end
 
-  // The refresh interval stands still from the SRE decision until the hold
-  // is released after tXS, so an expiry cannot slip in before the SRE.
-  assign init_ref_freeze = sr_entry_go || (pwr_state_q == PwrSrEnter) ||
-      (pwr_state_q == PwrSelfRefresh) || (pwr_state_q == PwrSrExit) ||
+  // The refresh manager stops its interval on SRE by itself. We keep it
+  // stopped after SRX until the hold is released, so the interval cannot
+  // expire while tXS still holds every command.
+  assign init_ref_freeze = (pwr_state_q == PwrSelfRefresh) || (pwr_state_q == PwrSrExit) ||
       ((pwr_state_q == PwrExitWait) && exit_from_sr_q);
 
   assign init_sched_hold = busy_q || pwr_hold;

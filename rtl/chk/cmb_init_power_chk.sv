@@ -81,9 +81,6 @@ module cmb_init_power_chk
     a_cmd_dropped :
     assert property (@(posedge clk) disable iff (!rst_n)
         sched_init_cmd_done[s] |=> !cmd_pending[s]);
-    a_sre_frozen :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        init_sched_cmd[s].valid && (init_sched_cmd[s].cmd == CMD_SRE) |-> init_ref_freeze);
   end
 
 endmodule

@@ -71,7 +71,8 @@ ECC and register units (`make mutants-unit UNIT=ecc` and `UNIT=regs`).
 | DIMM model self-test | 79 passed, 0 failed | `make test-dimm` |
 | SymbiYosys proofs (queues, scheduler dependencies, per-bank and group timing unbounded; port same-ID order bounded at 12 cycles) | 5 passed, 0 failed | `make formal` |
 | Murphi models (port 5,863 states, pipeline 109,599, starvation 215,853) | no error, no deadlock | `make model` |
-| Mutants of the ECC and register units | 10 of 10 killed | `make mutants-unit UNIT=ecc`, `UNIT=regs` |
+| Mutants of the ECC units (last run before this round) | 6 of 6 killed | `make mutants-unit UNIT=ecc` |
+| Mutants of the register units (two rows left the table when the sequencer was rewritten and their lines were gone) | 2 of 2 killed | `make mutants-unit UNIT=regs` |
 | Mutants of the scheduler testbench's units | 7 of 8 killed, 1 proven equivalent (see known issues) | `make mutants-unit UNIT=sched` |
 | Coverage of `rtl/*.sv` over every bench and top-level test, both builds (two exclusions, each with its reason) | 97.2% of lines, 95.0% of branches, 32 of 32 cover points | `make coverage` |
 | Server build cells, SRAM macros excluded (see known issues) | 518,506 (limit 250,000) | `make synth-server` with `ABC_AREA=1` |
