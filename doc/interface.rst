@@ -549,6 +549,10 @@ A refused write completes with PSLVERR and has no effect.
        first leaves power-down (PDX and tXP), then runs the list from entry
        0. A start is ignored without error while the list runs
 
+The sequencer does not follow power commands sent by the command list. A list
+must therefore leave the DRAM awake when it ends, and it must not be used to
+enter power-down or self-refresh while traffic runs.
+
 To run a list while the DRAM is in self-refresh, firmware writes SR_EXIT, waits
 until ``POWER`` reads 0 and then starts the list. To change timing registers,
 firmware clears ``CTRL.TRAFFIC_EN``, waits for ``STATUS.IDLE``, writes
