@@ -1,7 +1,9 @@
 # Synthesis of both builds with the stock OpenROAD flow (outside CI)
-FLOW_HOME ?= /opt/orfs/flow
+FLOW_HOME  ?= /opt/orfs/flow
+BUILD_KIND ?= server
+SYN_JOBS   ?= 4
 
-.PHONY: synth synth-server synth-edge
+.PHONY: synth synth-server synth-edge synth-unit
 
 synth: synth-server synth-edge
 
@@ -10,3 +12,18 @@ synth-server synth-edge: synth-%:
 	$(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(TOP)/syn/config.mk \
 	  CMB_BUILD=$* CMB_TOP=$(TOP) WORK_HOME=$(BUILD)/syn/$* synth
 	$(PYTHON) syn/cell_count.py $* $(BUILD)/syn/$*/reports/asap7/cmb_ddrc_$*/base/synth_stat.txt
+
+# One unit alone through the flow's own synthesis script, with the parameters of its
+# instance in the build: make synth-unit UNIT=cmb_bank_timing BUILD_KIND=edge
+UNIT_WORK = $(BUILD)/syn/unit/$(BUILD_KIND)_$(UNIT)
+UNIT_NICK = cmb_ddrc_$(BUILD_KIND)_$(UNIT)
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT=<module>"; exit 1; }
+	@rm -rf $(UNIT_WORK)
+	@mkdir -p $(UNIT_WORK)
+	$(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(TOP)/syn/config.mk \
+	  CMB_BUILD=$(BUILD_KIND) CMB_TOP=$(TOP) CMB_UNIT=$(UNIT) WORK_HOME=$(UNIT_WORK) \
+	  NUM_CORES=$(SYN_JOBS) $(UNIT_WORK)/results/asap7/$(UNIT_NICK)/base/1_2_yosys.v
+	$(PYTHON) syn/cell_count.py --unit $(UNIT) $(BUILD_KIND) \
+	  $(UNIT_WORK)/reports/asap7/$(UNIT_NICK)/base/synth_stat.txt

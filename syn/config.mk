@@ -28,3 +28,10 @@ export MACRO_PLACE_HALO = 2 2
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
+
+# make synth-unit: one unit alone, taken from its instance in the build
+ifneq ($(CMB_UNIT),)
+export DESIGN_NICKNAME       = cmb_ddrc_$(CMB_BUILD)_$(CMB_UNIT)
+export CMB_UNIT
+export SYNTH_CANONICALIZE_TCL = $(CMB_TOP)/syn/unit_top.tcl
+endif
