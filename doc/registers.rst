@@ -178,7 +178,7 @@ Register map
      - Error counters
    * - 0x214
      - ERR_LOG0
-     - RO, write clears VALID
+     - RO, write clears VALID and OVERFLOW
      - First error since the log was cleared
    * - 0x218
      - ERR_LOG1
