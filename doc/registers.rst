@@ -737,7 +737,8 @@ Errors
 The data paths of both subchannels report at most one event each per cycle.
 ERR_STATUS and the counters take every event, so two events of one kind in
 the same cycle add two. A write to a counter clears it, and events in the
-clearing cycle are counted after the clear. A counter stops at 0xFFFFFFFF.
+clearing cycle are counted after the clear. A counter has 16 bits and stops at
+0xFFFF.
 
 The log keeps the first event after it was cleared. A write of any value to
 ERR_LOG0 clears VALID and OVERFLOW, and an event in that same cycle is logged.
@@ -776,7 +777,7 @@ log is empty.
      - 0
      - A read word came back with no read outstanding. Write 1 to clear
    * - ERR_COUNT_*
-     - 31:0
+     - 15:0
      - COUNT
      - 0
      - Saturating count of the kind

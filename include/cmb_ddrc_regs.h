@@ -349,12 +349,14 @@
 #define CMB_ERR_STATUS_PHY_MASK       0x00000008u
 #define CMB_ERR_STATUS_RESET          0x00000000u
 
-/* Saturating error counters, any write clears */
+/* Saturating 16-bit error counters, any write clears */
 #define CMB_REG_ERR_COUNT_CORR        0x204u
 #define CMB_REG_ERR_COUNT_UNCORR      0x208u
 #define CMB_REG_ERR_COUNT_POISON      0x20Cu
 #define CMB_REG_ERR_COUNT_PHY         0x210u
 #define CMB_ERR_COUNT_RESET           0x00000000u
+#define CMB_ERR_COUNT_MASK            0x0000FFFFu
+#define CMB_ERR_COUNT_MAX             0x0000FFFFu
 
 /* Error kinds as logged */
 #define CMB_ERR_KIND_CORRECTED        0u

@@ -371,6 +371,7 @@ module cmb_init_power
 
   cmb_seq_state_e                  seq_state_d;
   cmb_list_entry_t                 entry_q;
+  cmb_list_entry_t                 ram_entry;
   logic            [    NumSc-1:0] list_pending_q;
   logic            [    NumSc-1:0] list_pending_d;
   logic            [ListWaitW-1:0] wait_count_q;
@@ -380,6 +381,7 @@ module cmb_init_power
   logic                            list_last;
   logic                            list_finish;
 
+  assign ram_entry      = cmb_list_entry_t'(ram_rd_data);
   assign entry_is_cmd   = (entry_q.op >= FirstDramOp) && (entry_q.op <= LastDramOp);
   assign list_last      = (seq_idx_q == ListIdxW'(ListEntries - 1));
   assign list_pending_d = list_pending_q & ~sched_init_cmd_done;
@@ -445,16 +447,16 @@ module cmb_init_power
     if (!rst_n) begin
       entry_q <= '0;
     end else if (seq_state_q == SeqLoad) begin
-      entry_q <= cmb_list_entry_t'(ram_rd_data);
+      entry_q <= ram_entry;
     end
   end
 
-  // Wait count, loaded when the entry executes
+  // Wait count, taken from the RAM word with the entry and counted in the wait
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_count_q <= '0;
-    end else if (seq_state_q == SeqExec) begin
-      wait_count_q <= entry_q.wait_cycles;
+    end else if (seq_state_q == SeqLoad) begin
+      wait_count_q <= ram_entry.wait_cycles;
     end else if ((seq_state_q == SeqWait) && (wait_count_q != '0)) begin
       wait_count_q <= wait_count_q - 1'b1;
     end
@@ -556,6 +558,8 @@ module cmb_init_power
   assign dram_reset_n = dram_reset_n_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg, entry_q.reserved, regs_init_list_wdata[ApbDataW-1:HighWordW]};
+  assign unused_inputs = ^{
+    cfg, entry_q.reserved, entry_q.wait_cycles, regs_init_list_wdata[ApbDataW-1:HighWordW]
+  };
 
 endmodule

@@ -56,6 +56,7 @@ module cmb_regs
 );
 
   localparam int unsigned ErrKinds = 4;
+  localparam int unsigned ErrCountW = 16;
   localparam logic [15:0] IdCode = 16'h0DD5;
   localparam logic [7:0] IdVersion = 8'h01;
 
@@ -422,11 +423,11 @@ module cmb_regs
   // Error status, counters and log
   // ---------------------------------------------------------------------------
 
-  logic [ErrKinds-1:0]               err_seen;
-  logic [ErrKinds-1:0][         1:0] err_events;
-  logic [ErrKinds-1:0]               err_status_q;
-  logic [ErrKinds-1:0][ApbDataW-1:0] err_count_q;
-  logic [ErrKinds-1:0]               err_count_clear;
+  logic [ErrKinds-1:0]                err_seen;
+  logic [ErrKinds-1:0][          1:0] err_events;
+  logic [ErrKinds-1:0]                err_status_q;
+  logic [ErrKinds-1:0][ErrCountW-1:0] err_count_q;
+  logic [ErrKinds-1:0]                err_count_clear;
 
   always_comb begin
     for (int k = 0; k < ErrKinds; k++) begin
@@ -441,7 +442,7 @@ module cmb_regs
   end
 
   for (genvar k = 0; k < ErrKinds; k++) begin : g_err
-    logic [ApbDataW:0] count_sum;
+    logic [ErrCountW:0] count_sum;
 
     assign err_count_clear[k] = apb_write && (paddr == RegErrCountCorr + ApbAddrW'(4 * k));
 
@@ -457,13 +458,13 @@ module cmb_regs
 
     // Saturating count. Events in the clearing cycle are counted after it.
     assign count_sum = (err_count_clear[k] ? '0 : {1'b0, err_count_q[k]}) +
-        (ApbDataW + 1)'(err_events[k]);
+        (ErrCountW + 1)'(err_events[k]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         err_count_q[k] <= '0;
       end else if (err_seen[k] || err_count_clear[k]) begin
-        err_count_q[k] <= count_sum[ApbDataW] ? '1 : count_sum[ApbDataW-1:0];
+        err_count_q[k] <= count_sum[ErrCountW] ? '1 : count_sum[ErrCountW-1:0];
       end
     end
   end
@@ -545,7 +546,7 @@ module cmb_regs
   always_comb begin
     irq_set = '0;
     irq_set[IrqCorrected]     = corr_event_q &&
-        (err_count_q[ERR_CORRECTED] > ApbDataW'(regs_cfg.corr_threshold));
+        (err_count_q[ERR_CORRECTED] > ErrCountW'(regs_cfg.corr_threshold));
     irq_set[IrqUncorrectable] = err_seen[ERR_UNCORRECTABLE];
     irq_set[IrqPoisoned] = err_seen[ERR_POISONED];
     irq_set[IrqPhyProtocol] = err_seen[ERR_PHY_PROTOCOL];
@@ -606,10 +607,10 @@ module cmb_regs
       RegScrubAddr:      read_word[LineAddrW-1:0] = scrub_regs_addr;
       RegScrubPass:      read_word[ScrubPassW-1:0] = scrub_regs_pass;
       RegErrStatus:      read_word[ErrKinds-1:0] = err_status_q;
-      RegErrCountCorr:   read_word = err_count_q[ERR_CORRECTED];
-      RegErrCountUncorr: read_word = err_count_q[ERR_UNCORRECTABLE];
-      RegErrCountPoison: read_word = err_count_q[ERR_POISONED];
-      RegErrCountPhy:    read_word = err_count_q[ERR_PHY_PROTOCOL];
+      RegErrCountCorr:   read_word = ApbDataW'(err_count_q[ERR_CORRECTED]);
+      RegErrCountUncorr: read_word = ApbDataW'(err_count_q[ERR_UNCORRECTABLE]);
+      RegErrCountPoison: read_word = ApbDataW'(err_count_q[ERR_POISONED]);
+      RegErrCountPhy:    read_word = ApbDataW'(err_count_q[ERR_PHY_PROTOCOL]);
       RegErrLog0: begin
         read_word[31]    = log_valid_q;
         read_word[30]    = log_overflow_q;

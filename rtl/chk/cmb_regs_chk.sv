@@ -4,29 +4,31 @@
 /* verilator lint_off SYNCASYNCNET */
 module cmb_regs_chk
   import cmb_pkg::*;
-(
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                psel,
-    input logic                                penable,
-    input logic                                pwrite,
-    input logic [  ApbAddrW-1:0]               paddr,
-    input logic [  ApbDataW-1:0]               pwdata,
-    input logic [ApbDataW/8-1:0]               pstrb,
-    input logic                                pready,
-    input logic                                pslverr,
-    input logic                                regs_init_list_start,
-    input logic                                regs_init_list_wr_en,
-    input logic                                regs_init_list_rd_en,
-    input logic                                apb_ready_q,
-    input logic                                list_step_q,
-    input logic                                list_wait,
-    input logic [           3:0]               err_count_clear,
-    input logic [           3:0][ApbDataW-1:0] err_count_q,
-    input logic [    NumIrq-1:0]               irq_status_q,
-    input logic [    NumIrq-1:0]               irq_set,
-    input logic [    NumIrq-1:0]               irq_enable,
-    input logic                                irq
+#(
+    parameter int unsigned CountW = 16
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              psel,
+    input logic                              penable,
+    input logic                              pwrite,
+    input logic [  ApbAddrW-1:0]             paddr,
+    input logic [  ApbDataW-1:0]             pwdata,
+    input logic [ApbDataW/8-1:0]             pstrb,
+    input logic                              pready,
+    input logic                              pslverr,
+    input logic                              regs_init_list_start,
+    input logic                              regs_init_list_wr_en,
+    input logic                              regs_init_list_rd_en,
+    input logic                              apb_ready_q,
+    input logic                              list_step_q,
+    input logic                              list_wait,
+    input logic [           3:0]             err_count_clear,
+    input logic [           3:0][CountW-1:0] err_count_q,
+    input logic [    NumIrq-1:0]             irq_status_q,
+    input logic [    NumIrq-1:0]             irq_set,
+    input logic [    NumIrq-1:0]             irq_enable,
+    input logic                              irq
 );
 
   // Bus protocol seen from the master
@@ -85,7 +87,9 @@ module cmb_regs_chk
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 
-bind cmb_regs cmb_regs_chk u_regs_chk (
+bind cmb_regs cmb_regs_chk #(
+    .CountW(ErrCountW)
+) u_regs_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .psel                (psel),
