@@ -154,9 +154,8 @@ Same-ID reads split across subchannels             R bursts and the lines inside
 Different-ID reads                                 Free. R beats of different IDs interleave only
                                                    at line boundaries.
 B responses                                        In AW order per port.
-Patrol scrub against an AXI write                  A scrub never changes a value visible at AXI.
-                                                   It merges behind every earlier write to the
-                                                   line, and a later write is ordered after it.
+Patrol scrub against an AXI access                 A scrub never changes a value visible at AXI
+                                                   (see Patrol scrub).
 Refresh or RFM against traffic to one bank         Free. Refresh delays traffic, never reorders
                                                    data.
 Reset in mid-burst                                 See Reset.
@@ -271,18 +270,18 @@ k (0 to 7) lives in beats 2k and 2k+1.
 Symbol mapping
 ~~~~~~~~~~~~~~
 
-========================  =================================================  ===========
-Build                     Symbol at position j of codeword k                 Devices
-========================  =================================================  ===========
-Server, x4 chipkill       Device d gives one symbol: its nibble of beat 2k+1  d = 0..7 on
-                          (high) and of beat 2k (low). Data device d is at   DQ[4d+3:4d],
-                          position d+2, device 8 at position 0 and device 9   8 on CB[3:0],
-                          at position 1.                                      9 on CB[7:4]
-Edge, x8                  Position 2+i (i = 0..7) is line byte 8k+i, that is  d = 0..3 on
-                          beat 2k + i/4, DQ byte i mod 4. Position 0 is the   DQ bytes,
-                          CB byte of beat 2k and position 1 that of beat      4 on CB
+========================  ===================================================  =============
+Build                     Symbol at position j of codeword k                   Devices
+========================  ===================================================  =============
+Server, x4 chipkill       Device d gives one symbol: its nibble of beat 2k+1   d = 0..7 on
+                          (high) and of beat 2k (low). Data device d is at     DQ[4d+3:4d],
+                          position d+2, device 8 at position 0 and device 9    8 on CB[3:0],
+                          at position 1.                                       9 on CB[7:4]
+Edge, x8                  Position 2+i (i = 0..7) is line byte 8k+i, that is   d = 0..3 on
+                          beat 2k + i/4, DQ byte i mod 4. Position 0 is the    DQ bytes,
+                          CB byte of beat 2k and position 1 that of beat       4 on CB
                           2k+1.
-========================  =================================================  ===========
+========================  ===================================================  =============
 
 In the server build a whole failed device corrupts one symbol of every codeword
 and is corrected. In the edge build a failed x8 device corrupts two symbols of
@@ -300,8 +299,38 @@ Each codeword decodes to one of four results, checked in this order:
 4. Uncorrectable: any other syndrome.
 
 A line takes the worst result of its eight codewords, in the order poisoned,
-uncorrectable, corrected, clean. A corrected line returns OKAY and is logged. An
-uncorrectable or poisoned line returns SLVERR on every beat and is logged.
+uncorrectable, corrected, clean, and the server build adds the line check below.
+A corrected line returns OKAY with the corrected data and is logged. An
+uncorrectable or poisoned line returns SLVERR on every beat and is logged. The
+data of an SLVERR beat is not specified.
+
+Line check (server build)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A failed x4 device puts its error at the same position in all eight codewords.
+Errors that the decoder corrects at different positions in one line are
+therefore not a device failure, and are more likely two failures or a
+miscorrected multi-symbol error. The server build reports such a line as
+uncorrectable rather than corrected. When no codeword of a line is poisoned or
+uncorrectable, the line result is:
+
+======================================================  ===============  ==============
+Codeword results                                        Line result      Logged device
+======================================================  ===============  ==============
+All clean                                               clean            none
+Corrected codewords, all at one position j              corrected        device of j
+Corrected codewords at two or more different positions  uncorrectable    none
+======================================================  ===============  ==============
+
+For example, a line with codeword 0 corrected at position 4 and codeword 5
+corrected at position 4 is corrected and logs device 2. With codeword 5
+corrected at position 7 instead, it returns SLVERR and is logged as
+uncorrectable. A poisoned or uncorrectable codeword decides the line as before,
+whatever the corrected ones show.
+
+The edge build has no line check. Each codeword is corrected on its own, and the
+logged device is the one of the lowest corrected codeword. A failed x8 device
+is detected there because it hits two symbols of every codeword.
 
 Poison
 ~~~~~~
@@ -336,6 +365,92 @@ poisoned. The RTL holds them as a constant table in ``cmb_pkg``
 (``EccPoisonWord``). A poisoned line read with a failed device usually decodes
 as uncorrectable rather than poisoned, and returns SLVERR either way. A full write of a poisoned line writes fresh check symbols and
 clears the poison.
+
+Patrol scrub
+------------
+
+The patrol scrubber reads every line of the configured capacity in turn, so
+that a correctable error stored in the DRAM is found and written back before
+a second error in the same codeword makes it uncorrectable. While
+``SCRUB_CTRL.ENABLE`` and ``CTRL.TRAFFIC_EN`` are both set, it walks the line
+indices 0, 1, ..., ``CAPACITY`` - 1, then starts again at 0 and increments
+``SCRUB_PASS``. Each line goes to the subchannel that the address map gives it,
+as a request with QoS 0, and competes in that subchannel's arbiter with the
+port requests.
+
+A request is presented ``SCRUB_CTRL.INTERVAL`` cycles after the arbiter accepted
+the previous one, and never sooner than 2 cycles after it. The arbiter may hold
+it longer. A pass therefore takes at least ``CAPACITY`` x max(``INTERVAL``, 2)
+cycles. For example, one pass a day over a 32 GiB channel (2^29 lines) at
+333 MHz needs ``INTERVAL`` of about 53,600.
+
+Clearing ``SCRUB_CTRL.ENABLE`` (or ``CTRL.TRAFFIC_EN``) stops the walk after the
+request in progress. The position is kept, and setting the bit again resumes
+at ``SCRUB_ADDR``. If ``CAPACITY`` is lowered below ``SCRUB_ADDR``, the walk
+restarts at line 0 without counting a pass. Scrub requests are work like any
+other, so they end power-down and self-refresh and restart the idle timers.
+
+=================  ======  ==========================================================
+Register field     Reset   Meaning
+=================  ======  ==========================================================
+``SCRUB_CTRL``     0       ``ENABLE`` and ``INTERVAL`` (cycles between requests, 16
+                           bits)
+``SCRUB_ADDR``     0       Line index of the next line to be scrubbed
+``SCRUB_PASS``     0       Passes completed, modulo 2^16
+=================  ======  ==========================================================
+
+The bit positions are given in the register reference.
+
+Outcome
+~~~~~~~
+
+A scrub is a partial write with no strobe set. It is queued like one, with its
+merge read, and the merge read is decoded like any read (including the line
+check of the server build). The result decides what happens to the line.
+
+=====================  ====================================================  ==================
+Merge read result      Action                                                Logged as
+=====================  ====================================================  ==================
+Clean                  Dropped. No WR is sent.                               nothing
+Corrected              WR of the corrected line with fresh check symbols     corrected
+Uncorrectable          Dropped. The line is left as it is.                   uncorrectable
+Poisoned               Dropped. The line is left as it is.                   poisoned
+=====================  ====================================================  ==================
+
+Errors found by a scrub go into ``ERR_STATUS``, the error counters and the
+error log exactly as errors found by an AXI read. A scrub never writes poison
+and never turns an uncorrectable line into a clean one. A stored error is
+cleared by the scrub's WR, so after one pass a line with a single-symbol error
+in the DRAM array reads clean. A failed device is corrected again on every
+pass.
+
+Ordering against AXI accesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A scrub is ordered by the insertion rules of a partial write (see Ordering):
+
+1. Its merge read depends on the newest write to the line queued before it, so
+   it reads the data left by every earlier write.
+2. Every write to the line queued after the scrub depends on the scrub's write,
+   and cannot issue its WR before the scrub's WR has issued or the scrub has
+   been dropped. Every read queued after it waits in the same way.
+
+No WR to the line can therefore issue between the scrub's RD and its WR, and
+the scrub writes back exactly the data its RD returned, corrected. A scrub never
+rewrites a line with data older than a write from a port, and never changes a
+byte visible at AXI. The cost is that an access to a line under scrub waits
+until the scrub's read data has come back and its WR has issued or it has been
+dropped.
+
+A testbench can check this at two levels. At AXI, the per-byte rule holds with
+scrub running. With a small ``CAPACITY`` (for example 64 lines), ``INTERVAL`` 2
+and a failed device in the server build, every scrub corrects its line and
+writes it back, so when several ports write (full and partial) and read those
+lines, a scrub that overtook a port write would make a later read return stale
+bytes. At the PHY,
+every WR that carries no AXI write data is a scrub. It is preceded on its
+subchannel by a RD of the same line with no other WR to that line in between,
+and it stores the corrected data that this RD returned.
 
 Registers
 ---------
