@@ -1,9 +1,15 @@
-// Small flop FIFO for line requests; the head is registered
+// Small FIFO for line requests and read tags. With RamStore clear the entries
+// are flops and the head is read in the cycle it is popped. With RamStore set
+// they sit in a register file, and pop_data is the entry popped in the
+// previous cycle. Reserve keeps entries back for a writer that decides to push
+// a cycle before it does, so full rises while that many entries are still free.
 module cmb_line_fifo #(
-    parameter  int unsigned Width  = 8,
-    parameter  int unsigned Depth  = 2,
-    localparam int unsigned PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
-    localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter  int unsigned Width    = 8,
+    parameter  int unsigned Depth    = 2,
+    parameter  bit          RamStore = 1'b0,
+    parameter  int unsigned Reserve  = 0,
+    localparam int unsigned PtrW     = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CountW   = $clog2(Depth + 1)
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -16,11 +22,10 @@ module cmb_line_fifo #(
     output logic             empty
 );
 
-  logic [Width-1:0] data_q[Depth];
-  logic [PtrW-1:0] read_ptr_q;
-  logic [PtrW-1:0] write_ptr_q;
+  logic [  PtrW-1:0] read_ptr_q;
+  logic [  PtrW-1:0] write_ptr_q;
   logic [CountW-1:0] count_q;
-  logic pop;
+  logic              pop;
 
   function automatic logic [PtrW-1:0] advance(logic [PtrW-1:0] ptr);
     return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
@@ -28,16 +33,37 @@ module cmb_line_fifo #(
 
   assign pop = pop_valid && pop_ready;
   assign pop_valid = count_q != '0;
-  assign pop_data = data_q[read_ptr_q];
-  assign full = count_q == CountW'(Depth);
+  assign full = count_q >= CountW'(Depth - Reserve);
   assign empty = count_q == '0;
 
-  always_ff @(posedge clk) begin
-    if (push) begin
-      data_q[write_ptr_q] <= push_data;
+  // Storage
+  if (RamStore) begin : g_ram
+    cmb_ram_rf #(
+        .Width(Width),
+        .Depth(Depth),
+        .AddrW(PtrW)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (push),
+        .wr_addr(write_ptr_q),
+        .wr_data(push_data),
+        .rd_en  (pop),
+        .rd_addr(read_ptr_q),
+        .rd_data(pop_data)
+    );
+  end else begin : g_flops
+    logic [Width-1:0] data_q[Depth];
+
+    always_ff @(posedge clk) begin
+      if (push) begin
+        data_q[write_ptr_q] <= push_data;
+      end
     end
+
+    assign pop_data = data_q[read_ptr_q];
   end
 
+  // Pointers and count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_ptr_q  <= '0;
