@@ -41,6 +41,8 @@ Unit                   Instances       Job
 ``cmb_refresh_rh``     one per sc      Refresh interval and debt
 ``cmb_datapath``       one per sc      Write fetch, merge and encode, read decode and
                                        routing, merge buffers, read tag FIFO
+``cmb_scrub``          one             Patrol scrubber, one line request at a time to the
+                                       arbiter of the line's subchannel
 ``cmb_ecc_*``          8 per sc        RS(10,8) encoder and decoder of one codeword, and
                                        their line wrappers with the symbol mapping
 ``cmb_init_power``     one             Runs the firmware command list
@@ -168,9 +170,11 @@ subchannel can then still fetch from half of the ports in every cycle. The
 scheduler applies the rule when it places the WR, since the fetch cycle follows
 from it.
 
-A RD pushes a tag (port and return slot, or merge buffer) into the read tag
-FIFO. The word that comes back ``RD_LAT`` cycles later is decoded and goes to
-the port's return bank for that subchannel, or to a merge buffer. Each port has
+A RD pushes a tag (port and return slot, merge buffer or scrub) into the read
+tag FIFO. The word that comes back ``RD_LAT`` cycles later is registered as it
+arrives and, in the next cycle, decoded and sent on to the port's return bank
+for that subchannel or to a merge buffer. Decode and route share that cycle, so
+no 512-bit register sits between the decoder and the return bank. Each port has
 one return bank per subchannel, so both subchannels can deliver to one port in
 the same cycle, and subchannel writes always win the bank. The R side reads
 whole lines into a two-line output buffer in free bank cycles, and a returning
@@ -182,6 +186,42 @@ whose merge read was uncorrectable or poisoned is written as the poison line,
 never with fresh check symbols, because fresh check symbols would turn bad data
 into good-looking data.
 
+Three small arrays of the data path sit in register file macros behind
+``cmb_ram_rf``, because in flops they would cost more than the ECC logic. The
+read tag FIFO (32 tags of 40 bits) and the write descriptor FIFO (32 of 13
+bits) use ``cmb_line_fifo`` with its register file option, whose output comes
+one cycle after the pop. The tag is popped as the read word arrives, so both
+reach the decoder together. Write descriptors leave their FIFO one cycle before
+their fetch, and a shift register of due bits, one per cycle of ``WR_DLY``,
+says when. At ``WR_DLY`` 3 the fetch follows the WR directly, so the descriptor
+is taken from a register instead. The two merge buffers are eight 64-bit
+slices, read in the fetch cycle so that the line arrives together with the
+port's write data. The read word and the write word registers are loaded in
+every cycle, since an enable would cost a mux per bit and the valid flags say
+which cycles count.
+
+Patrol scrub
+------------
+
+``cmb_scrub`` walks the line indices below ``CAPACITY`` and offers each line to
+the arbiter of its subchannel as a partial write with no strobes and QoS 0.
+After each accepted request it waits ``SCRUB_CTRL.INTERVAL`` cycles. The
+subchannel bit is the parity of the line bits in a mask that follows from the
+map registers alone (the bit ``sc_sel`` picks and the bits ``row_sel`` picks
+for the row bits in ``sc_xor``). The scrubber rebuilds that mask one line bit
+per cycle while traffic is enabled, so it needs no address mapper of its own.
+Its bound checker compares the result with ``cmb_addr_map`` on every request.
+
+The queues treat the scrub as a partial write, so its merge read lands in a
+merge buffer. The data path decides at the route stage. A corrected line stays
+in the buffer and the scrub's WR writes it back with fresh check symbols. A
+clean, uncorrectable or poisoned line is dropped: one cycle later the data path
+hands the buffer back and tells the scheduler, which frees the write entry and
+clears its dependants as a WR would. The dependency rules give the ordering.
+Every later write to the line waits for the scrub's WR or drop, and the merge
+read waits for every earlier one, so nothing can write the line between the
+scrub's RD and its WR and the write-back never overwrites newer data.
+
 ECC
 ---
 
@@ -190,9 +230,16 @@ and corrects one symbol per codeword. In the server build each x4 device
 supplies one symbol of every codeword, so a dead device is one symbol error per
 codeword and is corrected. The edge build groups each x8 device's byte of a
 beat into one symbol, so a dead device hits two symbols per codeword and is
-only detected. The decoder is one register stage. Poison is a set of eight
-different fixed words, chosen so that no single device stuck at any value can
-make the whole line read as good.
+only detected. The line decoder registers the PHY word and decodes it in the
+next cycle. Poison is a set of eight different fixed words, chosen so that no
+single device stuck at any value can make the whole line read as good.
+
+In the server build the line decoder also checks that all corrected codewords
+of a line were corrected at one position, which is what a failed device looks
+like. Corrections at two positions are more likely two faults, or a
+multi-symbol error that one codeword miscorrected, so the line is reported
+uncorrectable. The check ORs and ANDs the four position bits of the corrected
+codewords and compares the two, which is a few gates deep.
 
 Initialization and reset
 ------------------------
@@ -217,6 +264,9 @@ RAM                        Instances (server)  Size       Kind
 Write buffer               4                   32 x 512   single-port macro
 Return bank                8                   32 x 512   single-port macro
 Command list               1                   64 x 49    flops (under 4,096 bits)
+Read tag FIFO              2                   32 x 40    register file (32 x 46)
+Write descriptor FIFO      2                   32 x 13    register file (32 x 46)
+Merge buffer slice         16                  2 x 64     register file (64 x 64)
 =========================  ==================  =========  ===========================
 
 Budgets
@@ -234,14 +284,13 @@ Cycle  Stage
 5      select
 6      pack into the slot output register
 7      RD on ``phy_slot``
-7+L    read word at the block (L is ``RD_LAT``)
-8+L    decoded, registered
-9+L    routed into the port's R output buffer
-10+L   first R beat valid
+7+L    read word at the block, registered (L is ``RD_LAT``)
+8+L    decoded and routed into the port's R output buffer
+9+L    first R beat valid
 =====  ==========================================
 
-The target is at most 10 cycles beyond L, so there is no spare cycle. The
-row must still be open, which the open-page policy and its timeout provide.
+The target is at most 10 cycles beyond L, so one cycle is spare. The row must
+still be open, which the open-page policy and its timeout provide.
 
 =============================================  ============  ==========
 Unit group                                     Server cells  Edge cells

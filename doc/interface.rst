@@ -387,7 +387,8 @@ cycles. For example, one pass a day over a 32 GiB channel (2^29 lines) at
 Clearing ``SCRUB_CTRL.ENABLE`` (or ``CTRL.TRAFFIC_EN``) stops the walk after the
 request in progress. The position is kept, and setting the bit again resumes
 at ``SCRUB_ADDR``. If ``CAPACITY`` is lowered below ``SCRUB_ADDR``, the walk
-restarts at line 0 without counting a pass. Scrub requests are work like any
+restarts at line 0 without counting a pass. The first request comes no sooner
+than 30 cycles after traffic is enabled. Scrub requests are work like any
 other, so they end power-down and self-refresh and restart the idle timers.
 
 =================  ======  ==========================================================

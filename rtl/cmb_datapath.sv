@@ -2,8 +2,10 @@
 // in a delay line until their port fetch is due, and the fetched line is
 // merged with a merge buffer, encoded and registered so it meets the PHY
 // exactly wr_dly cycles after its WR. Read words come back in RD order, so a
-// tag FIFO names the destination of each decoded line: a port return bank or
-// a merge buffer. ECC results are reported to the register block as events.
+// tag FIFO names the destination of each line, which is decoded and routed in
+// the cycle after the word is registered: to a port return bank, to a merge
+// buffer, or, for a scrub whose line needs no write-back, to the scheduler as
+// a drop.
 module cmb_datapath
   import cmb_pkg::*;
 #(
@@ -38,11 +40,6 @@ module cmb_datapath
     input  logic [PhyDataW-1:0] phy_rddata,
     input  logic                phy_rddata_valid,
 
-    // Patrol scrub requests
-    output cmb_port_req_t dp_arb_scrub_req,
-    output logic          dp_arb_scrub_valid,
-    input  logic          arb_dp_scrub_ready,
-
     output cmb_err_event_t dp_regs_err
 );
 
@@ -52,19 +49,35 @@ module cmb_datapath
   localparam int unsigned WrStages = MaxWrDly - 2;
   localparam int unsigned WrStageW = $clog2(WrStages);
 
+  localparam int unsigned WrDescDepth = 32;
   localparam int unsigned TagDepth = 32;
-  localparam int unsigned TagPtrW = $clog2(TagDepth);
+  localparam int unsigned TagW = $bits(cmb_rd_tag_t);
+
+  // Merge buffers are kept in 64-bit register file slices
+  localparam int unsigned SliceW = 64;
+  localparam int unsigned Slices = LineW / SliceW;
 
   // ---------------------------------------------------------------------------
   // Write descriptor delay line
   // ---------------------------------------------------------------------------
 
-  // A descriptor is inserted at the stage from which it reaches stage 0 in its
-  // fetch cycle, and stage 0 drives the fetch. Stages above the insertion
-  // point stay empty while wr_dly is static, so the shift never collides.
-  cmb_wr_issue_t [WrStages-1:0] wr_delay_q;
-  cmb_wr_issue_t [WrStages-1:0] wr_delay_d;
+  // A due bit is inserted at the stage from which it reaches stage 0 in the
+  // fetch cycle. Stages above the insertion point stay empty while wr_dly is
+  // static, so the shift never collides. Fetches keep the order of their WRs,
+  // so the descriptors wait in a FIFO and leave it in the cycle before their
+  // fetch. At wr_dly 3 that is the WR's own cycle, so the descriptor takes a
+  // register instead.
+  logic          [WrStages-1:0] wr_due_q;
+  logic          [WrStages-1:0] wr_due_d;
   logic          [WrStageW-1:0] wr_insert_stage;
+  logic                         wr_short;
+  logic                         wr_desc_push;
+  logic                         wr_desc_pop;
+  logic                         wr_desc_full;
+  logic                         wr_desc_empty;
+  logic                         wr_desc_ready;
+  cmb_wr_issue_t                wr_desc_head;
+  cmb_wr_issue_t                wr_issue_q;
 
   always_comb begin
     if (cfg.wr_dly <= DelayW'(3)) begin
@@ -76,35 +89,65 @@ module cmb_datapath
     end
   end
 
+  assign wr_short = wr_insert_stage == '0;
+
   always_comb begin
     for (int k = 0; k < WrStages; k++) begin
       if (k == WrStages - 1) begin
-        wr_delay_d[k] = '0;
+        wr_due_d[k] = 1'b0;
       end else begin
-        wr_delay_d[k] = wr_delay_q[k+1];
+        wr_due_d[k] = wr_due_q[k+1];
       end
       if (sched_dp_wr_issue.valid && (wr_insert_stage == WrStageW'(k))) begin
-        wr_delay_d[k] = sched_dp_wr_issue;
+        wr_due_d[k] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_delay_q <= '0;
+      wr_due_q <= '0;
     end else begin
-      wr_delay_q <= wr_delay_d;
+      wr_due_q <= wr_due_d;
     end
   end
 
+  assign wr_desc_push  = sched_dp_wr_issue.valid && !wr_short;
+  assign wr_desc_ready = wr_due_q[1] && !wr_short;
+
+  cmb_line_fifo #(
+      .Width   ($bits(cmb_wr_issue_t)),
+      .Depth   (WrDescDepth),
+      .RamStore(1'b1)
+  ) u_wr_desc_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (wr_desc_push),
+      .push_data(sched_dp_wr_issue),
+      .full     (wr_desc_full),
+      .pop_valid(wr_desc_pop),
+      .pop_data (wr_desc_head),
+      .pop_ready(wr_desc_ready),
+      .empty    (wr_desc_empty)
+  );
+
+  always_ff @(posedge clk) begin
+    wr_issue_q <= sched_dp_wr_issue;
+  end
+
   // ---------------------------------------------------------------------------
-  // Port fetch (cycle f)
+  // Port fetch and merge buffer read (cycle f)
   // ---------------------------------------------------------------------------
 
   cmb_wr_issue_t wr_fetch_desc;
+  logic          wr_fetch_mbuf;
   cmb_wr_issue_t wr_merge_desc_s1;
 
-  assign wr_fetch_desc = wr_delay_q[0];
+  always_comb begin
+    wr_fetch_desc       = wr_short ? wr_issue_q : wr_desc_head;
+    wr_fetch_desc.valid = wr_due_q[0];
+  end
+  assign wr_fetch_mbuf = wr_fetch_desc.valid && (wr_fetch_desc.partial || wr_fetch_desc.scrub);
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -128,44 +171,69 @@ module cmb_datapath
   // Merge buffers
   // ---------------------------------------------------------------------------
 
-  logic            [MergeBufs-1:0][LineW-1:0] mbuf_data_q;
-  cmb_ecc_status_e [MergeBufs-1:0]            mbuf_status_q;
-  logic            [MergeBufs-1:0]            mbuf_ready_q;
-  logic            [MergeBufs-1:0]            mbuf_fill;
-  logic            [MergeBufs-1:0]            mbuf_release;
+  logic            [MergeBufs-1:0] mbuf_fill;
+  logic                            mbuf_write;
+  logic            [MergeBufW-1:0] mbuf_write_idx;
+  logic            [    LineW-1:0] mbuf_write_line;
+  logic            [    LineW-1:0] mbuf_read_line;
+  cmb_ecc_status_e [MergeBufs-1:0] mbuf_status_q;
+  logic            [MergeBufs-1:0] mbuf_ready_q;
+  logic            [MergeBufs-1:0] mbuf_release;
+
+  // The line is read in the fetch cycle and arrives with the port's data
+  for (genvar i = 0; i < Slices; i++) begin : g_mbuf_slice
+    cmb_ram_rf #(
+        .Width(SliceW),
+        .Depth(MergeBufs),
+        .AddrW(MergeBufW)
+    ) u_mbuf_ram (
+        .clk    (clk),
+        .wr_en  (mbuf_write),
+        .wr_addr(mbuf_write_idx),
+        .wr_data(mbuf_write_line[i*SliceW+:SliceW]),
+        .rd_en  (wr_fetch_mbuf),
+        .rd_addr(wr_fetch_desc.mbuf),
+        .rd_data(mbuf_read_line[i*SliceW+:SliceW])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Merge and encode (cycle f + 1)
   // ---------------------------------------------------------------------------
 
-  cmb_fetch_data_t                            wr_fetch_data;
-  logic                                       wr_use_mbuf;
-  logic            [LineBytes-1:0]            wr_strobe;
-  logic            [    LineW-1:0]            wr_merge_line;
-  logic                                       wr_poison;
-  logic            [ PhyDataW-1:0]            wr_enc_word;
-  logic            [ PhyDataW-1:0]            phy_wrdata_q;
-  logic                                       phy_wrdata_valid_q;
+  logic                                wr_use_mbuf;
+  logic [ NumPorts-1:0][LineBytes-1:0] wr_take_port;
+  logic [LineBytes-1:0]                wr_take_mbuf;
+  logic [    LineW-1:0]                wr_merge_line;
+  logic                                wr_poison;
+  logic [ PhyDataW-1:0]                wr_enc_word;
+  logic [ PhyDataW-1:0]                phy_wrdata_q;
+  logic                                phy_wrdata_valid_q;
 
-  assign wr_fetch_data = port_dp_fetch_data[wr_merge_desc_s1.port];
-  assign wr_use_mbuf   = wr_merge_desc_s1.partial || wr_merge_desc_s1.scrub;
+  assign wr_use_mbuf = wr_merge_desc_s1.partial || wr_merge_desc_s1.scrub;
 
-  // A full line ignores the merge buffer whatever strobes come back, and a
-  // scrub writes the merge buffer alone.
+  // Byte selects, one-hot over the ports and the merge buffer. A full line
+  // ignores the merge buffer whatever strobes come back, and a scrub takes the
+  // merge buffer alone.
   always_comb begin
-    if (wr_merge_desc_s1.scrub) begin
-      wr_strobe = '0;
-    end else if (wr_merge_desc_s1.partial) begin
-      wr_strobe = wr_fetch_data.strobe;
-    end else begin
-      wr_strobe = '1;
+    for (int b = 0; b < LineBytes; b++) begin
+      wr_take_mbuf[b] = 1'b1;
+      for (int p = 0; p < NumPorts; p++) begin
+        wr_take_port[p][b] = !wr_merge_desc_s1.scrub && (wr_merge_desc_s1.port == PortW'(p)) &&
+            (!wr_merge_desc_s1.partial || port_dp_fetch_data[p].strobe[b]);
+        if (wr_take_port[p][b]) wr_take_mbuf[b] = 1'b0;
+      end
     end
   end
 
+  // Merge as one AND-OR per bit, which maps to fewer cells than a port mux
+  // followed by a strobe mux
   always_comb begin
     for (int b = 0; b < LineBytes; b++) begin
-      wr_merge_line[8*b+:8] = wr_strobe[b] ? wr_fetch_data.data[8*b+:8] :
-          mbuf_data_q[wr_merge_desc_s1.mbuf][8*b+:8];
+      wr_merge_line[8*b+:8] = wr_take_mbuf[b] ? mbuf_read_line[8*b+:8] : '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        wr_merge_line[8*b+:8] |= wr_take_port[p][b] ? port_dp_fetch_data[p].data[8*b+:8] : '0;
+      end
     end
   end
 
@@ -181,10 +249,10 @@ module cmb_datapath
       .enc_phy_word (wr_enc_word)
   );
 
+  // The word is loaded in every cycle, because an enable would cost a mux per
+  // bit and phy_wrdata_valid marks the cycles that hold a word.
   always_ff @(posedge clk) begin
-    if (wr_merge_desc_s1.valid) begin
-      phy_wrdata_q <= wr_enc_word;
-    end
+    phy_wrdata_q <= wr_enc_word;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -198,174 +266,142 @@ module cmb_datapath
   assign phy_wrdata       = phy_wrdata_q;
   assign phy_wrdata_valid = phy_wrdata_valid_q;
 
-  // The fetch cycle reads the merge buffer, so it can be handed back now
-  always_comb begin
-    for (int i = 0; i < MergeBufs; i++) begin
-      mbuf_release[i] = wr_merge_desc_s1.valid && wr_use_mbuf &&
-          (wr_merge_desc_s1.mbuf == MergeBufW'(i));
-    end
-  end
-
-  assign dp_sched_mbuf_release = mbuf_release;
-
   // ---------------------------------------------------------------------------
   // Read tag FIFO
   // ---------------------------------------------------------------------------
 
-  cmb_rd_tag_t [TagDepth-1:0] tag_mem_q;
-  logic        [ TagPtrW-1:0] tag_wr_ptr_q;
-  logic        [ TagPtrW-1:0] tag_rd_ptr_q;
-  logic        [   TagPtrW:0] tag_count_q;
-  logic                       tag_push;
-  logic                       tag_pop;
-  logic                       tag_empty;
-  logic                       rd_orphan;
+  logic        tag_pop_valid;
+  logic        tag_empty;
+  logic        tag_pop;
+  logic        tag_full;
+  logic        rd_orphan;
+  cmb_rd_tag_t rd_tag_s1;
 
-  assign tag_empty = (tag_count_q == '0);
-  assign tag_push = sched_dp_rd_tag.valid && (tag_count_q != (TagPtrW + 1)'(TagDepth));
-  assign tag_pop = phy_rddata_valid && !tag_empty;
-  assign rd_orphan = phy_rddata_valid && tag_empty;
+  // Full keeps one entry back for a RD that is on phy_slot this cycle, whose
+  // tag arrives in the next one. The tag leaves the register file one cycle
+  // after its pop, together with the registered read word.
+  cmb_line_fifo #(
+      .Width   (TagW),
+      .Depth   (TagDepth),
+      .RamStore(1'b1),
+      .Reserve (1)
+  ) u_tag_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (sched_dp_rd_tag.valid),
+      .push_data(sched_dp_rd_tag),
+      .full     (tag_full),
+      .pop_valid(tag_pop_valid),
+      .pop_data (rd_tag_s1),
+      .pop_ready(phy_rddata_valid),
+      .empty    (tag_empty)
+  );
 
-  // Full already counts a RD on phy_slot this cycle, because the scheduler
-  // places the next one now and a word in flight is not yet popped. This
-  // costs one cycle in 33 only at rd_lat 31.
-  assign dp_sched_tag_full = (tag_count_q == (TagPtrW + 1)'(TagDepth)) ||
-      ((tag_count_q == (TagPtrW + 1)'(TagDepth - 1)) && sched_dp_rd_tag.valid);
-
-  always_ff @(posedge clk) begin
-    if (tag_push) begin
-      tag_mem_q[tag_wr_ptr_q] <= sched_dp_rd_tag;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_wr_ptr_q <= '0;
-    end else if (tag_push) begin
-      tag_wr_ptr_q <= tag_wr_ptr_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_rd_ptr_q <= '0;
-    end else if (tag_pop) begin
-      tag_rd_ptr_q <= tag_rd_ptr_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_count_q <= '0;
-    end else if (tag_push != tag_pop) begin
-      tag_count_q <= tag_push ? tag_count_q + 1'b1 : tag_count_q - 1'b1;
-    end
-  end
+  assign tag_pop           = phy_rddata_valid && tag_pop_valid;
+  assign rd_orphan         = phy_rddata_valid && tag_empty;
+  assign dp_sched_tag_full = tag_full;
 
   // ---------------------------------------------------------------------------
-  // Input register (cycle t + rd_lat) and decode (cycle t + rd_lat + 1)
+  // Input register (cycle t + rd_lat), decode and route (cycle t + rd_lat + 1)
   // ---------------------------------------------------------------------------
 
-  // The word is registered before the decoder, so the syndrome logic does not
-  // add to the PHY's own output delay. The tag leaves the FIFO at the input.
-  logic            [  PhyDataW-1:0] rd_word_s1;
   logic                             rd_valid_s1;
   logic                             rd_orphan_s1;
-  cmb_rd_tag_t                      rd_tag_s1;
-  logic                             rd_valid_s2;
-  logic                             rd_orphan_s2;
-  cmb_rd_tag_t                      rd_tag_s2;
-  logic            [     LineW-1:0] rd_line_s2;
-  cmb_ecc_status_e                  rd_status_s2;
-  logic            [EccDeviceW-1:0] rd_device_s2;
+  logic            [     LineW-1:0] rd_line_s1;
+  cmb_ecc_status_e                  rd_status_s1;
+  logic            [EccDeviceW-1:0] rd_device_s1;
 
-  always_ff @(posedge clk) begin
-    if (tag_pop) begin
-      rd_word_s1 <= phy_rddata;
-      rd_tag_s1  <= tag_mem_q[tag_rd_ptr_q];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_valid_s1  <= 1'b0;
-      rd_orphan_s1 <= 1'b0;
-    end else begin
-      rd_valid_s1  <= tag_pop;
-      rd_orphan_s1 <= rd_orphan;
-    end
-  end
-
+  // The decoder registers the word, so the syndrome logic does not add to the
+  // PHY's own output delay.
   cmb_ecc_line_dec #(
       .EDGE(Edge)
   ) u_line_dec (
       .clk          (clk),
       .rst_n        (rst_n),
-      .phy_dec_valid(rd_valid_s1),
-      .phy_dec_word (rd_word_s1),
-      .dec_valid_q  (rd_valid_s2),
-      .dec_line_q   (rd_line_s2),
-      .dec_status_q (rd_status_s2),
-      .dec_device_q (rd_device_s2)
+      .phy_dec_valid(tag_pop),
+      .phy_dec_word (phy_rddata),
+      .dec_valid_s1 (rd_valid_s1),
+      .dec_line_s1  (rd_line_s1),
+      .dec_status_s1(rd_status_s1),
+      .dec_device_s1(rd_device_s1)
   );
-
-  always_ff @(posedge clk) begin
-    if (rd_valid_s1) begin
-      rd_tag_s2 <= rd_tag_s1;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_orphan_s2 <= 1'b0;
+      rd_orphan_s1 <= 1'b0;
     end else begin
-      rd_orphan_s2 <= rd_orphan_s1;
+      rd_orphan_s1 <= rd_orphan;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Route (cycle t + rd_lat + 2)
-  // ---------------------------------------------------------------------------
+  // Route
+  logic rd_bad_s1;
+  logic rd_to_port_s1;
+  logic rd_to_mbuf_s1;
+  logic rd_scrub_drop_s1;
 
-  logic rd_bad_s2;
-  logic rd_to_port_s2;
-  logic rd_to_mbuf_s2;
+  assign rd_bad_s1 = (rd_status_s1 == ECC_UNCORRECTABLE) || (rd_status_s1 == ECC_POISONED);
+  assign rd_to_port_s1 = rd_valid_s1 && (rd_tag_s1.dest == DEST_PORT);
 
-  assign rd_bad_s2 = (rd_status_s2 == ECC_UNCORRECTABLE) || (rd_status_s2 == ECC_POISONED);
-  assign rd_to_port_s2 = rd_valid_s2 && (rd_tag_s2.dest == DEST_PORT);
+  // A scrub keeps its line only when the line needs writing back
+  assign rd_scrub_drop_s1 = rd_valid_s1 && (rd_tag_s1.dest == DEST_SCRUB) &&
+      (rd_status_s1 != ECC_CORRECTED);
+  assign rd_to_mbuf_s1 = rd_valid_s1 && (rd_tag_s1.dest != DEST_PORT) && !rd_scrub_drop_s1;
 
-  // Scrub reads land in a merge buffer too
-  assign rd_to_mbuf_s2 = rd_valid_s2 && (rd_tag_s2.dest != DEST_PORT);
-
-  // The decoder output register feeds the return banks directly, so the route
-  // stage adds no 512-bit register.
   always_comb begin
-    dp_port_ret.valid = rd_to_port_s2;
-    dp_port_ret.port  = rd_tag_s2.port;
-    dp_port_ret.rslot = rd_tag_s2.rslot;
-    dp_port_ret.resp  = rd_bad_s2 ? RESP_SLVERR : RESP_OKAY;
-    dp_port_ret.data  = rd_line_s2;
+    dp_port_ret.valid = rd_to_port_s1;
+    dp_port_ret.port  = rd_tag_s1.port;
+    dp_port_ret.rslot = rd_tag_s1.rslot;
+    dp_port_ret.resp  = rd_bad_s1 ? RESP_SLVERR : RESP_OKAY;
+    dp_port_ret.data  = rd_line_s1;
   end
 
-  // Merge buffer fill and release
+  // Merge buffer fill
+  assign mbuf_write      = rd_to_mbuf_s1;
+  assign mbuf_write_idx  = rd_tag_s1.mbuf;
+  assign mbuf_write_line = rd_line_s1;
+
   always_comb begin
     for (int i = 0; i < MergeBufs; i++) begin
-      mbuf_fill[i] = rd_to_mbuf_s2 && (rd_tag_s2.mbuf == MergeBufW'(i));
+      mbuf_fill[i] = rd_to_mbuf_s1 && (rd_tag_s1.mbuf == MergeBufW'(i));
+    end
+  end
+
+  // Scrub drop, registered toward the scheduler
+  logic                 scrub_drop_q;
+  logic [MergeBufW-1:0] scrub_drop_mbuf_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_drop_q      <= 1'b0;
+      scrub_drop_mbuf_q <= '0;
+    end else begin
+      scrub_drop_q <= rd_scrub_drop_s1;
+      if (rd_scrub_drop_s1) begin
+        scrub_drop_mbuf_q <= rd_tag_s1.mbuf;
+      end
+    end
+  end
+
+  assign dp_sched_scrub_drop      = scrub_drop_q;
+  assign dp_sched_scrub_drop_mbuf = scrub_drop_mbuf_q;
+
+  // A buffer is handed back when its write has read it, or when its scrub is
+  // dropped.
+  always_comb begin
+    for (int i = 0; i < MergeBufs; i++) begin
+      mbuf_release[i] = (wr_merge_desc_s1.valid && wr_use_mbuf &&
+                         (wr_merge_desc_s1.mbuf == MergeBufW'(i))) ||
+          (scrub_drop_q && (scrub_drop_mbuf_q == MergeBufW'(i)));
     end
   end
 
   for (genvar i = 0; i < MergeBufs; i++) begin : g_mbuf
-    always_ff @(posedge clk) begin
-      if (mbuf_fill[i]) begin
-        mbuf_data_q[i] <= rd_line_s2;
-      end
-    end
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         mbuf_status_q[i] <= ECC_CLEAN;
       end else if (mbuf_fill[i]) begin
-        mbuf_status_q[i] <= rd_status_s2;
+        mbuf_status_q[i] <= rd_status_s1;
       end
     end
 
@@ -378,7 +414,8 @@ module cmb_datapath
     end
   end
 
-  assign dp_sched_mbuf_ready = mbuf_ready_q;
+  assign dp_sched_mbuf_ready   = mbuf_ready_q;
+  assign dp_sched_mbuf_release = mbuf_release;
 
   // ---------------------------------------------------------------------------
   // Error events
@@ -389,19 +426,19 @@ module cmb_datapath
 
   always_comb begin
     err_event_d = '0;
-    if (rd_orphan_s2) begin
+    if (rd_orphan_s1) begin
       err_event_d.valid = 1'b1;
       err_event_d.kind  = ERR_PHY_PROTOCOL;
-    end else if (rd_valid_s2 && (rd_status_s2 != ECC_CLEAN)) begin
+    end else if (rd_valid_s1 && (rd_status_s1 != ECC_CLEAN)) begin
       err_event_d.valid = 1'b1;
-      err_event_d.bg    = rd_tag_s2.bg;
-      err_event_d.ba    = rd_tag_s2.ba;
-      err_event_d.row   = rd_tag_s2.row;
-      err_event_d.col   = rd_tag_s2.col;
-      unique case (rd_status_s2)
+      err_event_d.bg    = rd_tag_s1.bg;
+      err_event_d.ba    = rd_tag_s1.ba;
+      err_event_d.row   = rd_tag_s1.row;
+      err_event_d.col   = rd_tag_s1.col;
+      unique case (rd_status_s1)
         ECC_CORRECTED: begin
           err_event_d.kind   = ERR_CORRECTED;
-          err_event_d.device = rd_device_s2;
+          err_event_d.device = rd_device_s1;
         end
         ECC_UNCORRECTABLE: err_event_d.kind = ERR_UNCORRECTABLE;
         default:           err_event_d.kind = ERR_POISONED;
@@ -417,23 +454,17 @@ module cmb_datapath
     end
   end
 
-  assign dp_regs_err              = err_event_q;
+  assign dp_regs_err = err_event_q;
 
-  // ---------------------------------------------------------------------------
-  // Patrol scrub hooks, tied off until the scrubber is built
-  // ---------------------------------------------------------------------------
-
-  assign dp_arb_scrub_req         = '0;
-  assign dp_arb_scrub_valid       = 1'b0;
-  assign dp_sched_scrub_drop      = 1'b0;
-  assign dp_sched_scrub_drop_mbuf = '0;
-
-  // Unused inputs and fields
+  // Unused inputs and fields. The FIFO flags are read by the checker only,
+  // because at most WrStages descriptors wait.
   logic unused_bits;
   assign unused_bits = ^{
     cfg,
-    arb_dp_scrub_ready,
-    rd_tag_s2.valid,
+    wr_desc_pop,
+    wr_desc_full,
+    wr_desc_empty,
+    rd_tag_s1.valid,
     wr_merge_desc_s1.wbuf,
     wr_merge_desc_s1.strobe_idx
   };

@@ -130,11 +130,10 @@ module cmb_ddrc
   logic            [     NumSc-1:0]               ref_init_sr_ok;
   logic            [ LineAddrW-1:0]               scrub_regs_addr;
   logic            [ScrubPassW-1:0]               scrub_regs_pass;
+  cmb_port_req_t   [     NumSc-1:0]               scrub_arb_req;
+  logic            [     NumSc-1:0]               scrub_arb_valid;
+  logic            [     NumSc-1:0]               arb_scrub_ready;
   logic                                           idle;
-
-  // Patrol scrub status, until the scrubber is built
-  assign scrub_regs_addr = '0;
-  assign scrub_regs_pass = '0;
 
   cmb_reset_sync u_reset_sync (
       .clk       (clk),
@@ -245,6 +244,9 @@ module cmb_ddrc
         .port_arb_wr_req    (sc_wr_req[s]),
         .port_arb_wr_valid  (sc_wr_valid[s]),
         .arb_port_wr_ready  (sc_wr_ready[s]),
+        .scrub_arb_req      (scrub_arb_req[s]),
+        .scrub_arb_valid    (scrub_arb_valid[s]),
+        .arb_scrub_ready    (arb_scrub_ready[s]),
         .dp_port_fetch_req  (sc_fetch_req[s]),
         .port_dp_fetch_data (port_dp_fetch_data),
         .dp_port_ret        (sc_ret[s]),
@@ -266,6 +268,17 @@ module cmb_ddrc
   end
 
   assign idle = (&port_idle) && (&sched_idle);
+
+  cmb_scrub u_scrub (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .cfg            (regs_cfg),
+      .scrub_arb_req  (scrub_arb_req),
+      .scrub_arb_valid(scrub_arb_valid),
+      .arb_scrub_ready(arb_scrub_ready),
+      .scrub_regs_addr(scrub_regs_addr),
+      .scrub_regs_pass(scrub_regs_pass)
+  );
 
   cmb_init_power u_init_power (
       .clk                 (clk),

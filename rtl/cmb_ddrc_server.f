@@ -15,6 +15,7 @@ rtl/cmb_ecc_dec.sv
 rtl/cmb_ecc_line_enc.sv
 rtl/cmb_ecc_line_dec.sv
 rtl/cmb_datapath.sv
+rtl/cmb_scrub.sv
 rtl/cmb_line_fifo.sv
 rtl/cmb_burst_split.sv
 rtl/cmb_axi_port_rd.sv

@@ -1,7 +1,9 @@
-// Line decoder: splits the registered PHY word into eight codewords, decodes
-// them in parallel and registers the corrected line. The line status is the
-// worst codeword status (poisoned over uncorrectable over corrected over clean),
-// and the device is the failing device of the lowest corrected codeword.
+// Line decoder: registers the PHY word, splits it into eight codewords and
+// decodes them in the next cycle. The line status is the worst codeword status
+// (poisoned over uncorrectable over corrected over clean). In the server build a
+// line whose corrected codewords name different positions is uncorrectable,
+// because a failed x4 device hits one position in every codeword. The edge
+// build reports the device of the lowest corrected codeword.
 module cmb_ecc_line_dec
   import cmb_pkg::*;
 #(
@@ -11,10 +13,10 @@ module cmb_ecc_line_dec
     input  logic                             rst_n,
     input  logic                             phy_dec_valid,
     input  logic            [  PhyDataW-1:0] phy_dec_word,
-    output logic                             dec_valid_q,
-    output logic            [     LineW-1:0] dec_line_q,
-    output cmb_ecc_status_e                  dec_status_q,
-    output logic            [EccDeviceW-1:0] dec_device_q
+    output logic                             dec_valid_s1,
+    output logic            [     LineW-1:0] dec_line_s1,
+    output cmb_ecc_status_e                  dec_status_s1,
+    output logic            [EccDeviceW-1:0] dec_device_s1
 );
 
   localparam int unsigned DqW = DramBeatW - EccSymW;
@@ -22,16 +24,28 @@ module cmb_ecc_line_dec
   localparam int unsigned DqBytes = DqW / EccSymW;
   localparam int unsigned CbDevice = DqBytes;
 
+  logic [PhyDataW-1:0] word_q;
   logic [LineW-1:0] line;
   cmb_ecc_status_e [EccCodewords-1:0] cw_status;
   logic [EccCodewords-1:0][EccPosW-1:0] cw_position;
   logic [EccCodewords-1:0] cw_poisoned;
   logic [EccCodewords-1:0] cw_uncorrectable;
   logic [EccCodewords-1:0] cw_corrected;
-  cmb_ecc_status_e line_status;
-  logic [EccPosW-1:0] first_position;
+  logic position_mismatch;
+  logic [EccPosW-1:0] line_position;
   logic [EccPosW-1:0] data_offset;
-  logic [EccDeviceW-1:0] line_device;
+
+  // Input register
+  // The word is loaded in every cycle, because an enable would cost a mux per
+  // bit and dec_valid_s1 tells the users which cycles hold a word.
+  always_ff @(posedge clk) begin
+    word_q <= phy_dec_word;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dec_valid_s1 <= 1'b0;
+    else dec_valid_s1 <= phy_dec_valid;
+  end
 
   for (genvar k = 0; k < EccCodewords; k++) begin : g_codeword
     logic [DramBeatW-1:0] beat_even;
@@ -39,8 +53,8 @@ module cmb_ecc_line_dec
     cmb_ecc_cw_t codeword;
     cmb_ecc_data_t data;
 
-    assign beat_even = phy_dec_word[2*k*DramBeatW+:DramBeatW];
-    assign beat_odd  = phy_dec_word[(2*k+1)*DramBeatW+:DramBeatW];
+    assign beat_even = word_q[2*k*DramBeatW+:DramBeatW];
+    assign beat_odd  = word_q[(2*k+1)*DramBeatW+:DramBeatW];
 
     // Symbols from the two beats
     if (EDGE) begin : g_x8
@@ -76,52 +90,57 @@ module cmb_ecc_line_dec
     assign cw_corrected[k] = cw_status[k] == ECC_CORRECTED;
   end
 
+  // Error position of the line
+  if (EDGE) begin : g_first
+    // Lowest corrected codeword
+    always_comb begin
+      line_position = '0;
+      for (int k = EccCodewords - 1; k >= 0; k--) begin
+        if (cw_corrected[k]) line_position = cw_position[k];
+      end
+    end
+
+    assign position_mismatch = 1'b0;
+  end else begin : g_common
+    // Every corrected codeword at one position: per bit, OR and AND agree
+    logic [EccPosW-1:0] position_any;
+    logic [EccPosW-1:0] position_all;
+
+    always_comb begin
+      position_any = '0;
+      position_all = '1;
+      for (int k = 0; k < EccCodewords; k++) begin
+        if (cw_corrected[k]) begin
+          position_any |= cw_position[k];
+          position_all &= cw_position[k];
+        end
+      end
+    end
+
+    assign line_position = position_any;
+    assign position_mismatch = (|cw_corrected) && (|(position_any ^ position_all));
+  end
+
   // Worst codeword status
   always_comb begin
-    if (|cw_poisoned) line_status = ECC_POISONED;
-    else if (|cw_uncorrectable) line_status = ECC_UNCORRECTABLE;
-    else if (|cw_corrected) line_status = ECC_CORRECTED;
-    else line_status = ECC_CLEAN;
+    if (|cw_poisoned) dec_status_s1 = ECC_POISONED;
+    else if ((|cw_uncorrectable) || position_mismatch) dec_status_s1 = ECC_UNCORRECTABLE;
+    else if (|cw_corrected) dec_status_s1 = ECC_CORRECTED;
+    else dec_status_s1 = ECC_CLEAN;
   end
 
-  // Error position of the lowest corrected codeword
-  always_comb begin
-    first_position = '0;
-    for (int k = EccCodewords - 1; k >= 0; k--) begin
-      if (cw_corrected[k]) first_position = cw_position[k];
-    end
-  end
-
-  // Position to device number, zero when no codeword was corrected
-  assign data_offset = first_position - EccPosW'(2);
+  // Position to device number, zero unless the line is corrected
+  assign data_offset = line_position - EccPosW'(2);
 
   always_comb begin
-    if (!(|cw_corrected)) line_device = '0;
+    if (dec_status_s1 != ECC_CORRECTED) dec_device_s1 = '0;
     else if (EDGE)
-      line_device = (first_position < 2) ? EccDeviceW'(CbDevice) : EccDeviceW'(data_offset[1:0]);
-    else if (first_position < 2)
-      line_device = EccDeviceW'(first_position) + EccDeviceW'(EccDataSyms);
-    else line_device = EccDeviceW'(data_offset);
+      dec_device_s1 = (line_position < 2) ? EccDeviceW'(CbDevice) : EccDeviceW'(data_offset[1:0]);
+    else if (line_position < 2)
+      dec_device_s1 = EccDeviceW'(line_position) + EccDeviceW'(EccDataSyms);
+    else dec_device_s1 = EccDeviceW'(data_offset);
   end
 
-  // Output register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) dec_valid_q <= 1'b0;
-    else dec_valid_q <= phy_dec_valid;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dec_status_q <= ECC_CLEAN;
-      dec_device_q <= '0;
-    end else if (phy_dec_valid) begin
-      dec_status_q <= line_status;
-      dec_device_q <= line_device;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (phy_dec_valid) dec_line_q <= line;
-  end
+  assign dec_line_s1 = line;
 
 endmodule

@@ -22,6 +22,11 @@ module cmb_subchannel
     input  logic          [NumPorts-1:0] port_arb_wr_valid,
     output logic          [NumPorts-1:0] arb_port_wr_ready,
 
+    // Patrol scrub
+    input  cmb_port_req_t scrub_arb_req,
+    input  logic          scrub_arb_valid,
+    output logic          arb_scrub_ready,
+
     // Port write buffers and return banks
     output cmb_fetch_req_t  [NumPorts-1:0] dp_port_fetch_req,
     input  cmb_fetch_data_t [NumPorts-1:0] port_dp_fetch_data,
@@ -54,11 +59,6 @@ module cmb_subchannel
   logic            [  QueueIdxW:0]      sched_arb_rd_free;
   logic            [  QueueIdxW:0]      sched_arb_wr_free;
 
-  // Scrub
-  cmb_port_req_t                        dp_arb_scrub_req;
-  logic                                 dp_arb_scrub_valid;
-  logic                                 arb_dp_scrub_ready;
-
   // Scheduler, timing and packer
   cmb_bank_ready_t                      timing_sched_ready;
   cmb_open_row_t                        timing_sched_open_row;
@@ -90,9 +90,9 @@ module cmb_subchannel
       .port_arb_wr_req       (port_arb_wr_req),
       .port_arb_wr_valid     (port_arb_wr_valid),
       .arb_port_wr_ready     (arb_port_wr_ready),
-      .dp_arb_scrub_req      (dp_arb_scrub_req),
-      .dp_arb_scrub_valid    (dp_arb_scrub_valid),
-      .arb_dp_scrub_ready    (arb_dp_scrub_ready),
+      .dp_arb_scrub_req      (scrub_arb_req),
+      .dp_arb_scrub_valid    (scrub_arb_valid),
+      .arb_dp_scrub_ready    (arb_scrub_ready),
       .sched_arb_rd_free     (sched_arb_rd_free),
       .sched_arb_wr_free     (sched_arb_wr_free),
       .arb_sched_ins_req_s2  (arb_sched_ins_req_s2),
@@ -187,9 +187,6 @@ module cmb_subchannel
       .phy_wrdata_valid        (phy_wrdata_valid),
       .phy_rddata              (phy_rddata),
       .phy_rddata_valid        (phy_rddata_valid),
-      .dp_arb_scrub_req        (dp_arb_scrub_req),
-      .dp_arb_scrub_valid      (dp_arb_scrub_valid),
-      .arb_dp_scrub_ready      (arb_dp_scrub_ready),
       .dp_regs_err             (dp_regs_err)
   );
 

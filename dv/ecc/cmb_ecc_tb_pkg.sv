@@ -2,7 +2,7 @@
 package cmb_ecc_tb_pkg;
   import cmb_pkg::*;
 
-  localparam int unsigned NumClasses = 12;
+  localparam int unsigned NumClasses = 14;
   localparam int unsigned MaxCycles = 200000;
 
   class ecc_scoreboard;
@@ -91,7 +91,9 @@ package cmb_ecc_tb_pkg;
           "dec poison, single symbol",
           "dec x8 device",
           "dec poison, x8 device",
-          "dec random mixed"
+          "dec random mixed",
+          "dec singles at one position",
+          "dec singles at two positions"
       };
     endfunction
 
@@ -158,7 +160,7 @@ package cmb_ecc_tb_pkg;
       file.close(rows);
     endtask
 
-    // Decoded lines are compared when they leave the output register
+    // Decoded lines are compared in the cycle after their word went in
     task automatic check_outputs();
       forever begin
         @(posedge vif.clk);

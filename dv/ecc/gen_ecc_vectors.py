@@ -49,6 +49,8 @@ CLASS_NAMES = [
     "x8 device",
     "poison with x8 device",
     "random mixed",
+    "singles at one position",
+    "singles at two positions",
 ]
 
 
@@ -238,18 +240,22 @@ def encode_line(edge, line, poison_flag, poison_words):
 
 
 def decode_line(edge, word, poison):
-    """Line status is the worst codeword status, device is that of the first corrected codeword."""
+    """Line status is the worst codeword status. In the server build a line whose
+    corrected codewords sit at different positions is uncorrectable, because a
+    failed x4 device hits one position in every codeword. A corrected line
+    reports the device of its lowest corrected codeword, any other line device 0."""
     fixed_cws = []
     worst = CLEAN
-    device = 0
-    found = False
+    positions = []
     for cw in word_to_codewords(edge, word):
         status, pos, fixed = decode(cw, poison)
         fixed_cws.append(fixed)
         worst = max(worst, status)
-        if status == CORRECTED and not found:
-            device = device_of(edge, pos)
-            found = True
+        if status == CORRECTED:
+            positions.append(pos)
+    if not edge and worst == CORRECTED and len(set(positions)) > 1:
+        worst = UNCORRECTABLE
+    device = device_of(edge, positions[0]) if worst == CORRECTED else 0
     return dq_to_line(codewords_to_word(edge, fixed_cws)), worst, device
 
 
@@ -604,6 +610,21 @@ class VectorWriter:
                 self.add_dec(9, True, self.stuck(True, word, device, values))
             for value in stuck_values + (self.rng.randrange(256),):
                 self.add_dec(10, True, self.stuck(True, self.poisoned_word(True), device, [value] * CODEWORDS))
+
+        # Single errors in several codewords, at one position or at two, which
+        # the server line check tells apart and the edge build corrects alike
+        for edge in (False, True):
+            for _ in range(30):
+                word = self.clean_word(edge)[1]
+                hit = self.rng.sample(range(CODEWORDS), self.rng.randrange(2, CODEWORDS + 1))
+                pos = self.rng.randrange(SYMS)
+                self.add_dec(12, edge, self.flip(edge, word, [(k, pos, self.nonzero()) for k in hit]))
+            for _ in range(30):
+                word = self.clean_word(edge)[1]
+                hit = self.rng.sample(range(CODEWORDS), self.rng.randrange(2, CODEWORDS + 1))
+                first, second = self.rng.sample(range(SYMS), 2)
+                places = [first, second] + [self.rng.choice((first, second)) for _ in hit[2:]]
+                self.add_dec(13, edge, self.flip(edge, word, [(k, p, self.nonzero()) for k, p in zip(hit, places)]))
 
     def write(self, out):
         out.mkdir(parents=True, exist_ok=True)

@@ -37,10 +37,10 @@ module tb_ecc;
         .rst_n        (tb_if.rst_n),
         .phy_dec_valid(tb_if.dec_in_valid[m]),
         .phy_dec_word (tb_if.dec_in_word[m]),
-        .dec_valid_q  (tb_if.dec_out_valid[m]),
-        .dec_line_q   (tb_if.dec_out_line[m]),
-        .dec_status_q (tb_if.dec_out_status[m]),
-        .dec_device_q (tb_if.dec_out_device[m])
+        .dec_valid_s1 (tb_if.dec_out_valid[m]),
+        .dec_line_s1  (tb_if.dec_out_line[m]),
+        .dec_status_s1(tb_if.dec_out_status[m]),
+        .dec_device_s1(tb_if.dec_out_device[m])
     );
   end
 

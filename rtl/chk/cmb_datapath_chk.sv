@@ -10,25 +10,32 @@ module cmb_datapath_chk
     parameter int unsigned NumPorts = 4,
     parameter int unsigned ScIndex  = 0
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input cmb_cfg_t                       cfg,
-    input cmb_rd_tag_t                    sched_dp_rd_tag,
-    input cmb_wr_issue_t                  sched_dp_wr_issue,
-    input logic                           dp_sched_tag_full,
-    input logic           [MergeBufs-1:0] dp_sched_mbuf_ready,
-    input logic           [MergeBufs-1:0] dp_sched_mbuf_release,
-    input cmb_fetch_req_t [ NumPorts-1:0] dp_port_fetch_req,
-    input cmb_ret_t                       dp_port_ret,
-    input logic                           phy_wrdata_valid,
-    input logic                           phy_rddata_valid,
-    input cmb_err_event_t                 dp_regs_err,
-    input logic           [          5:0] tag_count_q,
-    input logic           [          4:0] tag_wr_ptr_q,
-    input logic           [          4:0] tag_rd_ptr_q,
-    input logic           [MergeBufs-1:0] mbuf_fill,
-    input cmb_wr_issue_t                  wr_merge_desc_s1,
-    input logic                           wr_poison
+    input logic                            clk,
+    input logic                            rst_n,
+    input cmb_cfg_t                        cfg,
+    input cmb_rd_tag_t                     sched_dp_rd_tag,
+    input cmb_wr_issue_t                   sched_dp_wr_issue,
+    input logic                            dp_sched_tag_full,
+    input logic            [MergeBufs-1:0] dp_sched_mbuf_ready,
+    input logic            [MergeBufs-1:0] dp_sched_mbuf_release,
+    input cmb_fetch_req_t  [ NumPorts-1:0] dp_port_fetch_req,
+    input cmb_ret_t                        dp_port_ret,
+    input logic                            phy_wrdata_valid,
+    input logic                            phy_rddata_valid,
+    input cmb_err_event_t                  dp_regs_err,
+    input logic                            dp_sched_scrub_drop,
+    input logic            [MergeBufW-1:0] dp_sched_scrub_drop_mbuf,
+    input logic            [          5:0] tag_count_q,
+    input logic            [          4:0] tag_wr_ptr_q,
+    input logic            [          4:0] tag_rd_ptr_q,
+    input logic            [MergeBufs-1:0] mbuf_fill,
+    input cmb_ecc_status_e [MergeBufs-1:0] mbuf_status_q,
+    input logic                            wr_desc_push,
+    input logic                            wr_desc_full,
+    input logic                            wr_desc_ready,
+    input logic                            wr_desc_pop,
+    input cmb_wr_issue_t                   wr_merge_desc_s1,
+    input logic                            wr_poison
 );
 
   localparam int unsigned TagDepth = 32;
@@ -81,18 +88,37 @@ module cmb_datapath_chk
         fetch_valid[p] |-> (((32'(parity_q) + p + ScIndex) % 2) == 0));
   end
 
-  // Merge buffers: filled only when free, written back only when ready
+  // Merge buffers: filled only when free, written back only when ready, and
+  // handed back by their write or by the drop of their scrub
   for (genvar i = 0; i < MergeBufs; i++) begin : g_mbuf
+    logic dropped;
+    assign dropped = dp_sched_scrub_drop && (dp_sched_scrub_drop_mbuf == MergeBufW'(i));
+
     a_fill_free :
     assert property (@(posedge clk) disable iff (!rst_n) mbuf_fill[i] |-> !dp_sched_mbuf_ready[i]);
     a_release_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
-        dp_sched_mbuf_release[i] |-> dp_sched_mbuf_ready[i]);
+        dp_sched_mbuf_release[i] && !dropped |-> dp_sched_mbuf_ready[i]);
+    a_drop_release :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dropped |-> dp_sched_mbuf_release[i] && !dp_sched_mbuf_ready[i]);
     a_partial_after_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
         sched_dp_wr_issue.valid && (sched_dp_wr_issue.partial || sched_dp_wr_issue.scrub) &&
         (sched_dp_wr_issue.mbuf == MergeBufW'(i)) |-> dp_sched_mbuf_ready[i]);
+
+    // A scrub writes back only a corrected line
+    a_scrub_corrected :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sched_dp_wr_issue.valid && sched_dp_wr_issue.scrub &&
+        (sched_dp_wr_issue.mbuf == MergeBufW'(i)) |-> mbuf_status_q[i] == ECC_CORRECTED);
   end
+
+  // Write descriptor FIFO: never full, and holding the descriptor of every due fetch
+  a_wr_desc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_desc_push |-> !wr_desc_full);
+  a_wr_desc_present :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_desc_ready |-> wr_desc_pop);
 
   // A full line always gets fresh check symbols
   a_full_write_clean :
@@ -106,6 +132,9 @@ module cmb_datapath_chk
   a_tag_pointers :
   assert property (@(posedge clk) disable iff (!rst_n)
       (tag_wr_ptr_q - tag_rd_ptr_q) == tag_count_q[4:0]);
+  a_tag_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_dp_rd_tag.valid |-> tag_count_q < 6'(TagDepth));
   a_tag_full_honoured :
   assert property (@(posedge clk) disable iff (!rst_n)
       dp_sched_tag_full |=> !sched_dp_rd_tag.valid);
@@ -113,11 +142,11 @@ module cmb_datapath_chk
   // Read data without a tag is reported and dropped
   a_orphan_event :
   assert property (@(posedge clk) disable iff (!rst_n)
-      phy_rddata_valid && (tag_count_q == '0) |-> ##3
+      phy_rddata_valid && (tag_count_q == '0) |-> ##2
       dp_regs_err.valid && (dp_regs_err.kind == ERR_PHY_PROTOCOL));
   a_orphan_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      phy_rddata_valid && (tag_count_q == '0) |-> ##2 !dp_port_ret.valid);
+      phy_rddata_valid && (tag_count_q == '0) |-> ##1 !dp_port_ret.valid);
 
   a_ret_resp :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -131,23 +160,30 @@ bind cmb_datapath cmb_datapath_chk #(
     .NumPorts(NumPorts),
     .ScIndex (ScIndex)
 ) u_datapath_chk (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .cfg                  (cfg),
-    .sched_dp_rd_tag      (sched_dp_rd_tag),
-    .sched_dp_wr_issue    (sched_dp_wr_issue),
-    .dp_sched_tag_full    (dp_sched_tag_full),
-    .dp_sched_mbuf_ready  (dp_sched_mbuf_ready),
-    .dp_sched_mbuf_release(dp_sched_mbuf_release),
-    .dp_port_fetch_req    (dp_port_fetch_req),
-    .dp_port_ret          (dp_port_ret),
-    .phy_wrdata_valid     (phy_wrdata_valid),
-    .phy_rddata_valid     (phy_rddata_valid),
-    .dp_regs_err          (dp_regs_err),
-    .tag_count_q          (tag_count_q),
-    .tag_wr_ptr_q         (tag_wr_ptr_q),
-    .tag_rd_ptr_q         (tag_rd_ptr_q),
-    .mbuf_fill            (mbuf_fill),
-    .wr_merge_desc_s1     (wr_merge_desc_s1),
-    .wr_poison            (wr_poison)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .cfg                     (cfg),
+    .sched_dp_rd_tag         (sched_dp_rd_tag),
+    .sched_dp_wr_issue       (sched_dp_wr_issue),
+    .dp_sched_tag_full       (dp_sched_tag_full),
+    .dp_sched_mbuf_ready     (dp_sched_mbuf_ready),
+    .dp_sched_mbuf_release   (dp_sched_mbuf_release),
+    .dp_port_fetch_req       (dp_port_fetch_req),
+    .dp_port_ret             (dp_port_ret),
+    .phy_wrdata_valid        (phy_wrdata_valid),
+    .phy_rddata_valid        (phy_rddata_valid),
+    .dp_regs_err             (dp_regs_err),
+    .dp_sched_scrub_drop     (dp_sched_scrub_drop),
+    .dp_sched_scrub_drop_mbuf(dp_sched_scrub_drop_mbuf),
+    .tag_count_q             (u_tag_fifo.count_q),
+    .tag_wr_ptr_q            (u_tag_fifo.write_ptr_q),
+    .tag_rd_ptr_q            (u_tag_fifo.read_ptr_q),
+    .mbuf_fill               (mbuf_fill),
+    .mbuf_status_q           (mbuf_status_q),
+    .wr_desc_push            (wr_desc_push),
+    .wr_desc_full            (wr_desc_full),
+    .wr_desc_ready           (wr_desc_ready),
+    .wr_desc_pop             (wr_desc_pop),
+    .wr_merge_desc_s1        (wr_merge_desc_s1),
+    .wr_poison               (wr_poison)
 );
