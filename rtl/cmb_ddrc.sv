@@ -139,9 +139,21 @@ module cmb_ddrc
   cmb_power_state_e                                init_regs_power;
   logic                                            init_regs_sr_pending;
 
-  // Patrol scrub status, until the scrubber is built
-  assign scrub_regs_addr = '0;
-  assign scrub_regs_pass = '0;
+  // Patrol scrub
+  cmb_port_req_t    [     NumSc-1:0]               scrub_arb_req;
+  logic             [     NumSc-1:0]               scrub_arb_valid;
+  logic             [     NumSc-1:0]               arb_scrub_ready;
+
+  cmb_scrub u_scrub (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .cfg            (regs_cfg),
+      .scrub_arb_req  (scrub_arb_req),
+      .scrub_arb_valid(scrub_arb_valid),
+      .arb_scrub_ready(arb_scrub_ready),
+      .scrub_regs_addr(scrub_regs_addr),
+      .scrub_regs_pass(scrub_regs_pass)
+  );
 
   cmb_reset_sync u_reset_sync (
       .clk       (clk),
@@ -255,6 +267,9 @@ module cmb_ddrc
         .dp_port_fetch_req  (sc_fetch_req[s]),
         .port_dp_fetch_data (port_dp_fetch_data),
         .dp_port_ret        (sc_ret[s]),
+        .scrub_arb_req      (scrub_arb_req[s]),
+        .scrub_arb_valid    (scrub_arb_valid[s]),
+        .arb_scrub_ready    (arb_scrub_ready[s]),
         .init_sched_hold    (init_sched_hold),
         .init_ref_freeze    (init_ref_freeze),
         .ref_init_due       (ref_init_due[s]),
