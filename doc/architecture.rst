@@ -33,12 +33,15 @@ Unit                   Instances       Job
 ``cmb_addr_map``       one per port    Bit selection of subchannel, bank group, bank, row
                                        and column, XOR of row bits into the bank bits,
                                        capacity check
-``cmb_port_arb``       one per sc      One insertion per cycle from the ports' FIFOs
+``cmb_port_arb``       one per sc      One insertion per cycle from the ports' FIFOs and
+                                       the scrubber, by aging, QoS and round-robin
+``cmb_bw_cap``         one             Per-port bandwidth windows over both subchannels
 ``cmb_sched``          one per sc      Read and write queues (``cmb_txn_queue``), hazards,
                                        row-hit tracking, three-stage selection
 ``cmb_bank_timing``    one per sc      Bank state and every DRAM timing counter
 ``cmb_slot_packer``    one per sc      Places the picks into eight slots, last legality check
-``cmb_refresh_rh``     one per sc      Refresh interval and debt
+``cmb_refresh_rh``     one per sc      Refresh interval and debt, activation counts, RFM
+                                       requests and activate blocking
 ``cmb_datapath``       one per sc      Write fetch, merge and encode, read decode and
                                        routing, merge buffers, read tag FIFO
 ``cmb_ecc_*``          8 per sc        RS(10,8) encoder and decoder of one codeword, and
@@ -81,9 +84,31 @@ table. The write line request leaves once its data is in the buffer, and B goes
 out in AW order when every line of the burst has entered a subchannel queue.
 
 Each subchannel's arbiter takes at most one line per cycle from the ports'
-FIFO heads, round-robin over ports and directions in this release. It counts
-queue space itself, and a partial write needs a read entry too, for its merge
-read.
+FIFO heads and the scrubber. A partial write and a scrub need a read entry too,
+for their merge read. The pick is a single comparison matrix. Every head gets a
+level, which is the top level when it is aged and its QoS otherwise, and head i
+beats head j when its level is higher, or equal with i ahead of j in the
+round-robin order. The winner is the head that may go and beats every other
+head that may go. The levels come from registered aged flags and the QoS field
+of the FIFO heads, and the round-robin order from a registered mask of the
+heads after the last winner, so the pick is a 5-bit compare and an AND over
+the heads. The winner's request is selected by an AND-OR of the one-hot grant,
+mapped by ``cmb_addr_map`` and registered toward the queue, all in the grant
+cycle.
+
+Each head has a wait counter that runs while the head is valid and clears when
+it is granted. Its aged flag is registered from the counter's next value, so
+the flag is exact in the cycle the wait reaches ``AGE_LIMIT`` and costs the
+pick nothing.
+
+Bandwidth caps are counted in one place, ``cmb_bw_cap`` at the top, because a
+port's lines go to both subchannels. It counts each port's grants from both
+arbiters in the current window and registers a capped flag per port and
+subchannel for the next cycle. Both arbiters can grant one port in the same
+cycle, so when a port has exactly one line left in its window only one
+subchannel may take it, the one whose index equals the next cycle's parity.
+Otherwise the window would overshoot by one line, and a fixed choice would
+starve the other subchannel of a port whose cap is one line.
 
 Ordering and hazards
 --------------------
@@ -138,22 +163,62 @@ hits its row, for refresh, or after the page timeout. A CAS carries
 auto-precharge when it is the last queued hit to its row and a miss waits. A
 close-page mode puts auto-precharge on every CAS without a further queued hit.
 
-Refresh
--------
+Refresh and row hammer
+----------------------
 
 The refresh manager counts the interval in controller cycles and keeps the
-debt. The request stays raised until a REFab is placed, like the refresh counter
-of the reference paper (A Design of DDR SDRAM Controller, section 2.2). Below
-the postponement limit the scheduler sends the refresh when nothing is queued
-for the subchannel. At the limit the request is urgent: no new ACT, the banks
-are closed, and the REFab goes out before the next interval, so the debt never
+debt as a signed count, negative after pull-in. The request stays raised until
+a refresh is placed, like the refresh counter of the reference paper (A Design
+of DDR SDRAM Controller, section 2.2). Below the postponement limit the
+scheduler sends the refresh when nothing queued needs its banks. At the limit
+the request is urgent: no new ACT or hit to the covered banks, the banks are
+closed, and the refresh goes out before the next interval, so the debt never
 passes its limit.
 
-Same-bank refresh is not built yet. When it is, its debt is counted in whole
-rounds of four REFsb, one per bank index, with a done flag per index. No index
-gets a second REFsb before all four have had one, because the device advances
-its row counter only after the full set, and a debt kept per index would let
-one busy index fall behind while a quiet one is refreshed twice for nothing.
+In same-bank mode the debt is counted in whole rounds of four REFsb, with a
+done flag per bank index. The request always names the lowest index not yet
+done, so a round runs 0, 1, 2, 3, and the fourth REFsb clears the flags and
+pays one round. No index gets a second REFsb before all four have had one,
+because the device advances its row counter only after the full set, and a
+debt kept per index would let one busy index fall behind while a quiet one is
+refreshed twice for nothing.
+
+SRE on the slots freezes the interval counter and the debt until SRX, and the
+power sequencer's ``init_ref_freeze`` holds them through tXS after the exit.
+Toward the power sequencer the manager raises ``ref_init_due`` while a refresh
+is owed, which ends power-down, and ``ref_init_sr_ok`` while the debt is below
+its limit and no round is partly done, which self-refresh entry waits for.
+
+Each bank has a 9-bit rolling activation count. The placed commands are first
+registered in a compact form (the ACT bank, and the kind and index of a REF or
+RFM), and the counts are updated from that register one cycle later, which
+keeps the 32 adders off the packer's path. Each bank registers three flags from
+its next count: at the blocking threshold, one below it, and at the RFM
+threshold. The activate block is then the first flag, or the second with an
+ACT to that bank in the compact register, so it covers every ACT placed up to
+the previous cycle. The RFM request is taken from the third flag and held low
+in the cycle after a REF or RFM, while the counts are still catching up, so an
+RFM is never requested twice for one need.
+
+When an owed refresh covers a bank that wants an RFM, the refresh is made
+urgent at once and the RFMs covering that bank are held, because the RFM would
+stop the bank's queued requests while a non-urgent refresh waits for them.
+After the refresh the flags are recomputed from the lowered count, which
+decides whether the RFM is still needed.
+
+The request toward the scheduler is ``cmb_ref_req_t``. In the cycle after a
+command is placed every field already accounts for it, except that an RFM
+request caused by an ACT may rise one cycle later.
+
+=================  ================================================================
+Field              Meaning
+=================  ================================================================
+``pending``        A refresh may be sent: owed, pulled in, or a round partly done
+``urgent``         Debt at the limit, or an RFM waits on the refresh's banks
+``same_bank``      The refresh is a REFsb, to index ``ba``
+``rfm_pending``    An RFM is needed, RFMsb to index ``rfm_ba`` if ``rfm_same_bank``
+``act_block``      Per bank, no ACT may be placed
+=================  ================================================================
 
 Data paths
 ----------

@@ -181,6 +181,66 @@ value, and two completed writes in sequence leave only the second acceptable. A
 read never returns a value that was never written, and writes from one port
 take effect in AW order.
 
+Port arbitration
+----------------
+
+Each subchannel takes at most one line per cycle into its queues. The
+candidates are the read head and the write head of every port for that
+subchannel, and the patrol scrubber. A candidate may go in a cycle when all of
+these hold:
+
+* its queue has a free entry (a partial write and a scrub also need a free read
+  entry, for their merge read),
+* its port is not capped in the current bandwidth window (the scrubber is never
+  capped).
+
+Among the candidates that may go, the winner is chosen by these rules, the
+first rule that separates two candidates deciding:
+
+1. A head that has waited at least ``ARB_AGE.AGE_LIMIT`` cycles (an aged head)
+   wins over every head that has not. Aged heads do not compare QoS.
+2. A higher QoS wins. A line carries the ``AxQOS`` of its burst. The scrubber
+   has QoS 0, whatever the value its request carries.
+3. Ties are broken round-robin in the order port 0 read, port 0 write, port 1
+   read, port 1 write and so on, with the scrubber last. The candidate after
+   the last winner in that order comes first.
+
+A bandwidth cap therefore beats aging, and aging beats QoS. A head's wait is
+the number of cycles since it reached the head of its FIFO, and it counts
+cycles in which the head could not go because its queue was full or its port
+was capped. ``AGE_LIMIT`` = 0 turns aging off. An aged head that may go is
+granted within 2 x ``NumPorts`` + 1 cycles in which it may go, so no port,
+direction or the scrubber starves while aging is on.
+
+As an example, take the server build with ``AGE_LIMIT`` = 64. Port 0's read
+head has QoS 15 and has waited 3 cycles, port 1's write head has QoS 2 and has
+waited 70 cycles, and port 2's read head has QoS 15, has waited 90 cycles and
+its port has used up its window. Port 2 is capped, so it cannot go, even though
+it is aged. Port 1's write is aged and port 0's read is not, so port 1's write
+wins, although its QoS is lower. In the next cycle port 0's read wins, unless
+another head has become aged meanwhile.
+
+Bandwidth caps
+~~~~~~~~~~~~~~
+
+Each port p may be given at most ``CAP_LINES.LINES[p]`` lines per window of
+``CAP_WINDOW.WINDOW`` cycles, counted over both subchannels and both
+directions together. A line is counted when it is granted into a queue, and a
+partial write counts once although it also takes a read entry for its merge
+read. Scrubs are not counted. Once a port has been granted its lines for the
+window, neither subchannel grants it again until the next window starts, even
+when it is aged.
+
+Windows are back-to-back runs of ``WINDOW`` cycles. They run whenever
+``WINDOW`` is not zero, the first starting in the cycle after ``WINDOW``
+becomes nonzero. A new nonzero ``WINDOW`` takes effect at the next window
+boundary. ``WINDOW`` = 0 turns every cap off, and ``LINES[p]`` = 0 turns the
+cap of port p off. Over n whole windows port p therefore gets at most n x
+``LINES[p]`` lines into the queues, and in any run of ``WINDOW`` consecutive
+cycles at most 2 x ``LINES[p]``. Lines the port has already accepted wait in
+its FIFOs, so a capped port stops accepting new bursts only when its return
+slots, write buffer or FIFOs fill.
+
 PHY interface
 -------------
 
@@ -222,9 +282,10 @@ Code    Command      Notes
 5       PREA         Precharge all banks
 6       PRESB        Precharge the same bank in every group
 7       REFAB        All-bank refresh
-8       REFSB        Same-bank refresh (not used in this release)
-9       RFMAB        All-bank refresh management (not used in this release)
-10      RFMSB        Same-bank refresh management (not used in this release)
+8       REFSB        Same-bank refresh of bank ``ba`` in every bank group
+9       RFMAB        All-bank refresh management
+10      RFMSB        Same-bank refresh management of bank ``ba`` in every
+                     bank group
 11      MRW          Mode register write
 12      MPC          Multi-purpose command (ZQ calibration and others)
 13      SRE          Self-refresh entry
@@ -233,8 +294,8 @@ Code    Command      Notes
 16      PDX          Power-down exit. An awake device treats it as NOPs.
 ======  ===========  ===================================================
 
-The controller issues ACT, RD, WR, PRE and REFAB by itself. Every other
-command comes only from the command list.
+The controller issues ACT, RD, WR, PRE, REFAB, REFSB, RFMAB and RFMSB by
+itself. Every other command comes only from the command list.
 
 Data
 ~~~~
@@ -336,6 +397,114 @@ poisoned. The RTL holds them as a constant table in ``cmb_pkg``
 (``EccPoisonWord``). A poisoned line read with a failed device usually decodes
 as uncorrectable rather than poisoned, and returns SLVERR either way. A full write of a poisoned line writes fresh check symbols and
 clears the poison.
+
+Refresh and row hammer
+----------------------
+
+Each subchannel has its own refresh manager, with its own interval counter,
+debt and activation counters. Nothing in it is shared between the two
+subchannels.
+
+Refresh interval and debt
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interval counter counts controller cycles while ``REFRESH.REF_EN`` is set.
+The first interval ends ``REF_INTERVAL.INTERVAL`` + 1 cycles after ``REF_EN``
+takes effect, and then one ends every ``INTERVAL`` counted cycles. Each end of
+an interval adds one to the subchannel's refresh debt. Each refresh the
+controller sends pays one back:
+
+================  ===================================================================
+Mode              What pays one unit of debt
+================  ===================================================================
+All-bank          One REFAB
+Same-bank         One round, which is one REFSB to each of the bank indices 0, 1, 2 and
+                  3. A REFAB (sent only by the command list) also pays one unit and
+                  ends a partly done round.
+================  ===================================================================
+
+``REFRESH.SAME_BANK`` selects same-bank mode. A REFSB with bank index i
+(``ba`` = i, ``bg`` = 0) refreshes bank i of every bank group, and needs only
+those eight banks closed. The REFSB commands of a round go out in index order
+0, 1, 2, 3, and no index gets a second REFSB before all four have had one,
+because the device moves on to its next refresh row only after the whole set.
+
+The debt never exceeds ``REFRESH.POSTPONE``, which must be 1 to 15. It can go
+below zero down to minus ``REFRESH.PULLIN`` when refreshes are pulled in
+ahead. ``STATUS`` reports the debt of each subchannel, or zero while it is
+zero or below. ``POSTPONE``, ``PULLIN`` and ``SAME_BANK`` may be changed only
+while ``REF_EN`` is 0.
+
+A refresh is requested while the debt is above zero, while it is above minus
+``PULLIN`` with ``REF_EN`` set, or while a same-bank round is partly done. The
+request stays raised until a refresh is sent, like the refresh counter of the
+reference design (A Design of DDR SDRAM Controller, section 2.2). Below the
+postponement limit the scheduler sends a refresh only when no queued request
+needs the banks it covers, so pulled-in refreshes use idle time. When the debt
+reaches ``POSTPONE`` the request is urgent. The scheduler then sends no new ACT
+and no further row hit to the covered banks, closes them, and sends the refresh
+before the next interval ends.
+
+As an example, take ``POSTPONE`` = 2, ``PULLIN`` = 2 and same-bank mode under
+a steady stream to every bank. The first two intervals leave the debt at 2,
+which makes the request urgent. REFSB 0, 1, 2 and 3 follow, and the fourth
+brings the debt back to 1. The request is no longer urgent, so round two waits
+until the traffic leaves idle time or the debt reaches 2 again.
+
+Self-refresh and power-down
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interval counter and the debt stand still from the SRE on a subchannel's
+slots until tXS after its SRX, and counting then resumes where it stopped,
+because the device keeps its own count of postponed refreshes unchanged while
+it refreshes itself. No refresh and no RFM is requested in self-refresh.
+Self-refresh is entered only when the debt of both subchannels is below
+``POSTPONE`` and no same-bank round is partly done, so an exit can never take
+the debt past its limit. An owed refresh ends power-down.
+
+Activation counters
+~~~~~~~~~~~~~~~~~~~
+
+Every bank has a rolling activation count from 0 to 511, which reset clears.
+Every command on the subchannel's slots changes it, including those sent by the
+command list:
+
+==========================  ==============================================================
+Command                     Change to the count of each bank it covers
+==========================  ==============================================================
+ACT                         plus 1 (the count stops at 511)
+REFAB, REFSB                minus ``ROW_HAMMER1.REF_DEC``, not below 0
+RFMAB, RFMSB                minus ``ROW_HAMMER1.RFM_DEC``, not below 0
+==========================  ==============================================================
+
+A REFAB or RFMAB covers all 32 banks, and a REFSB or RFMSB with index i covers
+bank i of every bank group. Self-refresh leaves the counts as they are.
+
+A bank whose count is at or above ``ROW_HAMMER0.RFM_THRESH`` requests refresh
+management. With ``ROW_HAMMER0.RFM_SB`` set the controller sends RFMSB to the
+lowest bank index that has such a bank, and otherwise RFMAB. The RFM is served
+like an urgent refresh: no new ACT and no further row hit to the covered banks,
+which are closed before it goes out.
+
+No ACT goes to a bank whose count is at or above ``ROW_HAMMER0.BLOCK_THRESH``,
+so no count ever exceeds ``BLOCK_THRESH``. Requests to a blocked bank wait in
+their queue until a REF or RFM brings its count below the threshold. A
+threshold of zero turns its function off. ``BLOCK_THRESH`` should be above
+``RFM_THRESH``, so that the RFM unblocks the bank, and a ``REF_DEC`` or
+``RFM_DEC`` of zero means the command does not lower the count.
+
+When a refresh is owed (debt above zero) and a bank that the next refresh
+covers has reached ``RFM_THRESH``, the refresh goes first and is urgent at
+once, whatever the debt, and every RFM that covers that bank is held back. The
+next refresh is the REFAB in all-bank mode and the REFSB of the next index of
+the round in same-bank mode. After the refresh the RFM is requested only if
+the bank's count is still at or above ``RFM_THRESH``. Without the urgent
+refresh the held RFM would stop the bank's queued requests, and a refresh that
+is not urgent would wait for those same requests. For example, with
+``RFM_THRESH`` = 40, ``REF_DEC`` = 16 and one refresh owed, the ACT that takes
+bank 5 to 40 is followed by the urgent REFAB. The count falls to 24 and no RFM
+is sent. RFMs and refreshes that do not meet on a bank in this way are
+independent, and their order on the slots is free.
 
 Registers
 ---------
@@ -496,8 +665,12 @@ RD                          WR, any bank                         tRTW
 RD                          PRE, same bank                       tRTP
 WR                          PRE, same bank                       CWL + 8 + tWR
 PRE                         ACT, same bank                       tRP
-PRE or auto-precharge       REFAB                                tRP, every bank closed
-REFAB                       any ACT or REFAB                     tRFC_ab
+PRE or auto-precharge       REFAB, RFMAB                         tRP, every bank closed
+PRE or auto-precharge       REFSB, RFMSB with index i            tRP, bank i of every group
+                                                                 closed
+REFAB, RFMAB                any ACT, refresh or RFM              tRFC_ab
+REFSB, RFMSB with index i   ACT, PRE, refresh or RFM to a bank   tRFC_sb
+                            of index i
 SRX                         any valid command                    tXS
 PDX                         any valid command                    tXP
 ==========================  ===================================  ============================
@@ -505,5 +678,9 @@ PDX                         any valid command                    tXP
 A RD or WR with auto-precharge closes its bank at the earliest time a PRE would
 be legal there (tRTP after a RD, CWL + 8 + tWR after a WR, and no earlier than
 tRAS after the ACT). A CAS to a closed bank, an ACT to an open bank and a
-REFAB with any bank open are violations. Refresh debt is counted per
-subchannel, one REFab owed per tREFI, and it must never exceed ``POSTPONE``.
+refresh or RFM with a covered bank open are violations. Refresh debt is
+counted per subchannel as given under Refresh and row hammer, and it must never
+exceed ``POSTPONE``. A REFSB to an index that already had one in the current
+round is a violation. The model keeps the activation count of every bank by the
+same table, and an ACT to a bank whose count is at or above ``BLOCK_THRESH`` is
+a violation.
