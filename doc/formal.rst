@@ -1,8 +1,8 @@
 Formal verification
 ===================
 
-We prove the queues, the per-bank timing and the same-ID order of the port with
-SymbiYosys. Each proof wraps one unit (or the timing engine with the packer) in
+We prove the queues, the per-bank timing, the same-ID order of the port and the
+refresh debt and activation counts with SymbiYosys. Each proof wraps one unit (or the timing engine with the packer) in
 a small harness in ``formal/``. The harness drives the unit's inputs freely,
 constrains them with assumptions only where the unit's contract in the
 specification requires legal use, and keeps its own reference bookkeeping,
@@ -58,6 +58,16 @@ two cores or more.
      - abc bmc3
      - bounded, 12 cycles
      - 37 s
+   * - refresh_rh_debt
+     - ``cmb_refresh_rh``, row hammer off
+     - smtbmc yices
+     - unbounded (k-induction, depth 24)
+     - 11 s
+   * - refresh_rh_count
+     - ``cmb_refresh_rh``, all 32 banks, thresholds up to 31
+     - smtbmc yices
+     - unbounded (k-induction, depth 6)
+     - 26 s
 
 Transaction queue
 -----------------
@@ -328,6 +338,79 @@ from the slot count. Twelve cycles cover reset, both bursts, linking, both
 return orders, a slot leaving while a new line links and the first R beats of
 B.
 
+Refresh debt and activation counts
+----------------------------------
+
+Both runs use one harness around ``cmb_refresh_rh`` with a free command path.
+Each cycle it may place one ACT to any of the 32 banks and one maintenance
+command (REFAB, REFSB, RFMAB, RFMSB, SRE or SRX), and ``init_ref_freeze`` is
+free. The configuration is chosen at reset and held, with the interval from 9
+to 12 cycles, ``POSTPONE`` from 1 to 3 and ``PULLIN`` up to 2. The command
+path keeps the manager's contract: a refresh only while one is requested (a
+REFSB to the index the request names), an RFM only while one is requested, no
+ACT to a bank whose ``act_block`` is set or in the same cycle as a refresh or
+RFM covering it, SRE only while ``ref_init_sr_ok`` is set, and nothing but SRX
+in self-refresh. The bound we assume for the debt is that an urgent request
+waits at most one cycle, so the REFAB, or each of the four REFSB of a round,
+goes out no later than the second cycle of urgency. The interval is at least
+4 x (1 + 1) + 1 cycles, so a full urgent round fits in it. The command list
+hold is not driven, since urgency is withheld while it is set.
+
+The reference keeps its own interval counter, debt, round flags and
+self-refresh state from the placed commands by the rules of the
+specification, and its own activation counts of banks 0 and 13, updated at
+placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 8 20
+
+   * - Property
+     - Meaning
+     - Run
+     - Checker SVA (cmb_refresh_rh_chk)
+   * - a_debt_limit
+     - the reference debt never passes ``POSTPONE``
+     - debt
+     - a_debt_limit
+   * - a_status_debt, a_init_due
+     - the reported debt and the power-down wake follow the reference debt
+     - debt
+     - a_status_debt
+   * - a_round_order
+     - a same-bank request names an index not yet done in the round
+     - debt
+     - a_round_next, a_round_order
+   * - a_round_pending
+     - a partly done round keeps the request raised outside self-refresh
+     - debt
+     - a_owed_pending
+   * - a_ref_debt, a_ref_round, a_ref_interval, a_ref_self_refresh
+     - the unit's debt, round flags, interval and self-refresh state equal the reference
+     - debt
+     - none (harness only)
+   * - a_wait_bound, a_interval_bound, a_no_round, a_sr_entry, a_limit_counting, a_limit_slack
+     - induction helpers, the last being that at the limit the rest of the round fits in what
+       is left of the interval
+     - debt
+     - a_sr_ok
+   * - a_count_block
+     - no bank's count, with an ACT in flight, passes ``BLOCK_THRESH``
+     - count
+     - a_block_at_thresh, a_act_not_blocked
+   * - a_ref_count_block_a, a_ref_count_block_b
+     - the reference counts never pass ``BLOCK_THRESH``
+     - count
+     - none (harness only)
+   * - a_count_a, a_count_b
+     - the unit's next count of banks 0 and 13 equals the reference
+     - count
+     - none (harness only)
+
+The debt run turns row hammer off, so that the counts drop out of the model.
+The count run leaves the refresh free, and its RFM and refresh-first rules
+only decide when the harness may place an RFM.
+
 Mutation check
 --------------
 
@@ -367,6 +450,22 @@ build folder and runs its proof, which must fail. The faults are listed in
      - cmb_axi_port_rd.sv
      - a returning line goes straight to the output buffer without heading its chain
      - fails a_one_head at step 8 (18 s), and a_same_id_order at step 8 when a_one_head is removed
+   * - refresh_rh_debt
+     - cmb_refresh_rh.sv
+     - the refresh turns urgent only above the limit
+     - fails a_limit_slack (9 s), and a_debt_limit at step 20 when the helpers are removed
+   * - refresh_rh_debt
+     - cmb_refresh_rh.sv
+     - the round names the lowest index already done
+     - fails a_round_order (4 s)
+   * - refresh_rh_count
+     - cmb_refresh_rh.sv
+     - a bank is not blocked in the cycle its ACT is counted
+     - fails a_count_block (5 s)
+   * - refresh_rh_count
+     - cmb_refresh_rh.sv
+     - a decrement below zero saturates at the top
+     - fails a_count_a (5 s)
 
 Not covered
 -----------
@@ -377,3 +476,7 @@ Not covered
   close within seven minutes.
 - Patrol scrub drops in the scheduler proof, because scrub is not built yet.
 - Same-ID order beyond 12 cycles (see above), and more than two IDs.
+- Whether the scheduler serves an urgent refresh within the bound the refresh
+  proof assumes, and the command list's own refreshes (its hold is not
+  driven). The refresh proof also fixes the interval at 9 to 12 cycles and the
+  row-hammer thresholds at 31 or less, far below the programmed values.

@@ -6,7 +6,7 @@ SBY          ?= sby
 FORMAL_BUILD ?= $(BUILD)/formal
 FORMAL_LIMIT ?= 300
 
-FORMAL_PROOFS := txn_queue sched timing_bank timing_group axi_port_rd
+FORMAL_PROOFS := txn_queue sched timing_bank timing_group axi_port_rd refresh_rh_debt refresh_rh_count
 
 # One-line faults, one per proof
 FORMAL_MUTANTS ?= $(TOP)/formal/cmb_formal_mutants.txt

@@ -1,21 +1,36 @@
-// Assertions of the refresh manager
+// Assertions of the refresh and row-hammer manager
 // The assertions sample rst_n for disable iff, which Verilator counts as a
 // synchronous use of the asynchronous reset.
 /* verilator lint_off SYNCASYNCNET */
 module cmb_refresh_rh_chk
   import cmb_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic         [RefDebtW-1:0] ref_postpone,
-    input logic         [RefDebtW-1:0] ref_pullin,
-    input logic                        init_ref_hold,
-    input cmb_ref_req_t                ref_sched_req,
-    input logic         [RefDebtW-1:0] ref_regs_debt,
-    input logic signed  [  RefDebtW:0] debt_q,
-    input logic                        refab_issued,
-    input logic                        interval_expired,
-    input logic                        self_refresh_q
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic         [RefDebtW-1:0]               ref_postpone,
+    input logic         [RefDebtW-1:0]               ref_pullin,
+    input logic         [RhCountW-1:0]               rh_block_thresh,
+    input logic         [RhCountW-1:0]               rh_rfm_thresh,
+    input logic                                      init_ref_hold,
+    input cmb_issue_t   [NumPicks-1:0]               pack_issue_s3,
+    input cmb_ref_req_t                              ref_sched_req,
+    input logic         [RefDebtW-1:0]               ref_regs_debt,
+    input logic                                      ref_init_sr_ok,
+    input logic signed  [  RefDebtW:0]               debt_q,
+    input logic                                      ref_paid,
+    input logic                                      interval_expired,
+    input logic                                      self_refresh_q,
+    input logic                                      refsb_issued,
+    input logic         [     BaW-1:0]               refsb_ba,
+    input logic                                      act_issued,
+    input logic         [   BankW-1:0]               act_bank,
+    input logic         [(1<<BaW)-1:0]               round_done_q,
+    input logic         [     BaW-1:0]               round_next,
+    input logic         [NumBanks-1:0][RhCountW-1:0] count_q,
+    input logic         [NumBanks-1:0]               act_hit,
+    input logic         [NumBanks-1:0]               maint_hit,
+    input logic         [NumBanks-1:0]               rfm_want,
+    input logic                                      maint_valid
 );
 
   logic signed [RefDebtW:0] debt_limit;
@@ -24,14 +39,16 @@ module cmb_refresh_rh_chk
   assign debt_limit = {1'b0, ref_postpone};
   assign debt_floor = -{1'b0, ref_pullin};
 
+  // Refresh debt
   // The debt never passes its limit once the command list has let go
   a_debt_limit :
   assert property (@(posedge clk) disable iff (!rst_n) !init_ref_hold |-> (debt_q <= debt_limit));
   // A credited refresh never pulls in past the floor. The floor may be raised
   // by firmware above a debt that is already lower, which is not a fault.
   a_debt_floor :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (debt_q < $past(debt_q)) |-> (debt_q >= debt_floor));
+  assert property (@(posedge clk) disable iff (!rst_n) (debt_q < $past(
+      debt_q
+  )) |-> (debt_q >= debt_floor));
 
   a_urgent_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -41,10 +58,10 @@ module cmb_refresh_rh_chk
       (!init_ref_hold && !self_refresh_q && debt_q >= debt_limit && debt_q > 0) |->
       ref_sched_req.urgent);
 
-  // An owed refresh stays requested until a REFab is placed
+  // An owed refresh stays requested until it is paid
   a_pending_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ref_sched_req.pending && debt_q > 0 && !refab_issued) |=>
+      (ref_sched_req.pending && debt_q > 0 && !ref_paid) |=>
       (ref_sched_req.pending || self_refresh_q));
   a_owed_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -52,8 +69,7 @@ module cmb_refresh_rh_chk
 
   // Debt moves by at most one per cycle
   a_debt_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (interval_expired == refab_issued) |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) (interval_expired == ref_paid) |=> $stable(
       debt_q
   ));
 
@@ -61,9 +77,129 @@ module cmb_refresh_rh_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       ref_regs_debt == ((debt_q > 0) ? debt_q[RefDebtW-1:0] : '0));
 
-  a_all_bank_mode :
+  a_sr_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !ref_sched_req.same_bank && (ref_sched_req.ba == '0));
+      ref_init_sr_ok |-> (debt_q < debt_limit) && (round_done_q == '0));
+
+  // Same-bank rounds
+  // The request names the lowest index not done, and the scheduler follows it
+  a_round_open :
+  assert property (@(posedge clk) disable iff (!rst_n) round_done_q != '1);
+  a_round_next :
+  assert property (@(posedge clk) disable iff (!rst_n) !round_done_q[round_next]);
+  a_round_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (refsb_issued && !init_ref_hold) |-> (refsb_ba == round_next));
+  a_request_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_sched_req.same_bank |-> (ref_sched_req.ba == round_next));
+
+  // Placed commands
+  logic [2:0] act_count;
+  logic [2:0] maint_count;
+
+  always_comb begin
+    act_count   = '0;
+    maint_count = '0;
+    for (int i = 0; i < NumPicks; i++) begin
+      if (pack_issue_s3[i].valid) begin
+        if (pack_issue_s3[i].cmd == CMD_ACT) act_count++;
+        if (pack_issue_s3[i].cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB}) maint_count++;
+      end
+    end
+  end
+
+  a_one_act :
+  assert property (@(posedge clk) disable iff (!rst_n) act_count <= 3'd1);
+  a_one_maint :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_count <= 3'd1);
+  a_act_apart_from_maint :
+  assert property (@(posedge clk) disable iff (!rst_n) (act_hit & maint_hit) == '0);
+
+  // Activate block
+  // A bank is also blocked in the cycle its own ACT is being counted.
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    logic [RhCountW:0] count_next;
+
+    assign count_next = {1'b0, count_q[b]} + (RhCountW + 1)'(act_hit[b]);
+
+    a_block_at_thresh :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (rh_block_thresh != '0 && count_next >= {1'b0, rh_block_thresh}) |->
+        ref_sched_req.act_block[b]);
+    a_block_only_near :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ref_sched_req.act_block[b] |->
+        (rh_block_thresh != '0 && (act_hit[b] || count_q[b] >= rh_block_thresh)));
+  end
+
+  // Firmware changes the thresholds only while traffic is disabled
+  logic [RhCountW-1:0] block_thresh_q;
+  logic [RhCountW-1:0] rfm_thresh_q;
+  logic                thresh_stable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_thresh_q <= '0;
+      rfm_thresh_q   <= '0;
+    end else begin
+      block_thresh_q <= rh_block_thresh;
+      rfm_thresh_q   <= rh_rfm_thresh;
+    end
+  end
+
+  assign thresh_stable = (block_thresh_q == rh_block_thresh) && (rfm_thresh_q == rh_rfm_thresh);
+
+  // An ACT is placed two cycles after the scheduler read the block, and the
+  // scheduler masks a bank for two cycles after it picked it.
+  logic [NumBanks-1:0] act_block_q1;
+  logic [NumBanks-1:0] act_block_q2;
+  logic [         1:0] thresh_stable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_block_q1    <= '0;
+      act_block_q2    <= '0;
+      thresh_stable_q <= '0;
+    end else begin
+      act_block_q1    <= ref_sched_req.act_block;
+      act_block_q2    <= act_block_q1;
+      thresh_stable_q <= {thresh_stable_q[0], thresh_stable};
+    end
+  end
+
+  a_act_not_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (act_issued && !init_ref_hold && thresh_stable && (&thresh_stable_q)) |->
+      !act_block_q2[act_bank]);
+
+  // Refresh before RFM
+  logic [(1<<BaW)-1:0] idx_want;
+
+  always_comb begin
+    idx_want = '0;
+    for (int b = 0; b < NumBanks; b++) if (rfm_want[b]) idx_want[b%(1<<BaW)] = 1'b1;
+  end
+
+  a_ref_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (debt_q > 0 && !maint_valid && !init_ref_hold && !self_refresh_q &&
+       (ref_sched_req.same_bank ? idx_want[ref_sched_req.ba] : (idx_want != '0))) |->
+      ref_sched_req.urgent);
+  a_rfm_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (debt_q > 0 && ref_sched_req.rfm_pending && ref_sched_req.rfm_same_bank &&
+       ref_sched_req.same_bank) |-> (ref_sched_req.rfm_ba != ref_sched_req.ba));
+  a_rfm_all_bank_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (debt_q > 0 && !ref_sched_req.same_bank) |-> !ref_sched_req.rfm_pending);
+  a_rfm_needed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_sched_req.rfm_pending |-> (idx_want != '0) && !maint_valid && !self_refresh_q);
+  a_rfm_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ref_sched_req.rfm_pending && ref_sched_req.rfm_same_bank) |->
+      idx_want[ref_sched_req.rfm_ba]);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
@@ -73,11 +209,26 @@ bind cmb_refresh_rh cmb_refresh_rh_chk u_refresh_rh_chk (
     .rst_n           (rst_n),
     .ref_postpone    (cfg.ref_postpone),
     .ref_pullin      (cfg.ref_pullin),
+    .rh_block_thresh (cfg.rh_block_thresh),
+    .rh_rfm_thresh   (cfg.rh_rfm_thresh),
     .init_ref_hold   (init_ref_hold),
+    .pack_issue_s3   (pack_issue_s3),
     .ref_sched_req   (ref_sched_req),
     .ref_regs_debt   (ref_regs_debt),
+    .ref_init_sr_ok  (ref_init_sr_ok),
     .debt_q          (debt_q),
-    .refab_issued    (refab_issued),
+    .ref_paid        (ref_paid),
     .interval_expired(interval_expired),
-    .self_refresh_q  (self_refresh_q)
+    .self_refresh_q  (self_refresh_q),
+    .refsb_issued    (refsb_issued),
+    .refsb_ba        (refsb_ba),
+    .act_issued      (act_issued),
+    .act_bank        (act_bank),
+    .round_done_q    (round_done_q),
+    .round_next      (round_next),
+    .count_q         (count_q),
+    .act_hit         (act_hit),
+    .maint_hit       (maint_hit),
+    .rfm_want        (rfm_want),
+    .maint_valid     (maint_valid)
 );

@@ -1,0 +1,273 @@
+// Formal harness of the refresh and row-hammer manager with a free command path
+module cmb_refresh_rh_prove
+  import cmb_pkg::*;
+#(
+    // Cycles an urgent request may wait before the command path serves it
+    parameter int unsigned Bound     = 1,
+    parameter int unsigned MaxThresh = 31,
+    // The debt proof turns row hammer off, and the count proof checks counts only
+    parameter bit          RowHammer = 1'b1
+) (
+    input logic clk,
+
+    input cmb_cfg_t             cfg_in,
+    input logic                 act_valid,
+    input logic     [BankW-1:0] act_bank_in,
+    input logic     [      2:0] maint_sel,
+    input logic     [  BaW-1:0] maint_ba_in,
+    input logic                 freeze
+);
+
+  localparam int unsigned NumIdx = 1 << BaW;
+  localparam int unsigned MinInterval = 4 * (Bound + 1) + 1;
+
+  // Two banks of different index and group carry a reference count
+  localparam int unsigned RefBankA = 0;
+  localparam int unsigned RefBankB = 13;
+
+  typedef logic signed [RefDebtW:0] debt_t;
+  typedef logic [RhCountW-1:0] count_t;
+
+  // Reset in the first cycle only
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  // Configuration chosen at reset and held
+  cmb_cfg_t cfg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cfg <= cfg_in;
+  end
+
+  always_comb begin
+    assume (cfg.ref_interval >= RefIntervalW'(MinInterval));
+    assume (cfg.ref_interval <= RefIntervalW'(MinInterval + 3));
+    assume (cfg.ref_postpone >= RefDebtW'(1) && cfg.ref_postpone <= RefDebtW'(3));
+    assume (cfg.ref_pullin <= RefDebtW'(2));
+    if (RowHammer) begin
+      assume (cfg.rh_block_thresh <= count_t'(MaxThresh));
+      assume (cfg.rh_rfm_thresh <= count_t'(MaxThresh));
+    end else begin
+      assume (cfg.rh_block_thresh == '0);
+      assume (cfg.rh_rfm_thresh == '0);
+    end
+    assume (cfg.rh_ref_dec <= count_t'(MaxThresh));
+    assume (cfg.rh_rfm_dec <= count_t'(MaxThresh));
+  end
+
+  // Command path
+  // At most one ACT and one maintenance command a cycle, placed in picks 1 and 3
+  cmb_ref_req_t                req;
+  cmb_issue_t   [NumPicks-1:0] issue;
+  cmb_cmd_e                    maint_cmd;
+  logic         [RefDebtW-1:0] regs_debt;
+  logic                        init_due;
+  logic                        sr_ok;
+
+  always_comb begin
+    unique case (maint_sel)
+      3'd1:    maint_cmd = CMD_REFAB;
+      3'd2:    maint_cmd = CMD_REFSB;
+      3'd3:    maint_cmd = CMD_RFMAB;
+      3'd4:    maint_cmd = CMD_RFMSB;
+      3'd5:    maint_cmd = CMD_SRE;
+      3'd6:    maint_cmd = CMD_SRX;
+      default: maint_cmd = CMD_NOP;
+    endcase
+
+    issue = '0;
+    issue[PICK_ACT].valid = act_valid;
+    issue[PICK_ACT].cmd = CMD_ACT;
+    issue[PICK_ACT].bg = act_bank_in[BankW-1:BaW];
+    issue[PICK_ACT].ba = act_bank_in[BaW-1:0];
+    issue[PICK_MAINT].valid = (maint_cmd != CMD_NOP);
+    issue[PICK_MAINT].cmd = maint_cmd;
+    issue[PICK_MAINT].ba = maint_ba_in;
+  end
+
+  cmb_refresh_rh u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .init_ref_hold  (1'b0),
+      .init_ref_freeze(freeze),
+      .pack_issue_s3  (issue),
+      .ref_sched_req  (req),
+      .ref_regs_debt  (regs_debt),
+      .ref_init_due   (init_due),
+      .ref_init_sr_ok (sr_ok)
+  );
+
+  // Reference bookkeeping
+  logic                     in_sr_q;
+  logic  [RefIntervalW-1:0] left_q;
+  logic                     expiry;
+  debt_t                    debt_q;
+  logic  [      NumIdx-1:0] done_q;
+  logic                     is_refab;
+  logic                     is_refsb;
+  logic                     is_rfm;
+  logic                     round_end;
+  logic                     paid;
+  logic  [         Bound:0] urgent_wait_q;
+
+  assign is_refab  = (maint_cmd == CMD_REFAB);
+  assign is_refsb  = (maint_cmd == CMD_REFSB);
+  assign is_rfm    = (maint_cmd == CMD_RFMAB) || (maint_cmd == CMD_RFMSB);
+  assign round_end = is_refsb && ((done_q | (NumIdx'(1) << maint_ba_in)) == '1);
+  assign paid      = is_refab || round_end;
+  assign counting  = !in_sr_q && (maint_cmd != CMD_SRE) && !freeze;
+  assign expiry    = cfg.ref_enable && counting && (left_q == RefIntervalW'(1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_sr_q       <= 1'b0;
+      left_q        <= '0;
+      debt_q        <= '0;
+      done_q        <= '0;
+      urgent_wait_q <= '0;
+    end else begin
+      if (maint_cmd == CMD_SRE) in_sr_q <= 1'b1;
+      if (maint_cmd == CMD_SRX) in_sr_q <= 1'b0;
+
+      if (!cfg.ref_enable) left_q <= '0;
+      else if (counting) begin
+        if (left_q <= RefIntervalW'(1)) left_q <= cfg.ref_interval;
+        else left_q <= left_q - 1'b1;
+      end
+
+      if (expiry && !paid) debt_q <= debt_q + 1'b1;
+      else if (paid && !expiry && debt_q > -debt_t'({1'b0, cfg.ref_pullin}))
+        debt_q <= debt_q - 1'b1;
+
+      if (paid) done_q <= '0;
+      else if (is_refsb) done_q[maint_ba_in] <= 1'b1;
+
+      if (req.urgent && !(is_refab || is_refsb)) urgent_wait_q <= urgent_wait_q + 1'b1;
+      else urgent_wait_q <= '0;
+    end
+  end
+
+  // Reference activation counts of two banks, updated at placement. The unit
+  // counts from its registered copy of the placed commands, so its next count
+  // is the reference.
+  count_t ref_count_a_q;
+  count_t ref_count_b_q;
+
+  function automatic count_t next_count(count_t count, int unsigned bank);
+    logic   covered;
+    count_t dec;
+    covered = (is_refab || is_refsb || is_rfm) &&
+        ((maint_cmd == CMD_REFAB) || (maint_cmd == CMD_RFMAB) ||
+         (maint_ba_in == BaW'(bank % NumIdx)));
+    dec = is_rfm ? cfg.rh_rfm_dec : cfg.rh_ref_dec;
+    if (act_valid && act_bank_in == BankW'(bank) && count != '1) return count + 1'b1;
+    if (covered) return (count > dec) ? count - dec : '0;
+    return count;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_count_a_q <= '0;
+      ref_count_b_q <= '0;
+    end else begin
+      ref_count_a_q <= next_count(ref_count_a_q, RefBankA);
+      ref_count_b_q <= next_count(ref_count_b_q, RefBankB);
+    end
+  end
+
+  // Contract of the command path
+  always_comb begin
+    if (rst_n) begin
+      // ACTs only to unblocked banks, never in self-refresh, never into a refresh
+      if (act_valid) begin
+        assume (!req.act_block[act_bank_in]);
+        assume (!in_sr_q);
+        assume (!((is_refab || maint_cmd == CMD_RFMAB) ||
+                  ((is_refsb || maint_cmd == CMD_RFMSB) &&
+                   maint_ba_in == act_bank_in[BaW-1:0])));
+      end
+
+      // Refreshes and RFMs as requested
+      if (is_refab) assume (req.pending && !req.same_bank && !in_sr_q);
+      if (is_refsb) assume (req.pending && req.same_bank && maint_ba_in == req.ba && !in_sr_q);
+      if (maint_cmd == CMD_RFMAB) assume (req.rfm_pending && !req.rfm_same_bank);
+      if (maint_cmd == CMD_RFMSB)
+        assume (req.rfm_pending && req.rfm_same_bank && maint_ba_in == req.rfm_ba);
+
+      // Self-refresh entry waits for the manager, and nothing but SRX goes in it
+      if (maint_cmd == CMD_SRE) assume (sr_ok && !in_sr_q);
+      if (in_sr_q) assume (maint_cmd == CMD_NOP || maint_cmd == CMD_SRX);
+      if (maint_cmd == CMD_SRX) assume (in_sr_q);
+
+      // An urgent refresh is served within Bound cycles
+      if (urgent_wait_q >= (Bound + 1)'(Bound))
+        assume (req.same_bank ? (is_refsb || is_refab) : is_refab);
+    end
+  end
+
+  // REFsb still owed in the round that pays the debt down
+  int unsigned refs_left;
+
+  always_comb begin
+    refs_left = 1;
+    if (cfg.ref_same_bank) refs_left = NumIdx - $countones(done_q);
+  end
+
+  logic counts_within;
+
+  always_comb begin
+    counts_within = 1'b1;
+    for (int b = 0; b < NumBanks; b++) begin
+      if ({1'b0, u_dut.count_q[b]} + (RhCountW + 1)'(u_dut.act_hit[b]) >
+          {1'b0, cfg.rh_block_thresh})
+        counts_within = 1'b0;
+    end
+  end
+
+  // Properties
+  always_comb begin
+    if (rst_n && !RowHammer) begin
+      // The debt never passes its limit, and the unit reports the reference debt
+      a_debt_limit : assert (debt_q <= debt_t'({1'b0, cfg.ref_postpone}));
+      a_status_debt : assert (regs_debt == ((debt_q > 0) ? debt_q[RefDebtW-1:0] : '0));
+      a_init_due : assert (init_due == ((debt_q > 0) && !in_sr_q));
+
+      // A round goes in index order and never repeats an index
+      if (req.same_bank && req.pending) a_round_order : assert (!done_q[req.ba]);
+      if (done_q != '0) a_round_pending : assert (req.pending || in_sr_q);
+
+      // Induction helpers: the unit's state is the reference state, and at the
+      // limit the rest of the round fits in what is left of the interval
+      a_ref_debt : assert (u_dut.debt_q == debt_q);
+      a_ref_round : assert (u_dut.round_done_q == done_q);
+      a_ref_interval : assert (u_dut.interval_left_q == left_q);
+      a_ref_self_refresh : assert (u_dut.self_refresh_q == in_sr_q);
+      a_wait_bound : assert (urgent_wait_q <= (Bound + 1)'(Bound));
+      a_interval_bound : assert (left_q <= cfg.ref_interval);
+      if (!cfg.ref_same_bank) a_no_round : assert (done_q == '0);
+      if (in_sr_q) a_sr_entry : assert (debt_q < debt_t'({1'b0, cfg.ref_postpone}) && done_q == '0);
+      if (debt_q == debt_t'({1'b0, cfg.ref_postpone})) begin
+        a_limit_counting : assert (cfg.ref_enable && left_q != '0);
+        a_limit_slack :
+        assert ({1'b0, left_q} + (RefIntervalW + 1)'(urgent_wait_q) >=
+                (RefIntervalW + 1)'(refs_left * (Bound + 1)));
+      end
+    end
+
+    if (rst_n && RowHammer) begin
+      // No count passes the blocking threshold
+      if (cfg.rh_block_thresh != '0) begin
+        a_count_block : assert (counts_within);
+        a_ref_count_block_a : assert (ref_count_a_q <= cfg.rh_block_thresh);
+        a_ref_count_block_b : assert (ref_count_b_q <= cfg.rh_block_thresh);
+      end
+
+      // The unit's counts follow the reference a cycle later
+      a_count_a : assert (u_dut.count_d[RefBankA] == ref_count_a_q);
+      a_count_b : assert (u_dut.count_d[RefBankB] == ref_count_b_q);
+    end
+  end
+
+endmodule
