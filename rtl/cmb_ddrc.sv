@@ -107,6 +107,7 @@ module cmb_ddrc
   logic            [     NumSc-1:0][NumPorts-1:0] sc_wr_ready;
   cmb_fetch_req_t  [     NumSc-1:0][NumPorts-1:0] sc_fetch_req;
   cmb_ret_t        [     NumSc-1:0]               sc_ret;
+  logic            [     NumSc-1:0][NumPorts-1:0] cap_arb_capped;
 
   // Command list and status
   logic                                           regs_init_list_start;
@@ -227,6 +228,19 @@ module cmb_ddrc
     end
   end
 
+  // Bandwidth caps over both subchannels
+  cmb_bw_cap #(
+      .NumPorts(NumPorts)
+  ) u_bw_cap (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .cfg             (regs_cfg),
+      .cycle_parity    (cycle_parity_q),
+      .arb_cap_rd_grant(sc_rd_ready),
+      .arb_cap_wr_grant(sc_wr_ready),
+      .cap_arb_capped  (cap_arb_capped)
+  );
+
   // Subchannels
   for (genvar s = 0; s < NumSc; s++) begin : g_sc
     cmb_subchannel #(
@@ -245,6 +259,7 @@ module cmb_ddrc
         .port_arb_wr_req    (sc_wr_req[s]),
         .port_arb_wr_valid  (sc_wr_valid[s]),
         .arb_port_wr_ready  (sc_wr_ready[s]),
+        .cap_arb_capped     (cap_arb_capped[s]),
         .dp_port_fetch_req  (sc_fetch_req[s]),
         .port_dp_fetch_data (port_dp_fetch_data),
         .dp_port_ret        (sc_ret[s]),

@@ -5,6 +5,7 @@ rtl/cmb_ram_rf.sv
 rtl/cmb_addr_map.sv
 rtl/cmb_axi_port.sv
 rtl/cmb_port_arb.sv
+rtl/cmb_bw_cap.sv
 rtl/cmb_txn_queue.sv
 rtl/cmb_sched.sv
 rtl/cmb_bank_timing.sv

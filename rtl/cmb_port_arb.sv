@@ -1,7 +1,8 @@
 // Request arbiter of one subchannel. The read and write FIFO heads of every port
-// and the patrol scrubber take turns in a round-robin that starts after the last
-// winner, and a head is only considered when its queue has room. The winner is
-// popped in the decision cycle and registered toward the queues.
+// and the patrol scrubber compete for one queue insertion per cycle. A head that
+// has waited past the age limit beats every other, then the higher QoS wins, and
+// ties go round-robin from the last winner. Capped ports and heads whose queue
+// is full sit out. The winner is mapped and registered toward the queues.
 module cmb_port_arb
   import cmb_pkg::*;
 #(
@@ -13,10 +14,7 @@ module cmb_port_arb
 ) (
     input logic     clk,
     input logic     rst_n,
-    // Kept for QoS aging and bandwidth caps, which are not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input cmb_cfg_t cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Port FIFO heads for this subchannel
     input  cmb_port_req_t [NumPorts-1:0] port_arb_rd_req,
@@ -25,6 +23,9 @@ module cmb_port_arb
     input  cmb_port_req_t [NumPorts-1:0] port_arb_wr_req,
     input  logic          [NumPorts-1:0] port_arb_wr_valid,
     output logic          [NumPorts-1:0] arb_port_wr_ready,
+
+    // Bandwidth caps, registered
+    input logic [NumPorts-1:0] cap_arb_capped,
 
     // Patrol scrub requests
     input  cmb_port_req_t dp_arb_scrub_req,
@@ -43,7 +44,9 @@ module cmb_port_arb
   // Requesters: port p read at 2p, port p write at 2p+1, scrubber last
   localparam int unsigned NumReq = 2 * NumPorts + 1;
   localparam int unsigned ScrubReq = NumReq - 1;
-  localparam int unsigned ReqW = $clog2(NumReq);
+  localparam int unsigned LevelW = AxiQosW + 1;
+
+  typedef logic [LevelW-1:0] level_t;
 
   logic rd_space;
   logic wr_space;
@@ -51,51 +54,99 @@ module cmb_port_arb
   assign rd_space = (sched_arb_rd_free != '0);
   assign wr_space = (sched_arb_wr_free != '0);
 
-  // Eligible heads
+  // Heads and the ones that may go
   // A partial write brings its merge read along, and a scrub is a partial write,
   // so both need a read entry too.
   cmb_port_req_t [NumReq-1:0] req;
+  logic          [NumReq-1:0] valid;
   logic          [NumReq-1:0] eligible;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       req[2*p] = port_arb_rd_req[p];
       req[2*p+1] = port_arb_wr_req[p];
-      eligible[2*p] = port_arb_rd_valid[p] && rd_space;
-      eligible[2*p+1] = port_arb_wr_valid[p] && wr_space &&
+      valid[2*p] = port_arb_rd_valid[p];
+      valid[2*p+1] = port_arb_wr_valid[p];
+      eligible[2*p] = port_arb_rd_valid[p] && rd_space && !cap_arb_capped[p];
+      eligible[2*p+1] = port_arb_wr_valid[p] && wr_space && !cap_arb_capped[p] &&
           (!port_arb_wr_req[p].partial || rd_space);
     end
     req[ScrubReq]      = dp_arb_scrub_req;
+    valid[ScrubReq]    = dp_arb_scrub_valid;
     eligible[ScrubReq] = dp_arb_scrub_valid && wr_space && rd_space;
   end
 
-  // Round-robin
-  // The requester after the last winner has the highest priority. The vector is
-  // doubled so one priority search covers the wrap.
-  logic [    ReqW-1:0] last_q;
-  logic [  NumReq-1:0] after_last;
-  logic [2*NumReq-1:0] search;
-  logic [  NumReq-1:0] grant;
-  logic [    ReqW-1:0] grant_idx;
-  logic                grant_valid;
+  // Levels
+  // Every aged head shares the top level. The scrubber's own QoS is ignored.
+  logic   [NumReq-1:0] aged_q;
+  level_t [NumReq-1:0] level;
 
   always_comb begin
-    for (int r = 0; r < NumReq; r++) after_last[r] = (ReqW'(r) > last_q);
-    search = {eligible, eligible & after_last};
-
-    grant_valid = |eligible;
-    grant_idx = '0;
-    for (int r = 2 * NumReq - 1; r >= 0; r--) begin
-      if (search[r]) grant_idx = ReqW'(r % NumReq);
+    for (int r = 0; r < NumReq; r++) begin
+      if (aged_q[r]) level[r] = {1'b1, AxiQosW'(0)};
+      else if (r == ScrubReq) level[r] = '0;
+      else level[r] = {1'b0, req[r].qos};
     end
+  end
 
-    grant = '0;
-    if (grant_valid) grant[grant_idx] = 1'b1;
+  // Pick
+  // Head i beats head j on a higher level, or on an equal level when i comes
+  // first in round-robin order. after_last_q marks the heads after the last
+  // winner, which come first, each group in index order.
+  logic [NumReq-1:0] after_last_q;
+  logic [NumReq-1:0] grant;
+  logic              grant_valid;
+
+  always_comb begin
+    grant = eligible;
+    for (int i = 0; i < NumReq; i++) begin
+      for (int j = i + 1; j < NumReq; j++) begin
+        logic i_first;
+        logic i_beats_j;
+        i_first   = after_last_q[i] || !after_last_q[j];
+        i_beats_j = (level[i] > level[j]) || ((level[i] == level[j]) && i_first);
+        if (eligible[j] && !i_beats_j) grant[i] = 1'b0;
+        if (eligible[i] && i_beats_j) grant[j] = 1'b0;
+      end
+    end
+    grant_valid = |eligible;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) last_q <= ReqW'(ScrubReq);
-    else if (grant_valid) last_q <= grant_idx;
+    if (!rst_n) after_last_q <= '0;
+    else if (grant_valid) begin
+      for (int r = 0; r < NumReq; r++) after_last_q[r] <= |(grant & ((NumReq'(1) << r) - 1'b1));
+    end
+  end
+
+  // Waits
+  // The aged flag is registered from the next wait, so it is exact in the cycle
+  // the wait reaches the limit and the pick only reads a flop.
+  logic                        age_on;
+  logic [  AgeW-1:0]           age_limit;
+  logic [NumReq-1:0][AgeW-1:0] wait_q;
+  logic [NumReq-1:0]           wait_next_aged;
+
+  assign age_limit = cfg.arb_age_limit;
+  assign age_on    = (age_limit != '0);
+
+  always_comb begin
+    for (int r = 0; r < NumReq; r++) begin
+      wait_next_aged[r] = ({1'b0, wait_q[r]} + 1'b1 >= {1'b0, age_limit});
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+      aged_q <= '0;
+    end else begin
+      for (int r = 0; r < NumReq; r++) begin
+        if (!valid[r] || grant[r]) wait_q[r] <= '0;
+        else if (wait_q[r] != '1) wait_q[r] <= wait_q[r] + 1'b1;
+        aged_q[r] <= age_on && valid[r] && !grant[r] && wait_next_aged[r];
+      end
+    end
   end
 
   // Pops
@@ -107,18 +158,28 @@ module cmb_port_arb
     arb_dp_scrub_ready = grant[ScrubReq];
   end
 
-  // Address map of the granted request
+  // Winner and its address map
   cmb_port_req_t grant_req;
   cmb_map_addr_t grant_addr;
   cmb_line_req_t grant_line_req;
 
-  assign grant_req = req[grant_idx];
+  always_comb begin
+    grant_req = '0;
+    for (int r = 0; r < NumReq; r++) begin
+      if (grant[r]) grant_req |= req[r];
+    end
+  end
 
   cmb_addr_map u_addr_map (
       .cfg           (cfg),
       .split_map_line(grant_req.line),
       .map_split_addr(grant_addr)
   );
+
+  // The port already routed the line by its subchannel bit and range check
+  logic unused_map;
+
+  assign unused_map = ^{grant_addr.sc, grant_addr.out_of_range};
 
   always_comb begin
     grant_line_req            = '0;

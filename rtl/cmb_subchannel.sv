@@ -21,6 +21,7 @@ module cmb_subchannel
     input  cmb_port_req_t [NumPorts-1:0] port_arb_wr_req,
     input  logic          [NumPorts-1:0] port_arb_wr_valid,
     output logic          [NumPorts-1:0] arb_port_wr_ready,
+    input  logic          [NumPorts-1:0] cap_arb_capped,
 
     // Port write buffers and return banks
     output cmb_fetch_req_t  [NumPorts-1:0] dp_port_fetch_req,
@@ -90,6 +91,7 @@ module cmb_subchannel
       .port_arb_wr_req       (port_arb_wr_req),
       .port_arb_wr_valid     (port_arb_wr_valid),
       .arb_port_wr_ready     (arb_port_wr_ready),
+      .cap_arb_capped        (cap_arb_capped),
       .dp_arb_scrub_req      (dp_arb_scrub_req),
       .dp_arb_scrub_valid    (dp_arb_scrub_valid),
       .arb_dp_scrub_ready    (arb_dp_scrub_ready),

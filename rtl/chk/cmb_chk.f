@@ -5,6 +5,7 @@ rtl/chk/cmb_ecc_dec_chk.sv
 rtl/chk/cmb_ecc_line_dec_chk.sv
 rtl/chk/cmb_init_power_chk.sv
 rtl/chk/cmb_port_arb_chk.sv
+rtl/chk/cmb_bw_cap_chk.sv
 rtl/chk/cmb_refresh_rh_chk.sv
 rtl/chk/cmb_regs_chk.sv
 rtl/chk/cmb_sched_chk.sv

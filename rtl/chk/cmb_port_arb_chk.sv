@@ -10,12 +10,17 @@ module cmb_port_arb_chk
 ) (
     input logic                         clk,
     input logic                         rst_n,
+    // The map fields feed the reference mapper, and the age limit the priority checks
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cmb_cfg_t                     cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input cmb_port_req_t [NumPorts-1:0] port_arb_rd_req,
     input logic          [NumPorts-1:0] port_arb_rd_valid,
     input logic          [NumPorts-1:0] arb_port_rd_ready,
     input cmb_port_req_t [NumPorts-1:0] port_arb_wr_req,
     input logic          [NumPorts-1:0] port_arb_wr_valid,
     input logic          [NumPorts-1:0] arb_port_wr_ready,
+    input logic          [NumPorts-1:0] cap_arb_capped,
     input cmb_port_req_t                dp_arb_scrub_req,
     input logic                         dp_arb_scrub_valid,
     input logic                         arb_dp_scrub_ready,
@@ -26,12 +31,13 @@ module cmb_port_arb_chk
 );
 
   localparam int unsigned NumReq = 2 * NumPorts + 1;
+  localparam int unsigned ScrubReq = NumReq - 1;
 
-  logic          [NumReq-1:0] ready_all;
-  logic          [NumReq-1:0] valid_all;
-  logic          [NumReq-1:0] eligible;
-  cmb_port_req_t              granted_req;
-  cmb_port_req_t              inserted_fields;
+  logic          [NumReq-1:0]              ready_all;
+  logic          [NumReq-1:0]              valid_all;
+  logic          [NumReq-1:0]              eligible;
+  logic          [NumReq-1:0][AxiQosW-1:0] qos_all;
+  cmb_port_req_t                           granted_req;
 
   always_comb begin
     granted_req = '0;
@@ -40,15 +46,18 @@ module cmb_port_arb_chk
       ready_all[2*p+1] = arb_port_wr_ready[p];
       valid_all[2*p] = port_arb_rd_valid[p];
       valid_all[2*p+1] = port_arb_wr_valid[p];
-      eligible[2*p] = port_arb_rd_valid[p] && (sched_arb_rd_free != '0);
-      eligible[2*p+1]  = port_arb_wr_valid[p] && (sched_arb_wr_free != '0) &&
-          (!port_arb_wr_req[p].partial || (sched_arb_rd_free != '0));
+      qos_all[2*p] = port_arb_rd_req[p].qos;
+      qos_all[2*p+1] = port_arb_wr_req[p].qos;
+      eligible[2*p] = port_arb_rd_valid[p] && (sched_arb_rd_free != '0) && !cap_arb_capped[p];
+      eligible[2*p+1] = port_arb_wr_valid[p] && (sched_arb_wr_free != '0) &&
+          !cap_arb_capped[p] && (!port_arb_wr_req[p].partial || (sched_arb_rd_free != '0));
       if (arb_port_rd_ready[p]) granted_req = port_arb_rd_req[p];
       if (arb_port_wr_ready[p]) granted_req = port_arb_wr_req[p];
     end
-    ready_all[NumReq-1] = arb_dp_scrub_ready;
-    valid_all[NumReq-1] = dp_arb_scrub_valid;
-    eligible[NumReq-1]  = dp_arb_scrub_valid && (sched_arb_rd_free != '0) &&
+    ready_all[ScrubReq] = arb_dp_scrub_ready;
+    valid_all[ScrubReq] = dp_arb_scrub_valid;
+    qos_all[ScrubReq] = '0;
+    eligible[ScrubReq]  = dp_arb_scrub_valid && (sched_arb_rd_free != '0) &&
         (sched_arb_wr_free != '0);
     if (arb_dp_scrub_ready) granted_req = dp_arb_scrub_req;
   end
@@ -65,12 +74,38 @@ module cmb_port_arb_chk
       (sched_arb_rd_free <= (QueueIdxW + 1)'(QueueDepth)) &&
       (sched_arb_wr_free <= (QueueIdxW + 1)'(QueueDepth)));
 
-  // The grant is what reaches the queue a cycle later
+  // The grant is what reaches the queue a cycle later, with the mapped address
+  cmb_map_addr_t granted_addr;
+  logic [BgW-1:0] granted_bg_q;
+  logic [BaW-1:0] granted_ba_q;
+  logic [RowW-1:0] granted_row_q;
+  logic [ColLineW-1:0] granted_col_q;
+  logic unused_addr;
+  cmb_port_req_t granted_req_q;
+  cmb_port_req_t inserted_fields;
+
+  cmb_addr_map u_reference_map (
+      .cfg           (cfg),
+      .split_map_line(granted_req.line),
+      .map_split_addr(granted_addr)
+  );
+
+  always_ff @(posedge clk) begin
+    granted_bg_q  <= granted_addr.bg;
+    granted_ba_q  <= granted_addr.ba;
+    granted_row_q <= granted_addr.row;
+    granted_col_q <= granted_addr.col;
+    granted_req_q <= granted_req;
+  end
+
+  // The port routed the line by these already
+  assign unused_addr = ^{granted_addr.sc, granted_addr.out_of_range};
+
   a_insert_valid :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (arb_sched_ins_valid_s2 == $past(
       ready_all != '0
   )));
-  // Everything but the address, which the mapper rewrites
+
   always_comb begin
     inserted_fields            = '0;
     inserted_fields.port       = arb_sched_ins_req_s2.port;
@@ -81,34 +116,84 @@ module cmb_port_arb_chk
     inserted_fields.strobe_idx = arb_sched_ins_req_s2.strobe_idx;
     inserted_fields.rslot      = arb_sched_ins_req_s2.rslot;
     inserted_fields.qos        = arb_sched_ins_req_s2.qos;
+    inserted_fields.line       = granted_req_q.line;
   end
 
   a_insert_req :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ready_all != '0) |=> (inserted_fields == $past(
-      {granted_req[$bits(cmb_port_req_t)-1:LineAddrW], LineAddrW'(0)}
-  )));
+      (ready_all != '0) |=> (inserted_fields == granted_req_q) &&
+      (arb_sched_ins_req_s2.bg == granted_bg_q) && (arb_sched_ins_req_s2.ba == granted_ba_q) &&
+      (arb_sched_ins_req_s2.row == granted_row_q) && (arb_sched_ins_req_s2.col == granted_col_q));
 
-  // Round-robin bound: a head that stays eligible wins within one turn
+  // Reference waits and aged flags
+  logic [NumReq-1:0][AgeW:0] wait_q;
+  logic [NumReq-1:0]         aged;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wait_q <= '0;
+    else begin
+      for (int r = 0; r < NumReq; r++) begin
+        if (!valid_all[r] || ready_all[r]) wait_q[r] <= '0;
+        else if (!wait_q[r][AgeW]) wait_q[r] <= wait_q[r] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NumReq; r++) begin
+      aged[r] = (cfg.arb_age_limit != '0) && (wait_q[r] >= {1'b0, cfg.arb_age_limit});
+    end
+  end
+
+  // Priority: aged first, then QoS, among the heads that may go. The age limit
+  // must be stable for the wait flags to agree, so the check skips a change.
+  logic [AgeW-1:0] age_limit_q;
+
+  always_ff @(posedge clk) age_limit_q <= cfg.arb_age_limit;
+
+  for (genvar r = 0; r < NumReq; r++) begin : g_req
+    a_ready_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) ready_all[r] |-> valid_all[r]);
+
+    for (genvar j = 0; j < NumReq; j++) begin : g_other
+      if (j != r) begin : g_pair
+        a_aged_first :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (ready_all[r] && eligible[j] && aged[j] && age_limit_q == cfg.arb_age_limit) |->
+            aged[r]);
+        a_qos_order :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (ready_all[r] && eligible[j] && !aged[r] && !aged[j] &&
+             age_limit_q == cfg.arb_age_limit) |-> (qos_all[j] <= qos_all[r]));
+      end
+    end
+  end
+
+  // An aged head that stays eligible wins within one round-robin turn
   logic [NumReq-1:0][$clog2(NumReq+1)-1:0] passed_over_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) passed_over_q <= '0;
     else begin
       for (int r = 0; r < NumReq; r++) begin
-        if (eligible[r] && !ready_all[r]) passed_over_q[r] <= passed_over_q[r] + 1'b1;
+        if (eligible[r] && aged[r] && !ready_all[r]) passed_over_q[r] <= passed_over_q[r] + 1'b1;
         else passed_over_q[r] <= '0;
       end
     end
   end
 
-  for (genvar r = 0; r < NumReq; r++) begin : g_req
-    a_ready_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) ready_all[r] |-> valid_all[r]);
-    a_round_robin :
+  for (genvar r = 0; r < NumReq; r++) begin : g_bound
+    a_aged_bound :
     assert property (@(posedge clk) disable iff (!rst_n) passed_over_q[r] < ($clog2(
         NumReq + 1
     ))'(NumReq));
+  end
+
+  // Capped ports are never granted
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    a_capped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cap_arb_capped[p] |-> !arb_port_rd_ready[p] && !arb_port_wr_ready[p]);
   end
 
 endmodule
@@ -120,12 +205,14 @@ bind cmb_port_arb cmb_port_arb_chk #(
 ) u_port_arb_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
+    .cfg                   (cfg),
     .port_arb_rd_req       (port_arb_rd_req),
     .port_arb_rd_valid     (port_arb_rd_valid),
     .arb_port_rd_ready     (arb_port_rd_ready),
     .port_arb_wr_req       (port_arb_wr_req),
     .port_arb_wr_valid     (port_arb_wr_valid),
     .arb_port_wr_ready     (arb_port_wr_ready),
+    .cap_arb_capped        (cap_arb_capped),
     .dp_arb_scrub_req      (dp_arb_scrub_req),
     .dp_arb_scrub_valid    (dp_arb_scrub_valid),
     .arb_dp_scrub_ready    (arb_dp_scrub_ready),
