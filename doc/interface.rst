@@ -482,7 +482,8 @@ bank i of every bank group. Self-refresh leaves the counts as they are.
 
 A bank whose count is at or above ``ROW_HAMMER0.RFM_THRESH`` requests refresh
 management. With ``ROW_HAMMER0.RFM_SB`` set the controller sends RFMSB to the
-lowest bank index that has such a bank, and otherwise RFMAB. The RFM is served
+lowest bank index that has such a bank and is not held back (see below), and
+otherwise RFMAB. The RFM is served
 like an urgent refresh: no new ACT and no further row hit to the covered banks,
 which are closed before it goes out.
 
@@ -491,7 +492,10 @@ so no count ever exceeds ``BLOCK_THRESH``. Requests to a blocked bank wait in
 their queue until a REF or RFM brings its count below the threshold. A
 threshold of zero turns its function off. ``BLOCK_THRESH`` should be above
 ``RFM_THRESH``, so that the RFM unblocks the bank, and a ``REF_DEC`` or
-``RFM_DEC`` of zero means the command does not lower the count.
+``RFM_DEC`` of zero means the command does not lower the count. The
+row-hammer fields may be changed only while traffic is disabled. Counts
+gathered before a threshold is turned on are kept, so a bank already at or
+above a new ``BLOCK_THRESH`` stays blocked until refreshes bring it down.
 
 When a refresh is owed (debt above zero) and a bank that the next refresh
 covers has reached ``RFM_THRESH``, the refresh goes first and is urgent at

@@ -100,11 +100,14 @@ reference timing set (`make test-top`, tests `perf_*`):
 
 Features not built yet. Their registers are not in the register map yet.
 
-- The scheduler selects in order. First-ready oldest-first selection, QoS,
-  aging and per-port bandwidth caps in the arbiter are not built.
-- Same-bank refresh (with debt kept in whole rounds of four REFsb), row-hammer
-  activation counters, RFM and activate blocking are not built. Refresh is
-  all-bank only.
+- The scheduler selects in order. First-ready oldest-first selection is not
+  built.
+- The arbiter's QoS, aging and bandwidth caps and the refresh manager's
+  same-bank rounds, activation counters, RFM requests and activate blocking are
+  built, but their register fields are not in the register map yet, so they
+  run with aging, caps and row hammer off and all-bank refresh. The scheduler
+  of this release sends only REFab and does not act on RFM requests or
+  activate blocks.
 - Patrol scrub is not built. Its arbiter input and data path hooks are tied off.
 - Power-down and self-refresh entry by idle timers or register command are not
   built. SRE, SRX, PDE and PDX can be sent by the command list only.
