@@ -66,6 +66,8 @@ module cmb_dimm_model #(
   longint t_cwl = 42;
   longint t_xs = 814;
   longint t_xp = 20;
+  longint t_rfm_ab = -1;
+  longint t_rfm_sb = -1;
 
   // PHY delays, refresh and row hammer (controller cycles)
   int unsigned rd_lat = 8;
@@ -73,7 +75,10 @@ module cmb_dimm_model #(
   int unsigned ref_interval = 1300;
   int unsigned ref_postpone = 2;
   bit ref_check = 1'b0;
+  bit ref_same_bank = 1'b0;
   int unsigned rh_block = 0;
+  int unsigned rh_ref_dec = 1 << RhCountW;
+  int unsigned rh_rfm_dec = 1 << RhCountW;
   bit check_on = 1'b1;
   int unsigned occ[NumCmdCodes];
 
@@ -85,23 +90,33 @@ module cmb_dimm_model #(
   longint bank_wr[NumBanks];
   longint bank_pre[NumBanks];
   string bank_pre_cmd[NumBanks];
-  longint bank_refsb[NumBanks];
   longint group_act[NumBg];
   longint group_rd[NumBg];
   longint group_wr[NumBg];
   longint last_rd = Never;
-  longint last_refab = Never;
   longint last_srx = Never;
   longint last_pdx = Never;
   longint faw_window[$];
   power_e power = Awake;
 
-  // Refresh debt and activation counts
+  // Refresh or RFM in progress per bank
+  longint bank_ref_tck[NumBanks];
+  longint bank_ref_len[NumBanks];
+  string bank_ref_rule[NumBanks];
+  string bank_ref_cmd[NumBanks];
+
+  // Refresh debt, in whole rounds in same-bank mode
   longint ref_count_cycles = 0;
   int ref_debt = 0;
   int unsigned ref_debt_max = 0;
   int unsigned refabs = 0;
+  int unsigned refsb_rounds = 0;
+  bit round_done[4];
+
+  // Rolling activation counts, and the highest each reached
   int unsigned bank_acts[NumBanks];
+  int unsigned bank_acts_max[NumBanks];
+  int unsigned bank_acts_total[NumBanks];
 
   // Storage and data in flight
   word_t mem[int unsigned];
@@ -134,9 +149,15 @@ module cmb_dimm_model #(
       bank_wr[b] = Never;
       bank_pre[b] = Never;
       bank_pre_cmd[b] = "PRE";
-      bank_refsb[b] = Never;
+      bank_ref_tck[b] = Never;
+      bank_ref_len[b] = 0;
+      bank_ref_rule[b] = "tRFC_AB";
+      bank_ref_cmd[b] = "REFAB";
       bank_acts[b] = 0;
+      bank_acts_max[b] = 0;
+      bank_acts_total[b] = 0;
     end
+    for (int i = 0; i < 4; i++) round_done[i] = 1'b0;
     for (int g = 0; g < NumBg; g++) begin
       group_act[g] = Never;
       group_rd[g] = Never;
@@ -190,6 +211,8 @@ module cmb_dimm_model #(
       "tCWL": t_cwl = tck_t'(value);
       "tXS": t_xs = tck_t'(value);
       "tXP": t_xp = tck_t'(value);
+      "tRFM_AB": t_rfm_ab = tck_t'(value);
+      "tRFM_SB": t_rfm_sb = tck_t'(value);
       "RD_LAT": begin
         if (value < 1) $fatal(1, "dimm sc%0d: RD_LAT must be at least 1", ScIndex);
         rd_lat = value;
@@ -201,14 +224,18 @@ module cmb_dimm_model #(
       "REFI": ref_interval = value;
       "POSTPONE": ref_postpone = value;
       "REF_CHECK": begin
-        // Counting restarts on every enable, so the testbench can align it with the controller
+        // Counting and its maximum restart on every enable, so the testbench can align them with the controller
         if (value != 0 && !ref_check) begin
           ref_count_cycles = 0;
           ref_debt = 0;
+          ref_debt_max = 0;
         end
         ref_check = (value != 0);
       end
+      "REF_SAME_BANK": ref_same_bank = (value != 0);
       "RH_BLOCK": rh_block = value;
+      "RH_REF_DEC": rh_ref_dec = value;
+      "RH_RFM_DEC": rh_rfm_dec = value;
       "CHECK": check_on = (value != 0);
       default: $fatal(1, "dimm sc%0d: unknown parameter %s", ScIndex, name);
     endcase
@@ -295,6 +322,30 @@ module cmb_dimm_model #(
 
   function int unsigned act_count(int unsigned bank);
     return bank < NumBanks ? bank_acts[bank] : 0;
+  endfunction
+
+  function int unsigned max_act_count(int unsigned bank);
+    return bank < NumBanks ? bank_acts_max[bank] : 0;
+  endfunction
+
+  function int unsigned total_acts(int unsigned bank);
+    return bank < NumBanks ? bank_acts_total[bank] : 0;
+  endfunction
+
+  function int refresh_debt();
+    return ref_debt;
+  endfunction
+
+  function int unsigned refsb_round_count();
+    return refsb_rounds;
+  endfunction
+
+  function bit round_partly_done();
+    return round_done[0] || round_done[1] || round_done[2] || round_done[3];
+  endfunction
+
+  function bit asleep();
+    return power != Awake;
   endfunction
 
   function int unsigned command_count(int unsigned code);
@@ -403,13 +454,120 @@ module cmb_dimm_model #(
     if (latest >= 0) need("tRP", bank_pre_cmd[latest], bank_pre[latest], what, tck, t_rp);
   endfunction
 
-  // A refresh or RFM clears the counts instead of subtracting the programmed amount. The model
-  // therefore never counts more than the controller does and flags only a real overrun.
+  // Refresh-type commands keep their banks busy. A command to a busy bank is checked against
+  // the refresh that ends last, so one late command is one violation.
+  function void refresh_busy(bit bank_mask[NumBanks], longint tck, string what);
+    int latest;
+    latest = -1;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (!bank_mask[b] || bank_ref_tck[b] == Never) continue;
+      if (latest < 0 || bank_ref_tck[b] + bank_ref_len[b] > bank_ref_tck[latest] + bank_ref_len[latest])
+        latest = b;
+    end
+    if (latest >= 0)
+      need(bank_ref_rule[latest], bank_ref_cmd[latest], bank_ref_tck[latest], what, tck,
+           bank_ref_len[latest]);
+  endfunction
+
+  function void bank_busy(int unsigned bank, longint tck, string what);
+    bit mask[NumBanks];
+    for (int b = 0; b < NumBanks; b++) mask[b] = (b == int'(bank));
+    refresh_busy(mask, tck, what);
+  endfunction
+
+  function void start_refresh(bit bank_mask[NumBanks], longint tck, cmb_cmd_e code, string what);
+    longint length;
+    string rule;
+    case (code)
+      CMD_REFAB: begin
+        length = t_rfc_ab;
+        rule = "tRFC_AB";
+      end
+      CMD_REFSB: begin
+        length = t_rfc_sb;
+        rule = "tRFC_SB";
+      end
+      CMD_RFMAB: begin
+        length = t_rfm_ab < 0 ? t_rfc_ab : t_rfm_ab;
+        rule = "tRFM_AB";
+      end
+      default: begin
+        length = t_rfm_sb < 0 ? t_rfc_sb : t_rfm_sb;
+        rule = "tRFM_SB";
+      end
+    endcase
+    for (int b = 0; b < NumBanks; b++) begin
+      if (!bank_mask[b]) continue;
+      bank_ref_tck[b] = tck;
+      bank_ref_len[b] = length;
+      bank_ref_rule[b] = rule;
+      bank_ref_cmd[b] = what;
+    end
+  endfunction
+
+  // Rolling activation count: a refresh or RFM covering the bank subtracts its programmed
+  // decrement, floored at zero. The count must never pass the blocking threshold.
   function void count_act(int unsigned bank, string what);
     bank_acts[bank]++;
+    bank_acts_total[bank]++;
+    if (bank_acts[bank] > bank_acts_max[bank]) bank_acts_max[bank] = bank_acts[bank];
     if (rh_block != 0 && bank_acts[bank] > rh_block)
       violate("RH_BLOCK", $sformatf("%s is activation %0d of %s, blocking threshold %0d", what,
                                     bank_acts[bank], bank_name(bank), rh_block));
+  endfunction
+
+  function void uncount(bit bank_mask[NumBanks], int unsigned amount);
+    for (int b = 0; b < NumBanks; b++)
+      if (bank_mask[b]) bank_acts[b] = (bank_acts[b] > amount) ? bank_acts[b] - amount : 0;
+  endfunction
+
+  // Same-bank rounds: an index gets its second REFsb only after all four had one
+  function void refsb_round(int unsigned index, longint tck);
+    if (!ref_same_bank)
+      violate("REFSB_MODE", $sformatf("REFSB ba%0d at tCK %0d in all-bank refresh mode", index, tck));
+    if (round_done[index])
+      violate("REFSB_ORDER", $sformatf(
+              "REFSB ba%0d at tCK %0d is its second before the round finished (done %b%b%b%b)",
+              index, tck, round_done[3], round_done[2], round_done[1], round_done[0]));
+    round_done[index] = 1'b1;
+    if (round_done[0] && round_done[1] && round_done[2] && round_done[3]) begin
+      for (int i = 0; i < 4; i++) round_done[i] = 1'b0;
+      refsb_rounds++;
+      if (ref_check) ref_debt--;
+    end
+  endfunction
+
+  // In same-bank mode a REFab counts as one whole round and must not split one
+  function void refab_round(longint tck);
+    if (ref_same_bank && round_partly_done()) begin
+      violate("REF_ROUND", $sformatf("REFAB at tCK %0d inside a same-bank round (done %b%b%b%b)",
+                                     tck, round_done[3], round_done[2], round_done[1],
+                                     round_done[0]));
+      for (int i = 0; i < 4; i++) round_done[i] = 1'b0;
+    end
+    if (ref_check) ref_debt--;
+  endfunction
+
+  // Self-refresh entry: every bank idle, no refresh running, no round split, debt below its limit
+  function void enter_self_refresh(longint tck);
+    bit mask[NumBanks];
+    int latest;
+    latest = -1;
+    for (int b = 0; b < NumBanks; b++) begin
+      mask[b] = 1'b1;
+      if (bank_open[b] || bank_pre[b] > tck)
+        violate("SRE_OPEN", $sformatf("SRE at tCK %0d with %s open", tck, bank_name(b)));
+      else if (bank_pre[b] != Never && (latest < 0 || bank_pre[b] > bank_pre[latest])) latest = b;
+    end
+    if (latest >= 0) need("tRP", bank_pre_cmd[latest], bank_pre[latest], "SRE", tck, t_rp);
+    refresh_busy(mask, tck, "SRE");
+    if (ref_same_bank && round_partly_done())
+      violate("SRE_ROUND", $sformatf("SRE at tCK %0d inside a same-bank round (done %b%b%b%b)",
+                                     tck, round_done[3], round_done[2], round_done[1],
+                                     round_done[0]));
+    if (ref_check && ref_debt >= int'(ref_postpone))
+      violate("SRE_DEBT", $sformatf("SRE at tCK %0d with %0d refreshes owed, limit %0d", tck,
+                                    ref_debt, ref_postpone));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -433,8 +591,7 @@ module cmb_dimm_model #(
     other = latest_other_group(group_act, group);
     need("tRRD_S", $sformatf("ACT bg%0d", other), group_act[other], what, tck, t_rrd_s);
     if (faw_window.size() == 4) need("tFAW", "fourth previous ACT", faw_window[0], what, tck, t_faw);
-    need("tRFC_AB", "REFAB", last_refab, what, tck, t_rfc_ab);
-    need("tRFC_SB", {"REFSB ", bank_name(bank)}, bank_refsb[bank], what, tck, t_rfc_sb);
+    bank_busy(bank, tck, what);
 
     bank_open[bank] = 1'b1;
     bank_row[bank] = slot.addr;
@@ -557,39 +714,43 @@ module cmb_dimm_model #(
       CMD_ACT: do_act(slot, tck);
       CMD_RD, CMD_WR: do_cas(slot, tck);
       CMD_PRE: begin
+        bank_busy(32'({slot.bg, slot.ba}), tck, $sformatf("PRE %s", bank_name(32'({slot.bg, slot.ba}))));
         if (bank_open[{slot.bg, slot.ba}]) close_bank(32'({slot.bg, slot.ba}), tck, "PRE");
       end
       CMD_PREA: begin
+        for (int b = 0; b < NumBanks; b++) mask[b] = 1'b1;
+        refresh_busy(mask, tck, what);
         for (int b = 0; b < NumBanks; b++) if (bank_open[b]) close_bank(b, tck, "PREA");
       end
       CMD_PRESB: begin
+        for (int b = 0; b < NumBanks; b++) mask[b] = (b % 4 == int'(slot.ba));
+        refresh_busy(mask, tck, what);
         for (int g = 0; g < NumBg; g++)
           if (bank_open[g*4+int'(slot.ba)]) close_bank(g * 4 + int'(slot.ba), tck, "PRESB");
       end
-      CMD_REFAB, CMD_RFMAB: begin
-        for (int b = 0; b < NumBanks; b++) mask[b] = 1'b1;
+      CMD_REFAB, CMD_RFMAB, CMD_REFSB, CMD_RFMSB: begin
+        bit same_bank;
+        same_bank = (code == CMD_REFSB || code == CMD_RFMSB);
+        if (same_bank) what = $sformatf("%s ba%0d", what, slot.ba);
+        for (int b = 0; b < NumBanks; b++) mask[b] = !same_bank || (b % 4 == int'(slot.ba));
         refresh_banks_ready(mask, tck, what);
-        if (code == CMD_REFAB) begin
-          need("tRFC_AB", "REFAB", last_refab, what, tck, t_rfc_ab);
-          last_refab = tck;
-          refabs++;
-          if (ref_check) ref_debt--;
-        end
-        for (int b = 0; b < NumBanks; b++) bank_acts[b] = 0;
-      end
-      CMD_REFSB, CMD_RFMSB: begin
-        for (int b = 0; b < NumBanks; b++) mask[b] = (b % 4 == int'(slot.ba));
-        refresh_banks_ready(mask, tck, what);
-        for (int b = 0; b < NumBanks; b++) begin
-          if (!mask[b]) continue;
-          if (code == CMD_REFSB) bank_refsb[b] = tck;
-          bank_acts[b] = 0;
-        end
+        refresh_busy(mask, tck, what);
+        start_refresh(mask, tck, code, what);
+        case (code)
+          CMD_REFAB: begin
+            refabs++;
+            refab_round(tck);
+            uncount(mask, rh_ref_dec);
+          end
+          CMD_REFSB: begin
+            refsb_round(32'(slot.ba), tck);
+            uncount(mask, rh_ref_dec);
+          end
+          default: uncount(mask, rh_rfm_dec);
+        endcase
       end
       CMD_SRE: begin
-        for (int b = 0; b < NumBanks; b++)
-          if (bank_open[b] || bank_pre[b] > tck)
-            violate("SRE_OPEN", $sformatf("SRE at tCK %0d with %s open", tck, bank_name(b)));
+        enter_self_refresh(tck);
         power = SelfRefresh;
       end
       CMD_PDE: power = PowerDown;
@@ -716,8 +877,10 @@ module cmb_dimm_model #(
       do_command(slot, k);
     end
 
-    // Debt grows one per interval and is frozen in self-refresh
-    if (ref_check && power != SelfRefresh && ref_interval != 0) begin
+    // Debt grows one per interval, and is frozen from SRE until tXS after SRX, when the
+    // controller's interval counter restarts. Power-down does not freeze it.
+    if (ref_check && power != SelfRefresh && ref_interval != 0
+        && (last_srx == Never || cycle * tck_t'(SlotsPerCycle) >= last_srx + t_xs)) begin
       ref_count_cycles++;
       if (ref_count_cycles >= tck_t'(ref_interval)) begin
         ref_count_cycles = 0;

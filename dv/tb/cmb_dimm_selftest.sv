@@ -132,6 +132,10 @@ module cmb_dimm_selftest;
     put(tck, code, 0, 0, 0);
   endfunction
 
+  function automatic void refsb(longint tck, int ba);
+    put(tck, CMD_REFSB, 0, ba, 0);
+  endfunction
+
   function automatic void rd(longint tck, int bg, int ba, int col, bit ap = 1'b0,
                              word_t server_word = '0, word_t edge_word = '0);
     put(tck, CMD_RD, bg, ba, col << 4, ap);
@@ -244,6 +248,7 @@ module cmb_dimm_selftest;
   // ---------------------------------------------------------------------------
 
   word_t word_a, word_b, word_c, word_d, server_word, edge_word, peeked;
+  int unsigned acts_before;
 
   initial begin
     set_both("tRCD", 20);
@@ -670,7 +675,7 @@ module cmb_dimm_selftest;
 
     begin_case("self-refresh freezes the debt");
     set_both("REFI", 60);
-    set_both("POSTPONE", 0);
+    set_both("POSTPONE", 1);
     set_both("REF_CHECK", 1);
     cmd(5 * 8, CMD_SRE);
     cmd(185 * 8, CMD_SRX);
@@ -691,6 +696,288 @@ module cmb_dimm_selftest;
     end_case(1, "RH_BLOCK");
     expect_true(server_dimm.act_count(11) == 1, "act_count after REFAB");
     set_both("RH_BLOCK", 0);
+
+    // Same-bank refresh: banks of one index in every group, rounds of four indices
+    set_both("REF_SAME_BANK", 1);
+    begin_case("REFSB round with ACTs to other banks");
+    refsb(0, 0);
+    refsb(8, 1);
+    refsb(16, 2);
+    refsb(24, 3);
+    act(60, 0, 0, 80);
+    act(69, 1, 1, 80);
+    act(78, 2, 2, 80);
+    end_case(0, "");
+    expect_true(server_dimm.refsb_round_count() == 1 && edge_dimm.refsb_round_count() == 1,
+                "one whole round counted");
+
+    begin_case("REFSB twice to one index in a round");
+    refsb(0, 0);
+    refsb(8, 1);
+    refsb(80, 0);
+    refsb(88, 2);
+    refsb(96, 3);
+    end_case(1, "REFSB_ORDER");
+    expect_true(!server_dimm.round_partly_done() && !edge_dimm.round_partly_done(),
+                "round closed after all four indices");
+
+    begin_case("REFSB with a covered bank open");
+    act(0, 5, 2, 81);
+    act(9, 6, 1, 81);
+    refsb(50, 2);
+    pre(52, 6, 1);
+    refsb(70, 1);
+    refsb(78, 0);
+    refsb(86, 3);
+    end_case(1, "REF_OPEN");
+
+    begin_case("REFSB one tCK inside tRP");
+    act(0, 4, 3, 82);
+    pre(40, 4, 3);
+    refsb(57, 3);
+    refsb(65, 0);
+    refsb(73, 1);
+    refsb(81, 2);
+    end_case(1, "tRP");
+
+    begin_case("REFSB at exact tRP");
+    act(0, 4, 3, 82);
+    pre(40, 4, 3);
+    refsb(58, 3);
+    refsb(66, 0);
+    refsb(74, 1);
+    refsb(82, 2);
+    end_case(0, "");
+
+    begin_case("ACT one tCK inside tRFC_SB");
+    refsb(0, 1);
+    refsb(8, 0);
+    refsb(16, 2);
+    refsb(24, 3);
+    act(59, 3, 1, 83);
+    end_case(1, "tRFC_SB");
+
+    begin_case("ACTs to other indices inside tRFC_SB, and one at exact tRFC_SB");
+    refsb(0, 0);
+    refsb(8, 1);
+    refsb(16, 3);
+    refsb(80, 2);
+    act(88, 0, 0, 84);
+    act(97, 1, 1, 84);
+    act(106, 2, 3, 84);
+    act(140, 7, 2, 84);
+    end_case(0, "");
+
+    begin_case("PRE to a bank inside tRFC_SB");
+    refsb(0, 2);
+    refsb(8, 0);
+    refsb(16, 1);
+    refsb(24, 3);
+    pre(40, 3, 2);
+    end_case(1, "tRFC_SB");
+
+    begin_case("REFSB to a busy index and REFAB inside tRFC_SB");
+    refsb(0, 0);
+    refsb(8, 1);
+    refsb(16, 2);
+    refsb(24, 3);
+    refsb(59, 0);
+    refsb(70, 1);
+    refsb(78, 2);
+    refsb(86, 3);
+    cmd(145, CMD_REFAB);
+    end_case(2, "tRFC_SB tRFC_SB");
+
+    begin_case("REFAB splits a same-bank round");
+    refsb(0, 0);
+    refsb(8, 1);
+    cmd(100, CMD_REFAB);
+    end_case(1, "REF_ROUND");
+    expect_true(!server_dimm.round_partly_done(), "REFAB closed the split round");
+
+    begin_case("self-refresh entry inside a same-bank round");
+    refsb(0, 0);
+    cmd(70, CMD_SRE);
+    cmd(100, CMD_SRX);
+    refsb(210, 1);
+    refsb(218, 2);
+    refsb(226, 3);
+    end_case(1, "SRE_ROUND");
+
+    set_both("REF_SAME_BANK", 0);
+    begin_case("REFSB in all-bank mode");
+    refsb(0, 0);
+    refsb(8, 1);
+    refsb(16, 2);
+    refsb(24, 3);
+    end_case(4, "REFSB_MODE REFSB_MODE REFSB_MODE REFSB_MODE");
+
+    // Refresh management
+    set_both("tRFM_AB", 120);
+    set_both("tRFM_SB", 70);
+    begin_case("RFMAB with a bank open, ACT one tCK inside tRFM_AB");
+    act(0, 2, 2, 85);
+    cmd(50, CMD_RFMAB);
+    act(169, 2, 2, 85);
+    end_case(2, "REF_OPEN tRFM_AB");
+
+    begin_case("RFMSB one tCK inside tRP, ACT one tCK inside tRFM_SB");
+    act(0, 3, 3, 86);
+    pre(40, 3, 3);
+    put(57, CMD_RFMSB, 0, 3, 0);
+    act(126, 4, 3, 86);
+    act(137, 5, 2, 86);
+    end_case(2, "tRP tRFM_SB");
+
+    begin_case("REFAB and ACT at exact tRFM_AB and tRFC_AB, RFMSB outside rounds");
+    cmd(0, CMD_RFMAB);
+    cmd(120, CMD_REFAB);
+    put(220, CMD_RFMSB, 0, 1, 0);
+    act(290, 4, 1, 87);
+    end_case(0, "");
+
+    // Rolling activation count: threshold 5, REF takes 2 off, RFM 3
+    set_both("RH_BLOCK", 5);
+    set_both("RH_REF_DEC", 2);
+    set_both("RH_RFM_DEC", 3);
+    acts_before = server_dimm.total_acts(5);
+    begin_case("rolling count through REFAB and RFMSB past the blocking threshold");
+    for (int i = 0; i < 5; i++) begin
+      act(62 * i, 1, 1, 88);
+      pre(62 * i + 40, 1, 1);
+    end
+    cmd(310, CMD_REFAB);
+    act(410, 1, 1, 88);
+    pre(450, 1, 1);
+    act(472, 1, 1, 88);
+    pre(512, 1, 1);
+    put(530, CMD_RFMSB, 0, 1, 0);
+    for (int i = 0; i < 4; i++) begin
+      act(600 + 62 * i, 1, 1, 88);
+      pre(640 + 62 * i, 1, 1);
+    end
+    end_case(1, "RH_BLOCK");
+    expect_true(server_dimm.act_count(5) == 6 && edge_dimm.act_count(5) == 6 &&
+                server_dimm.max_act_count(5) >= 6 && server_dimm.total_acts(5) == acts_before + 11,
+                "rolling count 5 - 2 + 2 - 3 + 4");
+
+    begin_case("rolling count floored at zero");
+    cmd(0, CMD_RFMAB);
+    cmd(120, CMD_RFMAB);
+    cmd(240, CMD_RFMAB);
+    act(360, 1, 1, 89);
+    end_case(0, "");
+    expect_true(server_dimm.act_count(5) == 1 && edge_dimm.act_count(5) == 1,
+                "rolling count floored at zero");
+
+    set_both("REF_SAME_BANK", 1);
+    begin_case("REFSB decrements only its own index");
+    act(0, 1, 1, 90);
+    act(9, 2, 0, 90);
+    pre(40, 1, 1);
+    pre(49, 2, 0);
+    act(62, 1, 1, 90);
+    pre(102, 1, 1);
+    refsb(130, 0);
+    refsb(138, 2);
+    refsb(146, 3);
+    end_case(0, "");
+    expect_true(server_dimm.act_count(5) == 3 && server_dimm.act_count(8) == 0,
+                "other indices leave the count");
+    begin_case("REFSB of the bank's own index");
+    refsb(0, 1);
+    end_case(0, "");
+    expect_true(server_dimm.act_count(5) == 1 && edge_dimm.act_count(5) == 1,
+                "own index takes its decrement");
+    set_both("REF_SAME_BANK", 0);
+
+    // A DRAM reset keeps counts and history, like a controller reset the DIMM does not see
+    begin_case("activation count kept through a DRAM reset");
+    act(0, 1, 1, 91);
+    for (longint c = 10; c < 14; c++) reset_plan[base+c] = 1'b1;
+    pre(160, 1, 1);
+    end_case(0, "");
+    expect_true(server_dimm.act_count(5) == 2 && edge_dimm.act_count(5) == 2,
+                "count kept through a DRAM reset");
+    set_both("RH_BLOCK", 0);
+    set_both("RH_REF_DEC", 1 << RhCountW);
+    set_both("RH_RFM_DEC", 1 << RhCountW);
+
+    // Self-refresh and power-down entry and debt, 40 cycles per interval
+    begin_case("SRE one tCK inside tRP");
+    act(0, 7, 0, 92);
+    pre(40, 7, 0);
+    cmd(57, CMD_SRE);
+    cmd(80, CMD_SRX);
+    end_case(1, "tRP");
+
+    begin_case("SRE one tCK inside tRFC_AB");
+    cmd(0, CMD_REFAB);
+    cmd(99, CMD_SRE);
+    cmd(120, CMD_SRX);
+    end_case(1, "tRFC_AB");
+
+    begin_case("SRE in power-down and PDE twice");
+    cmd(0, CMD_PDE);
+    cmd(8, CMD_SRE);
+    cmd(16, CMD_PDE);
+    cmd(40, CMD_PDX);
+    end_case(2, "ASLEEP ASLEEP");
+
+    begin_case("self-refresh entry at the debt limit");
+    set_both("REFI", 40);
+    set_both("POSTPONE", 1);
+    set_both("REF_CHECK", 1);
+    cmd(50 * 8, CMD_SRE);
+    cmd(60 * 8, CMD_SRX);
+    cmd(74 * 8, CMD_REFAB);
+    end_case(1, "SRE_DEBT");
+    set_both("REF_CHECK", 0);
+
+    begin_case("power-down does not freeze the debt");
+    set_both("REF_CHECK", 1);
+    cmd(16, CMD_PDE);
+    cmd(60 * 8, CMD_PDX);
+    end_case(1, "REF_DEBT");
+    set_both("REF_CHECK", 0);
+
+    // Frozen from SRE at cycle 30 until tXS after SRX at cycle 100: owed 1 near cycle 122 and 2
+    // near 162. Resuming at SRX would owe 2 near 148, and never freezing near 78.
+    begin_case("debt resumes tXS after SRX");
+    set_both("REF_CHECK", 1);
+    cmd(30 * 8, CMD_SRE);
+    cmd(100 * 8, CMD_SRX);
+    end_case(0, "", 155);
+    set_both("REF_CHECK", 0);
+
+    begin_case("debt past its limit after a self-refresh exit");
+    set_both("REF_CHECK", 1);
+    cmd(30 * 8, CMD_SRE);
+    cmd(100 * 8, CMD_SRX);
+    end_case(1, "REF_DEBT", 170);
+    set_both("REF_CHECK", 0);
+
+    begin_case("same-bank debt held by whole rounds");
+    set_both("REF_SAME_BANK", 1);
+    set_both("REF_CHECK", 1);
+    for (int i = 0; i < 4; i++)
+      for (int k = 0; k < 4; k++) refsb((45 + 40 * i) * 8 + 8 * k, k);
+    end_case(0, "");
+    set_both("REF_CHECK", 0);
+    expect_true(server_dimm.max_debt_seen() == 1 && edge_dimm.max_debt_seen() == 1,
+                "same-bank max_debt_seen is 1");
+
+    begin_case("same-bank debt past its limit with a round partly done");
+    set_both("REF_CHECK", 1);
+    refsb(16, 0);
+    refsb(24, 1);
+    refsb(32, 2);
+    refsb(720, 3);
+    for (int k = 0; k < 4; k++) refsb(800 + 8 * k, k);
+    end_case(1, "REF_DEBT", 100);
+    set_both("REF_CHECK", 0);
+    set_both("REF_SAME_BANK", 0);
+    set_both("POSTPONE", 2);
 
     // Data path
     word_a = pattern(63);
@@ -805,7 +1092,7 @@ module cmb_dimm_selftest;
     end_case(0, "");
 
     expect_true(server_dimm.command_count(32'(CMD_REFAB)) == server_dimm.refresh_count() &&
-                server_dimm.refresh_count() == 16, "REFAB count");
+                server_dimm.refresh_count() == 22, "REFAB count");
     repeat (20) @(negedge clk);
     between_cases();
     $display("dimm: %0d passed, %0d failed", passed, failed);
