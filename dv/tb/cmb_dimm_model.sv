@@ -66,8 +66,6 @@ module cmb_dimm_model #(
   longint t_cwl = 42;
   longint t_xs = 814;
   longint t_xp = 20;
-  longint t_rfm_ab = -1;
-  longint t_rfm_sb = -1;
 
   // PHY delays, refresh and row hammer (controller cycles)
   int unsigned rd_lat = 8;
@@ -104,6 +102,7 @@ module cmb_dimm_model #(
   longint bank_ref_len[NumBanks];
   string bank_ref_rule[NumBanks];
   string bank_ref_cmd[NumBanks];
+  bit bank_ref_all[NumBanks];
 
   // Refresh debt, in whole rounds in same-bank mode
   longint ref_count_cycles = 0;
@@ -153,6 +152,7 @@ module cmb_dimm_model #(
       bank_ref_len[b] = 0;
       bank_ref_rule[b] = "tRFC_AB";
       bank_ref_cmd[b] = "REFAB";
+      bank_ref_all[b] = 1'b0;
       bank_acts[b] = 0;
       bank_acts_max[b] = 0;
       bank_acts_total[b] = 0;
@@ -211,8 +211,6 @@ module cmb_dimm_model #(
       "tCWL": t_cwl = tck_t'(value);
       "tXS": t_xs = tck_t'(value);
       "tXP": t_xp = tck_t'(value);
-      "tRFM_AB": t_rfm_ab = tck_t'(value);
-      "tRFM_SB": t_rfm_sb = tck_t'(value);
       "RD_LAT": begin
         if (value < 1) $fatal(1, "dimm sc%0d: RD_LAT must be at least 1", ScIndex);
         rd_lat = value;
@@ -455,12 +453,14 @@ module cmb_dimm_model #(
   endfunction
 
   // Refresh-type commands keep their banks busy. A command to a busy bank is checked against
-  // the refresh that ends last, so one late command is one violation.
-  function void refresh_busy(bit bank_mask[NumBanks], longint tck, string what);
+  // the refresh that ends last, so one late command is one violation. A precharge is held off
+  // only by a same-bank refresh, which names PRE among the commands it holds.
+  function void refresh_busy(bit bank_mask[NumBanks], longint tck, string what,
+                             bit precharge = 1'b0);
     int latest;
     latest = -1;
     for (int b = 0; b < NumBanks; b++) begin
-      if (!bank_mask[b] || bank_ref_tck[b] == Never) continue;
+      if (!bank_mask[b] || bank_ref_tck[b] == Never || (precharge && bank_ref_all[b])) continue;
       if (latest < 0 || bank_ref_tck[b] + bank_ref_len[b] > bank_ref_tck[latest] + bank_ref_len[latest])
         latest = b;
     end
@@ -469,46 +469,29 @@ module cmb_dimm_model #(
            bank_ref_len[latest]);
   endfunction
 
-  function void bank_busy(int unsigned bank, longint tck, string what);
+  function void bank_busy(int unsigned bank, longint tck, string what, bit precharge = 1'b0);
     bit mask[NumBanks];
     for (int b = 0; b < NumBanks; b++) mask[b] = (b == int'(bank));
-    refresh_busy(mask, tck, what);
+    refresh_busy(mask, tck, what, precharge);
   endfunction
 
   function void start_refresh(bit bank_mask[NumBanks], longint tck, cmb_cmd_e code, string what);
-    longint length;
-    string rule;
-    case (code)
-      CMD_REFAB: begin
-        length = t_rfc_ab;
-        rule = "tRFC_AB";
-      end
-      CMD_REFSB: begin
-        length = t_rfc_sb;
-        rule = "tRFC_SB";
-      end
-      CMD_RFMAB: begin
-        length = t_rfm_ab < 0 ? t_rfc_ab : t_rfm_ab;
-        rule = "tRFM_AB";
-      end
-      default: begin
-        length = t_rfm_sb < 0 ? t_rfc_sb : t_rfm_sb;
-        rule = "tRFM_SB";
-      end
-    endcase
+    bit all_bank;
+    all_bank = (code == CMD_REFAB || code == CMD_RFMAB);
     for (int b = 0; b < NumBanks; b++) begin
       if (!bank_mask[b]) continue;
       bank_ref_tck[b] = tck;
-      bank_ref_len[b] = length;
-      bank_ref_rule[b] = rule;
+      bank_ref_len[b] = all_bank ? t_rfc_ab : t_rfc_sb;
+      bank_ref_rule[b] = all_bank ? "tRFC_AB" : "tRFC_SB";
       bank_ref_cmd[b] = what;
+      bank_ref_all[b] = all_bank;
     end
   endfunction
 
   // Rolling activation count: a refresh or RFM covering the bank subtracts its programmed
   // decrement, floored at zero. The count must never pass the blocking threshold.
   function void count_act(int unsigned bank, string what);
-    bank_acts[bank]++;
+    if (bank_acts[bank] < (1 << RhCountW) - 1) bank_acts[bank]++;
     bank_acts_total[bank]++;
     if (bank_acts[bank] > bank_acts_max[bank]) bank_acts_max[bank] = bank_acts[bank];
     if (rh_block != 0 && bank_acts[bank] > rh_block)
@@ -537,14 +520,9 @@ module cmb_dimm_model #(
     end
   endfunction
 
-  // In same-bank mode a REFab counts as one whole round and must not split one
-  function void refab_round(longint tck);
-    if (ref_same_bank && round_partly_done()) begin
-      violate("REF_ROUND", $sformatf("REFAB at tCK %0d inside a same-bank round (done %b%b%b%b)",
-                                     tck, round_done[3], round_done[2], round_done[1],
-                                     round_done[0]));
-      for (int i = 0; i < 4; i++) round_done[i] = 1'b0;
-    end
+  // A REFab pays one unit in either mode, and ends a partly done round
+  function void refab_round();
+    for (int i = 0; i < 4; i++) round_done[i] = 1'b0;
     if (ref_check) ref_debt--;
   endfunction
 
@@ -714,17 +692,18 @@ module cmb_dimm_model #(
       CMD_ACT: do_act(slot, tck);
       CMD_RD, CMD_WR: do_cas(slot, tck);
       CMD_PRE: begin
-        bank_busy(32'({slot.bg, slot.ba}), tck, $sformatf("PRE %s", bank_name(32'({slot.bg, slot.ba}))));
+        bank_busy(32'({slot.bg, slot.ba}), tck, $sformatf("PRE %s", bank_name(32'({slot.bg, slot.ba}))),
+                  1'b1);
         if (bank_open[{slot.bg, slot.ba}]) close_bank(32'({slot.bg, slot.ba}), tck, "PRE");
       end
       CMD_PREA: begin
         for (int b = 0; b < NumBanks; b++) mask[b] = 1'b1;
-        refresh_busy(mask, tck, what);
+        refresh_busy(mask, tck, what, 1'b1);
         for (int b = 0; b < NumBanks; b++) if (bank_open[b]) close_bank(b, tck, "PREA");
       end
       CMD_PRESB: begin
         for (int b = 0; b < NumBanks; b++) mask[b] = (b % 4 == int'(slot.ba));
-        refresh_busy(mask, tck, what);
+        refresh_busy(mask, tck, what, 1'b1);
         for (int g = 0; g < NumBg; g++)
           if (bank_open[g*4+int'(slot.ba)]) close_bank(g * 4 + int'(slot.ba), tck, "PRESB");
       end
@@ -739,7 +718,7 @@ module cmb_dimm_model #(
         case (code)
           CMD_REFAB: begin
             refabs++;
-            refab_round(tck);
+            refab_round();
             uncount(mask, rh_ref_dec);
           end
           CMD_REFSB: begin

@@ -788,11 +788,15 @@ module cmb_dimm_selftest;
     cmd(145, CMD_REFAB);
     end_case(2, "tRFC_SB tRFC_SB");
 
-    begin_case("REFAB splits a same-bank round");
+    begin_case("REFAB ends a same-bank round");
     refsb(0, 0);
     refsb(8, 1);
     cmd(100, CMD_REFAB);
-    end_case(1, "REF_ROUND");
+    refsb(200, 0);
+    refsb(208, 1);
+    refsb(216, 2);
+    refsb(224, 3);
+    end_case(0, "");
     expect_true(!server_dimm.round_partly_done(), "REFAB closed the split round");
 
     begin_case("self-refresh entry inside a same-bank round");
@@ -813,28 +817,31 @@ module cmb_dimm_selftest;
     end_case(4, "REFSB_MODE REFSB_MODE REFSB_MODE REFSB_MODE");
 
     // Refresh management
-    set_both("tRFM_AB", 120);
-    set_both("tRFM_SB", 70);
-    begin_case("RFMAB with a bank open, ACT one tCK inside tRFM_AB");
+    begin_case("RFMAB with a bank open, ACT one tCK inside tRFC_AB");
     act(0, 2, 2, 85);
     cmd(50, CMD_RFMAB);
-    act(169, 2, 2, 85);
-    end_case(2, "REF_OPEN tRFM_AB");
+    act(149, 2, 2, 85);
+    end_case(2, "REF_OPEN tRFC_AB");
 
-    begin_case("RFMSB one tCK inside tRP, ACT one tCK inside tRFM_SB");
+    begin_case("RFMSB one tCK inside tRP, ACT one tCK inside tRFC_SB");
     act(0, 3, 3, 86);
     pre(40, 3, 3);
     put(57, CMD_RFMSB, 0, 3, 0);
-    act(126, 4, 3, 86);
+    act(116, 4, 3, 86);
     act(137, 5, 2, 86);
-    end_case(2, "tRP tRFM_SB");
+    end_case(2, "tRP tRFC_SB");
 
-    begin_case("REFAB and ACT at exact tRFM_AB and tRFC_AB, RFMSB outside rounds");
+    begin_case("REFAB, RFMSB and ACT at exact tRFC_AB and tRFC_SB, RFMSB outside rounds");
     cmd(0, CMD_RFMAB);
-    cmd(120, CMD_REFAB);
-    put(220, CMD_RFMSB, 0, 1, 0);
-    act(290, 4, 1, 87);
+    cmd(100, CMD_REFAB);
+    put(200, CMD_RFMSB, 0, 1, 0);
+    act(260, 4, 1, 87);
     end_case(0, "");
+
+    begin_case("PREA inside tRFC_SB of an RFMSB");
+    put(0, CMD_RFMSB, 0, 2, 0);
+    cmd(59, CMD_PREA);
+    end_case(1, "tRFC_SB");
 
     // Rolling activation count: threshold 5, REF takes 2 off, RFM 3
     set_both("RH_BLOCK", 5);

@@ -280,7 +280,8 @@ module cmb_tb_top #(
                   slot.cmd == CMD_RD ? "RD" : "WR", slot.bg, slot.ba,
                   mon_row[s][{slot.bg, slot.ba}], slot.addr[10:4]));
           end
-          CMD_PRE, CMD_REFAB: ;
+          CMD_PRE, CMD_PREA, CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB, CMD_SRE, CMD_SRX, CMD_PDE,
+              CMD_PDX: ;
           default:
           if (apb == null || !apb.list_running)
             mon_error($sformatf("sc%0d command %0d outside a command list", s, slot.cmd));
