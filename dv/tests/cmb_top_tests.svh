@@ -892,9 +892,32 @@ endtask
 localparam int unsigned PerfWarmup = 3000;
 localparam int unsigned PerfWindow = 50_000;
 
+// Reference conditions: same-bank refresh at the fine-granularity interval and patrol scrub
+// on. Until the block has those registers the runs fall back to all-bank refresh without scrub,
+// and say so.
+localparam int unsigned PerfScrubInterval = 32768;
+
 task automatic perf_setup();
-  cfg.set_reference_refresh();
+  int unsigned rdata;
+  bit scrub_missing;
+  bit same_bank_missing;
+  cfg.ref_enable = 1'b0;
   bring_up();
+  apb.access(1'b0, RegScrubCtrl, 0, 4'h0, rdata, scrub_missing);
+  apb.write(RegRefresh, 32'h0000_0222);
+  apb.read(RegRefresh, rdata);
+  same_bank_missing = (rdata[1] == 1'b0);
+  if (same_bank_missing) begin
+    cfg.set_reference_refresh();
+    enable_refresh();
+  end else program_refresh_mode(1'b1, 650, 2, 2);
+  if (!scrub_missing) begin
+    mon_addr_check = 1'b0;
+    apb.write(RegScrubCtrl, 1 | (PerfScrubInterval << 16));
+  end
+  $display("perf conditions: %s refresh every %0d cycles, patrol scrub %s",
+           same_bank_missing ? "all-bank" : "same-bank", cfg.ref_interval,
+           scrub_missing ? "off (no SCRUB_CTRL register)" : $sformatf("on, interval %0d", PerfScrubInterval));
   apb.write(RegPage, 32'h0000_FFFF, 4'b0011);
   backpressure(0, 100);
   sb.max_reports = 10;
@@ -1000,6 +1023,8 @@ task automatic test_perf_latency();
   $display("PERF idle_page_hit_latency_best_cycles %0d", best);
 endtask
 
+`include "cmb_top_tests_sched.svh"
+
 // ---------------------------------------------------------------------------
 // Dispatch
 // ---------------------------------------------------------------------------
@@ -1047,8 +1072,11 @@ initial begin
     "perf_mix": perf_run("mix_2to1", 2);
     "perf_latency": test_perf_latency();
     default: begin
-      $display("TEST FAILED %s: no such test", test_name);
-      $fatal(1, "unknown test");
+      sched_dispatch();
+      if (!sched_test_found) begin
+        $display("TEST FAILED %s: no such test", test_name);
+        $fatal(1, "unknown test");
+      end
     end
   endcase
   finish_test();

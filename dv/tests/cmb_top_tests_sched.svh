@@ -1,0 +1,861 @@
+// Top-level tests of the scheduler, refresh, row hammer and arbiter, included into the testbench top
+
+// ---------------------------------------------------------------------------
+// Slot monitor
+// ---------------------------------------------------------------------------
+
+// Row-hammer settings as programmed, mirrored by the monitor's own activation counts
+int unsigned rh_rfm_thresh = 0;
+int unsigned rh_block_thresh = 0;
+int unsigned rh_ref_dec = 0;
+int unsigned rh_rfm_dec = 0;
+bit          rh_rfm_same_bank = 1'b0;
+bit          ref_same_bank_mode = 1'b0;
+
+// An RFM picked in the cycles around the refresh falling due may still be in the pipeline
+localparam int unsigned RfmGrace = 4;
+
+int unsigned slot_count    [NumSc][NumBanks];
+int unsigned slot_count_max[NumSc][NumBanks];
+int          refsb_next    [NumSc];
+int unsigned slot_errors = 0;
+
+// Refresh and RFM events
+longint      refab_seen[NumSc];
+longint      refsb_seen[NumSc];
+longint      rfm_seen[NumSc];
+longint      last_refresh_time[NumSc];
+longint      last_rfm_time[NumSc];
+longint      refsb_until[NumSc];
+int          refsb_index[NumSc];
+longint      beside_refsb[NumSc];
+longint      act_with_refsb[NumSc];
+longint      debt_owed_since[NumSc];
+longint      owed_refresh_met_rfm = 0;
+
+// Read column spacing
+bit          col_stats_on = 1'b0;
+longint      col_last_rd[NumSc];
+int          col_last_bg[NumSc];
+longint      col_pairs = 0;
+longint      col_pairs_ccd_s = 0;
+longint      col_pairs_same_bg = 0;
+
+// Last ACT per bank, with its row
+longint      act_time[NumSc][NumBanks];
+int unsigned act_row [NumSc][NumBanks];
+
+initial begin
+  for (int s = 0; s < NumSc; s++) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      slot_count[s][b] = 0;
+      slot_count_max[s][b] = 0;
+      act_time[s][b] = -1;
+      act_row[s][b] = 0;
+    end
+    refsb_next[s] = 0;
+    refab_seen[s] = 0;
+    refsb_seen[s] = 0;
+    rfm_seen[s] = 0;
+    last_refresh_time[s] = -1;
+    last_rfm_time[s] = -1;
+    refsb_until[s] = -1;
+    refsb_index[s] = 0;
+    beside_refsb[s] = 0;
+    act_with_refsb[s] = 0;
+    debt_owed_since[s] = -1;
+    col_last_rd[s] = -1;
+    col_last_bg[s] = -1;
+  end
+end
+
+function void slot_error(string msg);
+  slot_errors++;
+  test_errors++;
+  if (slot_errors <= 20) $display("[%0t] SLOT CHECK FAILED: %s", $time, msg);
+endfunction
+
+function int dimm_debt(int s);
+  return (s == 0) ? u_dimm0.refresh_debt() : u_dimm1.refresh_debt();
+endfunction
+
+// Banks a refresh or RFM covers: all, or index ba in every group
+function bit covers(bit all_bank, int unsigned index, int unsigned bank);
+  return all_bank || (bank % 4 == index);
+endfunction
+
+// An RFM must have a covered bank at RFM_THRESH, go to the lowest such index in same-bank
+// form, and wait behind an owed refresh that covers such a bank
+function void check_rfm(int s, cmb_slot_t slot);
+  bit all_bank;
+  bit needed;
+  int lowest;
+  all_bank = (slot.cmd == CMD_RFMAB);
+  needed = 1'b0;
+  lowest = 4;
+  for (int b = 0; b < NumBanks; b++) begin
+    if (rh_rfm_thresh == 0 || slot_count[s][b] < rh_rfm_thresh) continue;
+    if (covers(all_bank, 32'(slot.ba), b)) needed = 1'b1;
+    if (b % 4 < lowest) lowest = b % 4;
+  end
+  if (!needed)
+    slot_error($sformatf("sc%0d %s ba%0d in cycle %0d with no covered bank at RFM_THRESH %0d", s,
+                         all_bank ? "RFMAB" : "RFMSB", slot.ba, cycle, rh_rfm_thresh));
+  if (all_bank == rh_rfm_same_bank)
+    slot_error($sformatf("sc%0d %s in cycle %0d, ROW_HAMMER0.RFM_SAME_BANK is %0d", s,
+                         all_bank ? "RFMAB" : "RFMSB", cycle, rh_rfm_same_bank));
+  if (!all_bank && needed && int'(slot.ba) != lowest)
+    slot_error($sformatf("sc%0d RFMSB ba%0d in cycle %0d, lowest index at RFM_THRESH is %0d", s,
+                         slot.ba, cycle, lowest));
+  if (debt_owed_since[s] >= 0 && cycle - debt_owed_since[s] > RfmGrace)
+    for (int b = 0; b < NumBanks; b++) begin
+      if (!covers(all_bank, 32'(slot.ba), b) || rh_rfm_thresh == 0) continue;
+      if (!covers(!ref_same_bank_mode, 32'(refsb_next[s]), b)) continue;
+      if (slot_count[s][b] < rh_rfm_thresh) continue;
+      slot_error($sformatf(
+                 "sc%0d RFM in cycle %0d ahead of the refresh owed since cycle %0d, which covers bg%0d ba%0d at count %0d",
+                 s, cycle, debt_owed_since[s], b / 4, b % 4, slot_count[s][b]));
+      break;
+    end
+endfunction
+
+function void lower_counts(int s, bit all_bank, int unsigned index, int unsigned amount);
+  for (int b = 0; b < NumBanks; b++)
+    if (covers(all_bank, index, b))
+      slot_count[s][b] = (slot_count[s][b] > amount) ? slot_count[s][b] - amount : 0;
+endfunction
+
+always begin
+  @(negedge clk);
+  #0.05;
+  for (int s = 0; s < NumSc; s++) begin
+    int debt;
+    bit refsb_now;
+    bit act_now;
+    debt = dimm_debt(s);
+    if (debt > 0) begin
+      if (debt_owed_since[s] < 0) debt_owed_since[s] = cycle;
+    end else debt_owed_since[s] = -1;
+    refsb_now = 1'b0;
+    act_now = 1'b0;
+    if (!rst_n) continue;
+    for (int k = 0; k < SlotsPerCycle; k++) begin
+      cmb_slot_t slot;
+      int unsigned bank;
+      longint tck;
+      slot = phy_slot[s][k];
+      if (slot.valid !== 1'b1) continue;
+      bank = 32'({slot.bg, slot.ba});
+      tck = cycle * SlotsPerCycle + k;
+      if ((slot.cmd == CMD_ACT || slot.cmd == CMD_RD || slot.cmd == CMD_WR) && tck < refsb_until[s]
+          && bank % 4 != refsb_index[s])
+        beside_refsb[s]++;
+      case (slot.cmd)
+        CMD_ACT: begin
+          act_now = 1'b1;
+          if (slot_count[s][bank] < 511) slot_count[s][bank]++;
+          if (slot_count[s][bank] > slot_count_max[s][bank]) slot_count_max[s][bank] = slot_count[s][bank];
+          act_time[s][bank] = cycle;
+          act_row[s][bank] = 32'(slot.addr);
+          if (rh_rfm_thresh != 0 && slot_count[s][bank] == rh_rfm_thresh && debt > 0
+              && covers(!ref_same_bank_mode, 32'(refsb_next[s]), bank))
+            owed_refresh_met_rfm++;
+        end
+        CMD_RD: begin
+          if (col_stats_on && col_last_rd[s] >= 0) begin
+            col_pairs++;
+            if (col_last_bg[s] == int'(slot.bg)) col_pairs_same_bg++;
+            else if (tck - col_last_rd[s] == longint'(cfg.tim[6])) col_pairs_ccd_s++;
+          end
+          col_last_rd[s] = tck;
+          col_last_bg[s] = int'(slot.bg);
+        end
+        CMD_REFAB: begin
+          refab_seen[s]++;
+          last_refresh_time[s] = cycle;
+          refsb_next[s] = 0;
+          lower_counts(s, 1'b1, 0, rh_ref_dec);
+        end
+        CMD_REFSB: begin
+          refsb_now = 1'b1;
+          refsb_seen[s]++;
+          last_refresh_time[s] = cycle;
+          if (!ref_same_bank_mode) slot_error($sformatf("sc%0d REFSB in all-bank mode", s));
+          if (int'(slot.ba) != refsb_next[s] || slot.bg != 0)
+            slot_error($sformatf("sc%0d REFSB bg%0d ba%0d in cycle %0d, expected bg0 ba%0d", s,
+                                 slot.bg, slot.ba, cycle, refsb_next[s]));
+          refsb_next[s] = (int'(slot.ba) + 1) % 4;
+          refsb_until[s] = tck + longint'(cfg.tim[14]);
+          refsb_index[s] = int'(slot.ba);
+          lower_counts(s, 1'b0, 32'(slot.ba), rh_ref_dec);
+        end
+        CMD_RFMAB, CMD_RFMSB: begin
+          rfm_seen[s]++;
+          last_rfm_time[s] = cycle;
+          check_rfm(s, slot);
+          lower_counts(s, slot.cmd == CMD_RFMAB, 32'(slot.ba), rh_rfm_dec);
+        end
+        default: ;
+      endcase
+    end
+    if (refsb_now && act_now) act_with_refsb[s]++;
+  end
+end
+
+// ---------------------------------------------------------------------------
+// Helpers
+// ---------------------------------------------------------------------------
+
+// Refresh mode and limits. REF_EN is cleared while the mode changes, and the DIMM model starts
+// counting the debt again with it.
+task automatic program_refresh_mode(bit same_bank, int unsigned interval, int unsigned postpone,
+                                    int unsigned pullin);
+  apb.write(RegRefresh, ((cfg.ref_postpone & 15) << 4) | ((cfg.ref_pullin & 15) << 8)
+            | (ref_same_bank_mode << 1));
+  apb.write(RegRefresh, ((postpone & 15) << 4) | ((pullin & 15) << 8) | (same_bank << 1));
+  apb.write(RegRefInterval, interval);
+  cfg.ref_enable = 1'b1;
+  cfg.ref_interval = interval;
+  cfg.ref_postpone = postpone;
+  cfg.ref_pullin = pullin;
+  ref_same_bank_mode = same_bank;
+  dimm_param("REF_CHECK", 0);
+  dimm_param("REF_SAME_BANK", same_bank);
+  dimm_param("REFI", interval);
+  dimm_param("POSTPONE", postpone);
+  apb.write(RegRefresh, 1 | (same_bank << 1) | ((postpone & 15) << 4) | ((pullin & 15) << 8));
+  dimm_param("REF_CHECK", 1);
+endtask
+
+// The DIMM model and the monitor count activations exactly as the controller does from reset,
+// where both decrements are zero
+function void mirror_row_hammer_reset();
+  dimm_param("RH_BLOCK", 0);
+  dimm_param("RH_REF_DEC", 0);
+  dimm_param("RH_RFM_DEC", 0);
+endfunction
+
+task automatic program_row_hammer(int unsigned rfm_thresh, int unsigned block_thresh,
+                                  int unsigned ref_dec, int unsigned rfm_dec, bit rfm_same_bank);
+  apb.write(RegRowHammer0, (rfm_thresh & 511) | ((block_thresh & 511) << 16) | (rfm_same_bank << 31));
+  apb.write(RegRowHammer1, (ref_dec & 511) | ((rfm_dec & 511) << 16));
+  rh_rfm_thresh = rfm_thresh;
+  rh_block_thresh = block_thresh;
+  rh_ref_dec = ref_dec;
+  rh_rfm_dec = rfm_dec;
+  rh_rfm_same_bank = rfm_same_bank;
+  dimm_param("RH_BLOCK", block_thresh);
+  dimm_param("RH_REF_DEC", ref_dec);
+  dimm_param("RH_RFM_DEC", rfm_dec);
+endtask
+
+// PAGE: timeout 0 keeps pages open until a miss, refresh or RFM needs the bank
+task automatic program_page(int unsigned timeout, int unsigned hit_cap);
+  apb.write(RegPage, (timeout & 16'hFFFF) | ((hit_cap & 255) << 16));
+endtask
+
+task automatic program_arbiter(int unsigned age_limit, int unsigned window,
+                               int unsigned lines[MaxPorts]);
+  int unsigned word;
+  word = 0;
+  for (int p = 0; p < MaxPorts; p++) word |= (lines[p] & 255) << (8 * p);
+  apb.write(RegArbAge, age_limit & 10'h3FF);
+  apb.write(RegCapLines, word);
+  apb.write(RegCapWindow, window & 12'hFFF);
+endtask
+
+function cmb_axi_burst qos_read(int p, longint unsigned line, bit [3:0] qos, bit [7:0] id = 0);
+  cmb_axi_burst b;
+  b = line_read(p, line, id);
+  b.qos = qos;
+  return b;
+endfunction
+
+function int unsigned bank_of(int unsigned bg, int unsigned ba);
+  return bg * 4 + ba;
+endfunction
+
+// Lines of one DRAM row in one bank: the row holds 2^col_bits lines
+function int unsigned row_lines();
+  return 1 << cfg.col_bits;
+endfunction
+
+task automatic wait_rd(longint unsigned key, int unsigned max_cycles = 5000);
+  int unsigned waited;
+  waited = 0;
+  while (!mon_rd_time.exists(key) && waited < max_cycles) begin
+    @(posedge clk);
+    waited++;
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Scheduler
+// ---------------------------------------------------------------------------
+
+// Random traffic with reads after writes and writes after writes on a few hot lines from every
+// port (the scoreboard judges the data), then a directed check that the scheduler reorders:
+// reads of one port to one subchannel, alternating two rows of one bank, leave the PHY in an
+// order other than their AR order.
+task automatic test_sched_reorder();
+  longint unsigned hot[$];
+  longint unsigned lines[$];
+  cmb_axi_burst reads[$];
+  int inversions;
+  cfg.set_hashed_map();
+  cfg.set_reference_refresh();
+  bring_up();
+  for (int i = 0; i < 6; i++) hot.push_back(cfg.line_of(i % 2, 2, 1, 17'h60 + i % 3, 4 + i));
+  for (int i = 0; i < 6; i++) hot.push_back(cfg.line_of(i % 2, i, i % 4, 17'h61, 9));
+  for (int p = 0; p < int'(NumPorts); p++) begin
+    master[p].hot_line = hot;
+    master[p].pct_hot = 60;
+    master[p].addr_lo = 64'h3_0000 << 6;
+    master[p].addr_hi = 64'h3_4000 << 6;
+    master[p].id_count = 4;
+    master[p].pct_long = 4;
+    master[p].pct_partial_strb = 40;
+  end
+  backpressure(10, 80);
+  random_traffic(Edge ? 900 : 1600, 50);
+  drain();
+  backpressure(0, 100);
+  foreach (hot[i]) send(i % NumPorts, line_read(i % NumPorts, hot[i], 8'(i)));
+  drain();
+
+  // Reordering, observed on the PHY
+  program_page(0, 8);
+  for (int i = 0; i < 24; i++) lines.push_back(cfg.line_of(0, 2, 1, (i % 2) ? 17'h71 : 17'h70, i));
+  foreach (lines[i]) begin
+    cmb_axi_burst b;
+    b = line_read(0, lines[i], 8'(i));
+    reads.push_back(b);
+    send(0, b);
+  end
+  drain();
+  inversions = 0;
+  foreach (lines[i])
+  for (int j = i + 1; j < lines.size(); j++)
+  if (mon_rd_time[cfg.line_key(lines[j])] < mon_rd_time[cfg.line_key(lines[i])]) inversions++;
+  $display("reads of two rows of one bank: %0d of %0d pairs left the PHY out of AR order",
+           inversions, lines.size() * (lines.size() - 1) / 2);
+  check(inversions > 0, "no read overtook an older one: the scheduler served one row's misses in AR order");
+endtask
+
+// A stream on a map whose bank-group bits sit below the column bits alternates bank groups, so
+// read commands on a subchannel follow each other at tCCD_S
+task automatic test_sched_bg_stream();
+  longint unsigned next_line[MaxPorts];
+  real ccd_s_pct;
+  cfg.set_reset_map();
+  cfg.sc_sel = 0;
+  for (int i = 0; i < BgW; i++) cfg.bg_sel[i] = 1 + i;
+  for (int i = 0; i < BaW; i++) cfg.ba_sel[i] = 1 + BgW + i;
+  for (int i = 0; i < ColLineW; i++) cfg.col_sel[i] = (i < int'(cfg.col_bits)) ? 1 + BgW + BaW + i : 31;
+  for (int i = 0; i < RowW; i++) cfg.row_sel[i] = (i < 16) ? 1 + BgW + BaW + cfg.col_bits + i : 31;
+  bring_up();
+  program_page(0, 8);
+  // The streams share row 0 a quarter of the row apart, so they never meet in a bank on two
+  // rows within the run
+  for (int p = 0; p < int'(NumPorts); p++) next_line[p] = 64'd2048 * p;
+  for (int c = 0; c < 4000; c++) begin
+    if (c == 1000) col_stats_on = 1'b1;
+    for (int p = 0; p < int'(NumPorts); p++)
+    if (master[p].ar_q.size() < 2) begin
+      send(p, master[p].make(1'b0, next_line[p] << 6, 16, 5, BURST_INCR, 8'(p)));
+      next_line[p] += 8;
+    end
+    @(posedge clk);
+  end
+  col_stats_on = 1'b0;
+  ccd_s_pct = col_pairs == 0 ? 0.0 : 100.0 * real'(col_pairs_ccd_s) / real'(col_pairs);
+  $display("bank-group stream: %0d read pairs, %0d at tCCD_S in another group (%0.1f%%), %0d in one group",
+           col_pairs, col_pairs_ccd_s, ccd_s_pct, col_pairs_same_bg);
+  // Four ports offer one line per cycle per subchannel in the server build only
+  if (!Edge) check(ccd_s_pct >= 80.0, $sformatf("only %0.1f%% of read pairs at tCCD_S", ccd_s_pct));
+  check(col_pairs > 1000, "too few reads seen on the PHY");
+  drain();
+endtask
+
+// A read miss waits on a bank that a page-hit stream keeps open. At most HIT_CAP of the hits
+// queued after the miss may be served before it.
+task automatic test_sched_hit_cap();
+  localparam int unsigned HitCap = 4;
+  longint unsigned miss;
+  longint unsigned hits[$];
+  cmb_axi_burst miss_burst;
+  cmb_axi_burst hit_burst[$];
+  int younger;
+  int younger_first;
+  longint miss_rd;
+  cfg.set_reference_refresh();
+  bring_up();
+  program_page(0, HitCap);
+  for (int round = 0; round < 2; round++) begin
+    int bg;
+    bg = 3 + round;
+    hits.delete();
+    hit_burst.delete();
+    for (int i = 0; i < 48; i++) hits.push_back(cfg.line_of(0, bg, 2, 17'h50, i % row_lines()));
+    miss = cfg.line_of(0, bg, 2, 17'h51, 3);
+    // Open the row, then stream hits at QoS 0 and slip in the miss at QoS 15
+    send(0, qos_read(0, hits[0], 4'h0));
+    drain();
+    for (int i = 1; i < 48; i++) begin
+      cmb_axi_burst b;
+      b = qos_read(0, hits[i], 4'h0, 8'(i));
+      hit_burst.push_back(b);
+      send(0, b);
+      if (i == 16) begin
+        miss_burst = qos_read(1 % NumPorts, miss, 4'hF, 8'h80);
+        send(1 % NumPorts, miss_burst);
+      end
+    end
+    drain();
+    miss_rd = mon_rd_time[cfg.line_key(miss)];
+    younger = 0;
+    younger_first = 0;
+    foreach (hit_burst[i]) begin
+      if (hit_burst[i].addr_time <= miss_burst.addr_time) continue;
+      younger++;
+      if (mon_rd_time[cfg.line_key(hits[i+1])] < miss_rd) younger_first++;
+    end
+    $display("hit cap %0d: miss AR at %0d, RD at %0d; %0d younger hits, %0d served before it",
+             HitCap, miss_burst.addr_time, miss_rd, younger, younger_first);
+    check(younger > int'(HitCap) + 4, "scenario not reached: too few hits queued after the miss");
+    check(younger_first <= int'(HitCap), $sformatf(
+          "%0d hits queued after the miss were served before it, HIT_CAP %0d", younger_first, HitCap));
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Refresh and row hammer
+// ---------------------------------------------------------------------------
+
+// Same-bank refresh at the fine-granularity interval under random traffic: rounds in index
+// order, traffic to the other banks during tRFCsb, debt within its limit (DIMM model)
+task automatic test_ref_same_bank();
+  longint start;
+  longint elapsed;
+  int unsigned rounds;
+  cfg.ref_enable = 1'b0;
+  bring_up();
+  program_refresh_mode(1'b1, 650, 2, 1);
+  start = cycle;
+  for (int p = 0; p < int'(NumPorts); p++) begin
+    master[p].addr_lo = 0;
+    master[p].addr_hi = 64'h40_0000;
+    master[p].pct_long = 5;
+  end
+  fork
+    begin
+      random_traffic(Edge ? 1500 : 2600, 40);
+      drain();
+      wait_cycles(1400);
+      status_stop = 1'b1;
+    end
+    poll_status();
+  join
+  elapsed = cycle - start;
+  for (int s = 0; s < NumSc; s++) begin
+    rounds = (s == 0) ? u_dimm0.refsb_round_count() : u_dimm1.refsb_round_count();
+    $display("sc%0d: %0d REFSB, %0d whole rounds in %0d cycles, %0d commands to other banks during tRFCsb, %0d cycles with ACT and REFSB",
+             s, refsb_seen[s], rounds, elapsed, beside_refsb[s], act_with_refsb[s]);
+    check(longint'(rounds) + cfg.ref_postpone >= elapsed / 650,
+          $sformatf("sc%0d: %0d rounds in %0d cycles", s, rounds, elapsed));
+    check(beside_refsb[s] > 0, $sformatf("sc%0d: no traffic to other banks during a REFSB", s));
+    check(refab_seen[s] == 0, $sformatf("sc%0d: REFAB sent in same-bank mode", s));
+  end
+endtask
+
+// Hammer one bank with row misses: RFM at the first threshold (RFMSB, then RFMAB), never past
+// the blocking threshold, and with the RFM off the bank blocks at the second threshold until
+// refresh lowers its count
+task automatic hammer(int p, int unsigned sc, int unsigned bg, int unsigned ba, int unsigned reads);
+  for (int i = 0; i < int'(reads); i++) begin
+    send(p, line_read(p, cfg.line_of(sc, bg, ba, 17'h100 + i % 2, i % row_lines()), 8'(i % 4)));
+    while (master[p].ar_q.size() > 4) @(posedge clk);
+  end
+endtask
+
+task automatic test_rh_rfm_block();
+  int unsigned bank;
+  longint rfm_before;
+  mirror_row_hammer_reset();
+  cfg.set_reference_refresh();
+  bring_up();
+  program_page(0, 8);
+  bank = bank_of(5, 1);
+
+  // RFMSB at 12, blocking at 20
+  program_row_hammer(12, 20, 4, 8, 1'b1);
+  hammer(0, 0, 5, 1, 120);
+  drain();
+  wait_cycles(200);
+  $display("RFMSB phase: %0d RFM on sc0, highest count %0d", rfm_seen[0], slot_count_max[0][bank]);
+  check(rfm_seen[0] >= 8, $sformatf("only %0d RFM for 120 activations at threshold 12", rfm_seen[0]));
+  check(slot_count_max[0][bank] >= 12, "count never reached RFM_THRESH");
+  check(u_dimm0.command_count(CMD_RFMAB) == 0, "RFMAB sent with RFM_SAME_BANK set");
+
+  // RFMAB on the other subchannel
+  program_row_hammer(12, 20, 4, 8, 1'b0);
+  rfm_before = rfm_seen[1];
+  hammer(0, 1, 2, 3, 80);
+  drain();
+  wait_cycles(200);
+  check(rfm_seen[1] - rfm_before >= 5, $sformatf("only %0d RFMAB on sc1", rfm_seen[1] - rfm_before));
+  check(u_dimm1.command_count(CMD_RFMSB) == 0, "RFMSB sent with RFM_SAME_BANK clear");
+
+  // RFM off: the bank stops at BLOCK_THRESH until refreshes take 8 off
+  for (int b = 0; b < NumBanks; b++) slot_count_max[0][b] = slot_count[0][b];
+  program_row_hammer(0, 16, 8, 0, 1'b0);
+  rfm_before = rfm_seen[0];
+  hammer(0, 0, 5, 1, 40);
+  drain(60_000);
+  $display("blocking phase: highest count %0d, %0d REFAB", slot_count_max[0][bank], refab_seen[0]);
+  check(slot_count_max[0][bank] == 16, $sformatf("highest count %0d, blocking threshold 16",
+                                                 slot_count_max[0][bank]));
+  check(rfm_seen[0] == rfm_before, "RFM sent with RFM_THRESH 0");
+endtask
+
+// The customer's corner case: a refresh falls due in the cycle a page-hit stream takes the
+// bank's count to RFM_THRESH. The ACT is swept over the cycles around the due refresh. A
+// crossing well before it is followed by the RFM, one after it by the refresh alone (REF_DEC
+// clears the count), so seeing both outcomes proves the sweep went through the same cycle.
+task automatic rh_corner_trial(int unsigned bank, int offset, longint due, ref int outcome);
+  longint unsigned row_base;
+  longint sent_at;
+  longint act_at;
+  int latency;
+  longint rfm_before;
+  longint ref_before;
+  row_base = 17'h200 + 8 * (offset + 16);
+
+  // Three activations with page hits between them, the third one timed to find the latency
+  latency = 0;
+  for (int r = 0; r < 3; r++) begin
+    longint opened;
+    opened = act_time[0][bank];
+    sent_at = cycle;
+    for (int h = 0; h < 3; h++) send(0, line_read(0, cfg.line_of(0, bank / 4, bank % 4, 32'(row_base + r), h), 8'(h)));
+    while (act_time[0][bank] == opened) @(posedge clk);
+    latency = int'(act_time[0][bank] - sent_at);
+    drain();
+  end
+
+  // The crossing ACT aimed at due + offset
+  rfm_before = rfm_seen[0];
+  ref_before = refab_seen[0];
+  while (cycle < due + offset - latency) @(posedge clk);
+  act_at = act_time[0][bank];
+  for (int h = 0; h < 3; h++) send(0, line_read(0, cfg.line_of(0, bank / 4, bank % 4, 32'(row_base + 3), h), 8'(h)));
+  while (act_time[0][bank] == act_at) @(posedge clk);
+  act_at = act_time[0][bank];
+  drain();
+  while (refab_seen[0] == ref_before) @(posedge clk);
+  wait_cycles(20);
+  outcome = (rfm_seen[0] > rfm_before) ? 1 : 0;
+  $display("corner trial: crossing ACT at due + (%0d) (aimed %0d), refresh at due + (%0d), %s",
+           act_at - due, offset, last_refresh_time[0] - due, outcome ? "RFM sent" : "no RFM");
+endtask
+
+task automatic test_ref_rh_corner();
+  localparam int unsigned Interval = 500;
+  int unsigned bank;
+  longint first_ref;
+  longint due;
+  int outcome[int];
+  bit seen_rfm;
+  bit seen_ref_only;
+  bit adjacent;
+  longint stalled;
+  longint last_beats;
+  longint last_progress;
+  mirror_row_hammer_reset();
+  cfg.ref_enable = 1'b0;
+  bring_up();
+  program_page(0, 8);
+  bank = bank_of(6, 2);
+
+  // All-bank refresh, nothing pulled in, so a refresh goes out only once it is owed
+  program_row_hammer(4, 12, 16, 16, 1'b0);
+  program_refresh_mode(1'b0, Interval, 2, 0);
+  while (refab_seen[0] == 0) @(posedge clk);
+  first_ref = last_refresh_time[0];
+  for (int offset = -10; offset <= 3; offset++) begin
+    int result;
+    due = first_ref + Interval * ((cycle - first_ref) / Interval + 1);
+    rh_corner_trial(bank, offset, due, result);
+    outcome[offset] = result;
+  end
+  seen_rfm = 1'b0;
+  seen_ref_only = 1'b0;
+  adjacent = 1'b0;
+  foreach (outcome[o]) begin
+    if (outcome[o] == 1) seen_rfm = 1'b1;
+    else seen_ref_only = 1'b1;
+    if (outcome.exists(o + 1) && outcome[o+1] != outcome[o]) adjacent = 1'b1;
+  end
+  check(seen_rfm && seen_ref_only && adjacent,
+        "scenario not reached: the sweep did not pass from RFM-first to refresh-first");
+
+  // Same-bank mode with the read queue full of requests to a bank of index 0, whose REFSB is
+  // owed but not urgent when the count reaches RFM_THRESH. Reads must keep completing.
+  wait_cycles(200);
+  program_refresh_mode(1'b1, 650, 3, 0);
+  program_row_hammer(24, 0, 16, 16, 1'b1);
+  bank = bank_of(1, 0);
+  last_beats = sb.n_r_beats;
+  last_progress = cycle;
+  stalled = 0;
+  owed_refresh_met_rfm = 0;
+  for (int c = 0; c < 5000; c++) begin
+    for (int p = 0; p < int'(NumPorts); p++)
+    if (master[p].ar_q.size() < 4)
+      send(p, line_read(p, cfg.line_of(0, 1, 0, 17'h300 + $urandom_range(7), $urandom_range(row_lines() - 1)),
+                        8'($urandom_range(7))));
+    if (sb.n_r_beats != last_beats) begin
+      last_beats = sb.n_r_beats;
+      last_progress = cycle;
+    end
+    if (cycle - last_progress > stalled) stalled = cycle - last_progress;
+    @(posedge clk);
+  end
+  drain();
+  $display("queue-full phase: %0d crossings with the covering refresh owed, longest stall %0d cycles, %0d REFSB, %0d RFM",
+           owed_refresh_met_rfm, stalled, refsb_seen[0], rfm_seen[0]);
+  check(owed_refresh_met_rfm > 0, "scenario not reached: no crossing while the refresh was owed");
+  check(stalled < 400, $sformatf("reads stalled for %0d cycles", stalled));
+endtask
+
+// An urgent refresh meets ACTs to the banks it covers in the same cycle: every expiry is urgent
+// (POSTPONE 1) while random misses keep ACTs coming to every bank. The DIMM model flags an ACT
+// or CAS inside the refresh's banks.
+task automatic test_ref_act_same_cycle();
+  mirror_row_hammer_reset();
+  cfg.ref_enable = 1'b0;
+  bring_up();
+  program_page(0, 2);
+  for (int p = 0; p < int'(NumPorts); p++) begin
+    master[p].addr_lo = 0;
+    master[p].addr_hi = 64'h100_0000;
+    master[p].pct_long = 0;
+    master[p].pct_partial_strb = 10;
+  end
+  program_refresh_mode(1'b1, 240, 1, 0);
+  random_traffic(Edge ? 1200 : 2000, 30);
+  drain();
+  for (int s = 0; s < NumSc; s++) begin
+    $display("sc%0d: %0d REFSB, %0d cycles with an ACT and a REFSB", s, refsb_seen[s], act_with_refsb[s]);
+    check(act_with_refsb[s] > 0, $sformatf("scenario not reached on sc%0d: no ACT in a REFSB cycle", s));
+  end
+  wait_cycles(100);
+  program_refresh_mode(1'b0, 240, 1, 0);
+  random_traffic(Edge ? 600 : 1000, 30);
+  drain();
+  check(refab_seen[0] > 0 && refab_seen[1] > 0, "no REFAB in all-bank mode");
+endtask
+
+// ---------------------------------------------------------------------------
+// Arbiter
+// ---------------------------------------------------------------------------
+
+// Every port saturates one subchannel with reads at its own QoS. With aging off, the read
+// latency must fall as QoS rises.
+task automatic test_arb_qos();
+  int unsigned caps[MaxPorts];
+  longint lat_sum[MaxPorts];
+  int unsigned lat_n[MaxPorts];
+  cmb_axi_burst sent[$];
+  real avg[MaxPorts];
+  cfg.set_reference_refresh();
+  bring_up();
+  foreach (caps[p]) caps[p] = 0;
+  program_arbiter(0, 0, caps);
+  for (int c = 0; c < 6000; c++) begin
+    for (int p = 0; p < int'(NumPorts); p++)
+    if (master[p].ar_q.size() < 4) begin
+      cmb_axi_burst b;
+      b = qos_read(p, cfg.line_of(0, $urandom_range(7), $urandom_range(3), 17'h400 + $urandom_range(63),
+                                  $urandom_range(row_lines() - 1)), 4'(4 * p + 3), 8'($urandom_range(7)));
+      sent.push_back(b);
+      send(p, b);
+    end
+    @(posedge clk);
+  end
+  drain(400_000);
+  foreach (lat_sum[p]) begin
+    lat_sum[p] = 0;
+    lat_n[p] = 0;
+  end
+  foreach (sent[i]) begin
+    if (sent[i].addr_time < 0 || sent[i].first_r_time < 0) continue;
+    lat_sum[sent[i].port] += sent[i].first_r_time - sent[i].addr_time;
+    lat_n[sent[i].port]++;
+  end
+  for (int p = 0; p < int'(NumPorts); p++) begin
+    avg[p] = lat_n[p] == 0 ? 0.0 : real'(lat_sum[p]) / real'(lat_n[p]);
+    $display("port %0d QoS %0d: %0d reads, mean AR to first R %0.1f cycles", p, 4 * p + 3, lat_n[p], avg[p]);
+  end
+  for (int p = 1; p < int'(NumPorts); p++)
+  check(avg[p] < avg[p-1], $sformatf("port %0d at QoS %0d waits %0.1f cycles, port %0d at QoS %0d %0.1f",
+                                     p, 4 * p + 3, avg[p], p - 1, 4 * p - 1, avg[p-1]));
+endtask
+
+// A QoS 0 port against top-QoS ports saturating one subchannel. Without aging it waits while
+// they run; with AGE_LIMIT it is granted within the stated bound of cycles in which it may go,
+// which under this load keeps its worst read latency within AGE_LIMIT plus a few hundred cycles.
+task automatic arb_starve_phase(int unsigned age_limit, output longint worst);
+  int unsigned caps[MaxPorts];
+  cmb_axi_burst low[$];
+  foreach (caps[p]) caps[p] = 0;
+  program_arbiter(age_limit, 0, caps);
+  for (int c = 0; c < 5000; c++) begin
+    for (int p = 1; p < int'(NumPorts); p++)
+    if (master[p].ar_q.size() < 4)
+      send(p, qos_read(p, cfg.line_of(0, $urandom_range(7), $urandom_range(3), 17'h500 + $urandom_range(63),
+                                      $urandom_range(row_lines() - 1)), 4'hF, 8'($urandom_range(7))));
+    if (c % 50 == 0) begin
+      cmb_axi_burst b;
+      b = qos_read(0, cfg.line_of(0, $urandom_range(7), $urandom_range(3), 17'h600 + $urandom_range(63),
+                                  $urandom_range(row_lines() - 1)), 4'h0, 8'h1);
+      low.push_back(b);
+      send(0, b);
+    end
+    @(posedge clk);
+  end
+  drain(400_000);
+  worst = 0;
+  foreach (low[i]) if (low[i].first_r_time - low[i].addr_time > worst) worst = low[i].first_r_time - low[i].addr_time;
+endtask
+
+task automatic test_arb_aging();
+  localparam int unsigned AgeLimit = 128;
+  longint worst_off;
+  longint worst_on;
+  cfg.set_reference_refresh();
+  bring_up();
+  arb_starve_phase(0, worst_off);
+  arb_starve_phase(AgeLimit, worst_on);
+  $display("QoS 0 port worst read latency: %0d cycles without aging, %0d with AGE_LIMIT %0d",
+           worst_off, worst_on, AgeLimit);
+  check(worst_on <= AgeLimit + 400, $sformatf("aged port waited %0d cycles with AGE_LIMIT %0d", worst_on, AgeLimit));
+  check(worst_off > worst_on, "scenario not reached: the QoS 0 port was not held back without aging");
+endtask
+
+// Every port saturates both subchannels with reads. A cap of CAP_LINES per window on port 0
+// holds it to that rate while the other ports take the rest; with caps off it recovers.
+task automatic arb_cap_phase(int unsigned window, int unsigned lines0, int cycles,
+                             output int unsigned done[MaxPorts]);
+  int unsigned caps[MaxPorts];
+  int unsigned start_count[MaxPorts];
+  foreach (caps[p]) caps[p] = 0;
+  caps[0] = lines0;
+  program_arbiter(0, window, caps);
+  for (int p = 0; p < MaxPorts; p++) start_count[p] = sb.rd_done[p];
+  for (int c = 0; c < cycles; c++) begin
+    for (int p = 0; p < int'(NumPorts); p++)
+    if (master[p].ar_q.size() < 4)
+      send(p, qos_read(p, {$urandom(), $urandom()} % 64'h100_0000, 4'h8, 8'($urandom_range(7))));
+    @(posedge clk);
+  end
+  for (int p = 0; p < MaxPorts; p++) done[p] = sb.rd_done[p] - start_count[p];
+  drain(400_000);
+endtask
+
+task automatic test_arb_cap();
+  localparam int unsigned Window = 256;
+  localparam int unsigned Cycles = 10_240;
+  int unsigned free_run[MaxPorts];
+  int unsigned capped[MaxPorts];
+  int unsigned again[MaxPorts];
+  int unsigned cap_lines;
+  int unsigned total_free;
+  int unsigned total_capped;
+  cfg.set_reference_refresh();
+  bring_up();
+  arb_cap_phase(0, 0, Cycles, free_run);
+  // A quarter of what port 0 took uncapped
+  cap_lines = free_run[0] * Window / Cycles / 4;
+  if (cap_lines < 2) cap_lines = 2;
+  arb_cap_phase(Window, cap_lines, Cycles, capped);
+  arb_cap_phase(0, 0, Cycles, again);
+  total_free = 0;
+  total_capped = 0;
+  for (int p = 0; p < int'(NumPorts); p++) begin
+    total_free += free_run[p];
+    total_capped += capped[p];
+    $display("port %0d reads: %0d uncapped, %0d with port 0 capped at %0d per %0d cycles, %0d caps off",
+             p, free_run[p], capped[p], cap_lines, Window, again[p]);
+  end
+  check(capped[0] <= (Cycles / Window + 2) * cap_lines, $sformatf(
+        "capped port 0 got %0d lines, at most %0d allowed", capped[0], (Cycles / Window + 2) * cap_lines));
+  check(capped[0] * 10 >= (Cycles / Window) * cap_lines * 8, $sformatf(
+        "capped port 0 got %0d lines, far below its cap of %0d", capped[0], (Cycles / Window) * cap_lines));
+  check(total_capped * 10 >= total_free * 9, $sformatf(
+        "the other ports did not take the rest: %0d lines capped, %0d uncapped", total_capped, total_free));
+  check(again[0] * 10 >= free_run[0] * 8, "port 0 did not recover with caps off");
+endtask
+
+// Same-ID reads split across subchannels, with the arbiter and a reordering scheduler between
+// them: bursts of one ID whose lines alternate subchannels, on rows kept busy on one side
+task automatic test_same_id_split();
+  int reversed;
+  reversed = 0;
+  cfg.set_reference_refresh();
+  bring_up();
+  program_page(0, 8);
+  for (int p = 0; p < int'(NumPorts); p++) begin
+    master[p].addr_lo = 64'h5_0000 << 6;
+    master[p].addr_hi = 64'h5_0400 << 6;
+    master[p].id_count = 2;
+    master[p].pct_long = 20;
+  end
+  backpressure(10, 70);
+  fork
+    random_traffic(Edge ? 500 : 900, 25);
+    // The reset map puts line L on sc0 and L + 1 on sc1 in the same bank, row and column. The
+    // sc1 row is opened first, so the sc0 line is a miss and its data returns second.
+    for (int i = 0; i < 120; i++) begin
+      int p;
+      longint unsigned line;
+      p = i % NumPorts;
+      line = cfg.line_of(0, i % 8, 1, 17'h700 + i % 5, 2 * (i % 16));
+      send(p, line_read(p, line + 1, 8'h8));
+      wait_cycles(30);
+      send(p, line_read(p, line, 8'h9, 2));
+      wait_cycles(30);
+      if (mon_rd_time.exists(cfg.line_key(line)) && mon_rd_time.exists(cfg.line_key(line + 1))
+          && mon_rd_time[cfg.line_key(line + 1)] < mon_rd_time[cfg.line_key(line)])
+        reversed++;
+    end
+  join
+  drain();
+  $display("same-ID pairs whose sc1 line was read before the sc0 line: %0d of 120", reversed);
+  check(reversed > 0, "scenario not reached: no same-ID pair read in reverse order");
+endtask
+
+// ---------------------------------------------------------------------------
+// Dispatch
+// ---------------------------------------------------------------------------
+
+bit sched_test_found;
+
+task automatic sched_dispatch();
+  sched_test_found = 1'b1;
+  cycle_budget = 200_000;
+  case (test_name)
+    "sched_reorder": test_sched_reorder();
+    "sched_bg_stream": test_sched_bg_stream();
+    "sched_hit_cap": test_sched_hit_cap();
+    "ref_same_bank": test_ref_same_bank();
+    "rh_rfm_block": test_rh_rfm_block();
+    "ref_rh_corner": test_ref_rh_corner();
+    "ref_act_same_cycle": test_ref_act_same_cycle();
+    "arb_qos": test_arb_qos();
+    "arb_aging": test_arb_aging();
+    "arb_cap": test_arb_cap();
+    "same_id_split": test_same_id_split();
+    default: sched_test_found = 1'b0;
+  endcase
+endtask
