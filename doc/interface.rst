@@ -453,7 +453,7 @@ restarts at line 0 without counting a pass. The first request comes no sooner
 than 30 cycles after traffic is enabled. Scrub requests are work like any
 other, so they end power-down and self-refresh and restart the idle timers.
 
-=================  ======  ===================================================
+=================  ======  ==========================================================
 Register field     Reset   Meaning
 =================  ======  ==========================================================
 ``SCRUB_CTRL``     0       ``ENABLE`` and ``INTERVAL`` (cycles between requests, 16
@@ -514,7 +514,7 @@ bytes. At the PHY,
 every WR that carries no AXI write data is a scrub. It is preceded on its
 subchannel by a RD of the same line with no other WR to that line in between,
 and it stores the corrected data that this RD returned.
-=======
+
 Refresh and row hammer
 ----------------------
 
