@@ -3,6 +3,8 @@ PYTHON         ?= python3
 JOBS           ?= $(shell nproc)
 MUTANTS        := $(PYTHON) scripts/mutants.py
 MUTANT_TIMEOUT ?= 2400
+# Make jobs inside one row's copy
+MUTANT_JOBS    ?= 1
 MUTANT_TARGET   = $(patsubst test-%,%,$(UNIT))
 
 .PHONY: mutants mutants-unit
@@ -10,12 +12,12 @@ MUTANT_TARGET   = $(patsubst test-%,%,$(UNIT))
 # Every row in its own copy under build/mutants, JOBS rows at a time. The
 # verdicts come from the report, so a failing row does not stop the others.
 mutants:
-	@$(MUTANTS) ids | xargs -r -P $(JOBS) -n 1 $(MUTANTS) run --timeout $(MUTANT_TIMEOUT) || true
+	@$(MUTANTS) ids | xargs -r -P $(JOBS) -n 1 $(MUTANTS) run --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) || true
 	@$(MUTANTS) report
 
 mutants-unit:
 	@case "$(MUTANT_TARGET)" in ecc|sched|regs|top) ;; \
 	  *) echo "mutants-unit: set UNIT to ecc, sched, regs or top"; exit 1 ;; esac
 	@$(MUTANTS) ids --target $(MUTANT_TARGET) | \
-	  xargs -r -P $(JOBS) -n 1 $(MUTANTS) run --timeout $(MUTANT_TIMEOUT) || true
+	  xargs -r -P $(JOBS) -n 1 $(MUTANTS) run --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) || true
 	@$(MUTANTS) report --target $(MUTANT_TARGET)

@@ -3,7 +3,9 @@ TB_BUILD  := $(BUILD)/tb
 TB_BUILDS := server edge
 TB_TESTS  := smoke regs random_mix random_hot backpressure watermark_qos out_of_range same_id_reverse poison partial_chain ecc \
              same_cycle_return reset_traffic reset_midburst \
-             perf_stream perf_random perf_mix perf_latency
+             perf_stream perf_random perf_mix perf_latency \
+             power_idle power_sr_debt power_sr_command reset_in_power_down reset_in_self_refresh \
+             reset_sr_exit scrub chipkill_line irq sb_selfcheck model_cases
 TB_SEED   ?= 1
 TB_JOBS   ?= 2
 # The design compiles to about 100 MB of C++, so only the evaluation code is optimized
@@ -34,14 +36,17 @@ $(TB_BUILD)/server/Vcmb_tb_top $(TB_BUILD)/edge/Vcmb_tb_top: $(TB_BUILD)/%/Vcmb_
 	  > $(TB_BUILD)/$*/build.log 2>&1 || { grep -E "%Error" $(TB_BUILD)/$*/build.log | head -n 30; \
 	  tail -n 5 $(TB_BUILD)/$*/build.log; exit 1; }
 
-# One result file per build and test; a failing test does not stop the others
-$(TB_BUILD)/run/%.res: $(TB_BUILD)/server/Vcmb_tb_top $(TB_BUILD)/edge/Vcmb_tb_top
+# One result file per build and test; a failing test does not stop the others, and a run
+# needs only its own build, so TB_BUILDS=server builds and runs the server build alone
+$(filter $(TB_BUILD)/run/server.%,$(TB_RUNS)): $(TB_BUILD)/run/server.%.res: $(TB_BUILD)/server/Vcmb_tb_top
+$(filter $(TB_BUILD)/run/edge.%,$(TB_RUNS)): $(TB_BUILD)/run/edge.%.res: $(TB_BUILD)/edge/Vcmb_tb_top
+$(TB_RUNS):
 	@mkdir -p $(TB_BUILD)/run
-	@build=$(word 1,$(subst ., ,$*)); test=$(word 2,$(subst ., ,$*)); \
+	@name=$(basename $(notdir $@)); build=$${name%%.*}; test=$${name#*.}; \
 	  timeout 540 $(TB_BUILD)/$$build/Vcmb_tb_top +TEST=$$test +SEED=$(TB_SEED) \
-	    +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 > $(TB_BUILD)/run/$*.log 2>&1; \
+	    +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 > $(TB_BUILD)/run/$$name.log 2>&1; \
 	  status=$$?; \
-	  if [ $$status -eq 0 ] && grep -q "^TEST PASSED $$test" $(TB_BUILD)/run/$*.log; \
+	  if [ $$status -eq 0 ] && grep -q "^TEST PASSED $$test" $(TB_BUILD)/run/$$name.log; \
 	  then echo pass > $@; else echo fail > $@; fi
 
 test-top: $(TB_RUNS)

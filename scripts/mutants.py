@@ -3,7 +3,8 @@
 
   draw [--seed S] [--add N]   write dv/mutants/mutants.tsv, or add N rows to it
   apply ID DIR                copy the sources into DIR with mutant ID applied
-  run ID [--timeout S]        apply into build/mutants/ID, build and run its test
+  run ID [--timeout S]        apply into build/mutants/ID, build and run its test, then
+                              try the row's equivalence proof (dv/mutants/ID.eqy) if it survived
   report [--target T]         summary of the results in build/mutants
   ids [--target T]            the ids of the table, for make
 """
@@ -32,7 +33,11 @@ UNIT_CAP = 2
 # Wiring-only files and wrappers are left out, and so are the package and the checkers
 EXCLUDED = {"cmb_pkg.sv", "cmb_ddrc.sv", "cmb_subchannel.sv", "cmb_ram_sp.sv", "cmb_reset_sync.sv"}
 
-EXIT_KILLED, EXIT_SURVIVED, EXIT_NO_BUILD, EXIT_LINE_GONE, EXIT_TIMEOUT, EXIT_ERROR = range(6)
+EXIT_KILLED, EXIT_SURVIVED, EXIT_NO_BUILD, EXIT_LINE_GONE, EXIT_TIMEOUT, EXIT_ERROR, EXIT_EQUIVALENT = range(7)
+
+# The top-level testbench builds one build at a time, and the edge build only when the
+# server build's runs did not kill the mutant
+TOP_BUILDS = ["server", "edge"]
 
 
 def build_root():
@@ -687,16 +692,26 @@ def command_draw(args):
 # apply
 # ---------------------------------------------------------------------------
 
+def current_line(row, lines):
+    """Where the row's line is now: its own number, or the one line elsewhere with its exact
+    text when edits above it have moved it. Gone when the text is missing or not unique."""
+    number = row["line"]
+    if number <= len(lines) and lines[number - 1] == row["old"]:
+        return number
+    matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def apply_row(row, directory):
     directory = Path(directory).resolve()
     if directory == REPO or REPO.is_relative_to(directory) or any(
             directory.is_relative_to(REPO / name) for name in COPIED):
         sys.exit(f"mutants: refusing to write into {directory}")
     source = REPO / "rtl" / row["unit"]
-    lines = source.read_text().split("\n")
-    number = row["line"]
-    if number > len(lines) or lines[number - 1] != row["old"]:
-        print(f"mutants: {row['id']} line gone ({row['unit']}:{number})")
+    lines = source.read_text().split("\n") if source.exists() else []
+    number = current_line(row, lines)
+    if number is None:
+        print(f"mutants: {row['id']} line gone ({row['unit']}:{row['line']})")
         return EXIT_LINE_GONE
 
     directory.mkdir(parents=True, exist_ok=True)
@@ -756,7 +771,7 @@ PASS_PATTERNS = {
 }
 
 
-def verdict_logs(copy, target, row):
+def verdict_logs(copy, target, row, builds=None):
     build = copy / "build"
     if target == "ecc":
         return [build / "ecc" / "test.log"]
@@ -765,15 +780,17 @@ def verdict_logs(copy, target, row):
     if target == "regs":
         return [build / "regs" / b / "run.log" for b in ("server", "edge")]
     tests = re.search(r"TB_TESTS=(\S+)", row["test"]).group(1).split("+")
-    return [build / "tb" / "run" / f"{b}.{t}.log" for t in tests for b in ("server", "edge")]
+    return [build / "tb" / "run" / f"{b}.{t}.log" for t in tests for b in (builds or TOP_BUILDS)]
 
 
-def make_command(copy, target, row, jobs):
+def make_command(copy, target, row, jobs, build=None):
     """The row's test in the copy; -k so one build's verdict is not lost to the other's."""
     command = ["make", "-k", "-C", str(copy), f"BUILD={copy / 'build'}", f"JOBS={jobs}", f"test-{target}"]
     match = re.search(r"TB_TESTS=(\S+)", row["test"])
     if match:
         command.append("TB_TESTS=" + " ".join(match.group(1).split("+")))
+    if build:
+        command += [f"TB_BUILDS={build}", f"TB_JOBS={max(1, jobs)}"]
     return command
 
 
@@ -806,8 +823,8 @@ def known_failures(tests):
     return [t for t in tests if t in listed or f"server.{t}" in listed or f"edge.{t}" in listed]
 
 
-def classify_run(copy, target, row, status):
-    logs = verdict_logs(copy, target, row)
+def classify_run(copy, target, row, status, builds=None):
+    logs = verdict_logs(copy, target, row, builds)
     kill = re.compile(KILL_PATTERNS[target], re.M)
     passed = re.compile(PASS_PATTERNS[target], re.M)
     setup = re.compile(SETUP_PATTERNS[target], re.M)
@@ -842,8 +859,13 @@ def command_run(args):
     start = time.monotonic()
     deadline = start + args.timeout
 
+    source = REPO / "rtl" / row["unit"]
+    number = current_line(row, source.read_text().split("\n") if source.exists() else [])
+    moved = f"line {row['line']} now at {number}; " if number not in (None, row["line"]) else ""
+
     def finish(state, detail, code):
         seconds = int(time.monotonic() - start)
+        detail = moved + detail
         (copy / "result").write_text("\t".join([row["id"], state, str(seconds), detail]) + "\n")
         print(f"{row['id']} {state} ({seconds} s): {detail}")
         return code
@@ -856,15 +878,59 @@ def command_run(args):
         return finish("error", f"{', '.join(listed)} already fails without the fault", EXIT_ERROR)
 
     # A build error is never a kill, and neither is a time-out
-    status = run_limited(make_command(copy, target, row, args.jobs), log, deadline)
-    built = all((copy / binary).exists() for binary in BINARIES[target])
-    if not built:
-        if status is None:
-            return finish("timeout", "wall-clock limit reached while building", EXIT_TIMEOUT)
-        return finish("no build", "the mutant copy does not compile", EXIT_NO_BUILD)
-    state, detail = classify_run(copy, target, row, status)
+    if target == "top":
+        state, detail = "error", "no build was run"
+        for index, build in enumerate(TOP_BUILDS):
+            status = run_limited(make_command(copy, target, row, args.jobs, build), log, deadline)
+            if not (copy / BINARIES[target][index]).exists():
+                if status is None:
+                    return finish("timeout", f"wall-clock limit reached while building ({build})", EXIT_TIMEOUT)
+                return finish("no build", f"the mutant copy does not compile ({build})", EXIT_NO_BUILD)
+            state, detail = classify_run(copy, target, row, status, [build])
+            if state != "survived":
+                break
+        if state == "survived":
+            detail = f"{len(verdict_logs(copy, target, row))} runs passed"
+    else:
+        status = run_limited(make_command(copy, target, row, args.jobs), log, deadline)
+        built = all((copy / binary).exists() for binary in BINARIES[target])
+        if not built:
+            if status is None:
+                return finish("timeout", "wall-clock limit reached while building", EXIT_TIMEOUT)
+            return finish("no build", "the mutant copy does not compile", EXIT_NO_BUILD)
+        state, detail = classify_run(copy, target, row, status)
+
+    # A survivor with an equivalence proof is proved again on this copy, never taken on trust
+    if state == "survived" and (PROOF_DIR / f"{row['id']}.eqy").exists():
+        proved, proof_detail = prove_equivalent(row, copy, log, deadline)
+        if proved:
+            return finish("equivalent", f"{detail}; {proof_detail}", EXIT_EQUIVALENT)
+        detail = f"{detail}; {proof_detail}"
     code = {"killed": EXIT_KILLED, "survived": EXIT_SURVIVED, "timeout": EXIT_TIMEOUT}.get(state, EXIT_ERROR)
     return finish(state, detail, code)
+
+
+# ---------------------------------------------------------------------------
+# equivalence proof
+# ---------------------------------------------------------------------------
+
+PROOF_DIR = REPO / "dv" / "mutants"
+
+
+def prove_equivalent(row, copy, log, deadline):
+    """eqy on the original RTL (gold) against the mutant copy (gate); True only on its PASS."""
+    template = (PROOF_DIR / f"{row['id']}.eqy").read_text()
+    config = copy / "proof" / f"{row['id']}.eqy"
+    config.parent.mkdir(parents=True, exist_ok=True)
+    config.write_text(template.replace("@GOLD@", str(REPO / "rtl")).replace("@GATE@", str(copy / "rtl")))
+    work = copy / "proof" / "work"
+    status = run_limited(["eqy", "-f", "-j", "2", "-d", str(work), str(config)], log, deadline)
+    if status is None:
+        return False, "eqy reached the wall-clock limit"
+    text = log.read_text(errors="replace")
+    if status == 0 and re.search(r"DONE \(PASS, rc=0\)", text):
+        return True, "eqy proved the mutant equivalent"
+    return False, f"eqy did not prove equivalence (exit {status})"
 
 
 # ---------------------------------------------------------------------------
@@ -873,7 +939,7 @@ def command_run(args):
 
 def command_report(args):
     rows = [r for r in read_table()[1] if not args.target or target_of(r) == args.target]
-    counts = {"killed": 0, "survived": 0, "other": 0}
+    counts = {"killed": 0, "equivalent": 0, "survived": 0, "other": 0}
     print(f"{'id':4} {'unit:line':28} {'class':8} {'state':10} {'time':>6}  test / detail")
     for row in rows:
         result = build_root() / row["id"] / "result"
@@ -881,12 +947,13 @@ def command_report(args):
             _, state, seconds, detail = result.read_text().rstrip("\n").split("\t", 3)
         else:
             state, seconds, detail = "not run", "-", ""
-        counts[state if state in ("killed", "survived") else "other"] += 1
+        counts[state if state in counts else "other"] += 1
         where = f"{row['unit']}:{row['line']}"
         print(f"{row['id']:4} {where:28} {row['class']:8} {state:10} {seconds:>6}  {row['test']}")
         if detail:
             print(f"{'':55}{detail}")
-    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, {counts['other']} other")
+    print(f"mutants: {counts['killed']} killed, {counts['equivalent']} equivalent, "
+          f"{counts['survived']} survived, {counts['other']} other")
     return 0 if counts["survived"] == 0 and counts["other"] == 0 else 1
 
 

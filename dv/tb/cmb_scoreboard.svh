@@ -26,6 +26,7 @@ class cmb_scoreboard;
   int unsigned  n_decerr_lines = 0;
   int unsigned  n_decerr_b = 0;
   longint       last_r_time[MaxPorts];
+  longint       last_handshake = -1;  // any AW, W, B, AR or R handshake
   int unsigned  b_count[MaxPorts];
   int unsigned  rd_done[MaxPorts];
   longint       lat_first_r[$];
@@ -65,6 +66,7 @@ class cmb_scoreboard;
   // Handshake events from the masters
   function void aw_done(cmb_axi_burst b, longint now);
     b.addr_time = now;
+    last_handshake = now;
     wr_open[b.port].push_back(b);
     wr_rec[b.port].push_back(mem.add_write(b, now));
     n_wr_bursts++;
@@ -72,10 +74,12 @@ class cmb_scoreboard;
 
   function void w_done(cmb_axi_burst b, longint now);
     b.w_sent++;
+    last_handshake = now;
   endfunction
 
   function void ar_done(cmb_axi_burst b, longint now);
     b.addr_time = now;
+    last_handshake = now;
     b.seq = ar_seq++;
     rd_open[b.port*256+b.id].push_back(b);
     rd_by_seq[b.seq] = b;
@@ -86,6 +90,7 @@ class cmb_scoreboard;
     cmb_axi_burst b;
     cmb_write_rec w;
     bit [1:0] expect_resp;
+    last_handshake = now;
     if (wr_open[p].size() == 0) begin
       error($sformatf("p%0d B id %0d with no open write", p, id));
       return;
@@ -117,6 +122,7 @@ class cmb_scoreboard;
     cmb_dram_addr_t da;
     int key;
     key = p * 256 + id;
+    last_handshake = now;
     if (!rd_open.exists(key) || rd_open[key].size() == 0) begin
       error($sformatf("p%0d R id %0d with no open read", p, id));
       return;

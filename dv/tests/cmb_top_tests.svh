@@ -1000,6 +1000,8 @@ task automatic test_perf_latency();
   $display("PERF idle_page_hit_latency_best_cycles %0d", best);
 endtask
 
+`include "cmb_top_tests_power.svh"
+
 // ---------------------------------------------------------------------------
 // Dispatch
 // ---------------------------------------------------------------------------
@@ -1047,8 +1049,12 @@ initial begin
     "perf_mix": perf_run("mix_2to1", 2);
     "perf_latency": test_perf_latency();
     default: begin
-      $display("TEST FAILED %s: no such test", test_name);
-      $fatal(1, "unknown test");
+      bit found;
+      run_power_test(test_name, found);
+      if (!found) begin
+        $display("TEST FAILED %s: no such test", test_name);
+        $fatal(1, "unknown test");
+      end
     end
   endcase
   finish_test();
