@@ -1024,6 +1024,7 @@ task automatic test_perf_latency();
 endtask
 
 `include "cmb_top_tests_sched.svh"
+`include "cmb_top_tests_power.svh"
 
 // ---------------------------------------------------------------------------
 // Dispatch
@@ -1072,8 +1073,11 @@ initial begin
     "perf_mix": perf_run("mix_2to1", 2);
     "perf_latency": test_perf_latency();
     default: begin
+      bit found;
       sched_dispatch();
-      if (!sched_test_found) begin
+      found = sched_test_found;
+      if (!found) run_power_test(test_name, found);
+      if (!found) begin
         $display("TEST FAILED %s: no such test", test_name);
         $fatal(1, "unknown test");
       end
