@@ -203,9 +203,11 @@ drives ``dram_reset_n``, sends mode-register writes, ZQ calibration, precharges
 and refreshes through the packer's maintenance pick, and ends by enabling
 traffic. While it runs the schedulers issue nothing of their own. The list
 lives in a 64 x 64 register-file macro with one read and one write port. An
-APB write of one word reads the entry in its access cycle and writes the merged
-entry in the next, so the bus timing of the list window did not change when the
-list moved out of flops.
+APB write of one word needs the other word of its entry, so the register block
+reads the entry in the setup phase of a full-strobe write (or in the extra cycle
+that a partial write already takes) and the access phase writes the merged
+entry. The bus timing of the list window did not change when the list moved out
+of flops.
 
 The power states reuse the list's command path. A second state machine in
 ``cmb_init_power`` holds the schedulers and hands PDE, PDX, PREA, SRE or SRX to

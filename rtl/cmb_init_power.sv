@@ -79,10 +79,11 @@ module cmb_init_power
   // List storage
   // ---------------------------------------------------------------------------
 
-  // One register-file entry holds both APB words. An APB word write reads the
-  // entry in its access cycle and writes the merged entry in the next one, so
-  // the bus sees no extra wait. APB accesses take the read port first and the
-  // sequencer retries its fetch.
+  // One register-file entry holds both APB words. The register block reads
+  // the entry before every word write (in the setup phase of a full write,
+  // in the first access cycle of a partial one), so the write merges the
+  // other word from the read port. APB accesses take the read port first and
+  // the sequencer retries its fetch.
   logic                            apb_list_access;
   logic                            seq_fetch;
   logic           [  ListIdxW-1:0] seq_idx_q;
@@ -90,48 +91,25 @@ module cmb_init_power
   logic           [  ListIdxW-1:0] ram_rd_addr;
   logic           [ListEntryW-1:0] ram_rd_data;
   logic           [ListEntryW-1:0] ram_wr_data;
-  logic                            merge_valid_q;
-  logic           [  ListIdxW-1:0] merge_idx_q;
-  logic                            merge_word_q;
-  logic           [  ApbDataW-1:0] merge_data_q;
   logic                            apb_rd_word_q;
   cmb_seq_state_e                  seq_state_q;
 
   assign apb_list_access = regs_init_list_wr_en || regs_init_list_rd_en;
-  assign seq_fetch       = (seq_state_q == SeqFetch) && !apb_list_access;
-  assign ram_rd_en       = apb_list_access || seq_fetch;
-  assign ram_rd_addr     = apb_list_access ? regs_init_list_idx : seq_idx_q;
+  assign seq_fetch = (seq_state_q == SeqFetch) && !apb_list_access;
+  assign ram_rd_en = regs_init_list_rd_en || seq_fetch;
+  assign ram_rd_addr = regs_init_list_rd_en ? regs_init_list_idx : seq_idx_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      merge_valid_q <= 1'b0;
-    end else begin
-      merge_valid_q <= regs_init_list_wr_en;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      merge_idx_q  <= '0;
-      merge_word_q <= 1'b0;
-      merge_data_q <= '0;
-    end else if (regs_init_list_wr_en) begin
-      merge_idx_q  <= regs_init_list_idx;
-      merge_word_q <= regs_init_list_word;
-      merge_data_q <= regs_init_list_wdata;
-    end
-  end
-
-  assign ram_wr_data = merge_word_q ? {merge_data_q[HighWordW-1:0], ram_rd_data[LowWordW-1:0]} :
-      {ram_rd_data[ListEntryW-1:LowWordW], merge_data_q};
+  assign ram_wr_data = regs_init_list_word ?
+      {regs_init_list_wdata[HighWordW-1:0], ram_rd_data[LowWordW-1:0]} :
+      {ram_rd_data[ListEntryW-1:LowWordW], regs_init_list_wdata};
 
   cmb_ram_rf #(
       .Width(ListEntryW),
       .Depth(ListEntries)
   ) u_list (
       .clk    (clk),
-      .wr_en  (merge_valid_q),
-      .wr_addr(merge_idx_q),
+      .wr_en  (regs_init_list_wr_en),
+      .wr_addr(regs_init_list_idx),
       .wr_data(ram_wr_data),
       .rd_en  (ram_rd_en),
       .rd_addr(ram_rd_addr),

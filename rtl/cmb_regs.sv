@@ -646,12 +646,16 @@ module cmb_regs
   // ---------------------------------------------------------------------------
 
   logic list_first;
+  logic list_setup_read;
 
   assign list_first = apb_access && list_window && !list_step_q;
 
   assign regs_init_list_idx = paddr[3+:ListIdxW];
   assign regs_init_list_word = paddr[2];
-  assign regs_init_list_rd_en = list_first && !(pwrite && (&pstrb));
+  // A full-strobe list write reads its entry in the setup phase, so the
+  // sequencer can merge the other word into the write of the access phase.
+  assign list_setup_read = psel && !penable && apb_ready_q && list_window && pwrite && (&pstrb);
+  assign regs_init_list_rd_en = (list_first && !(pwrite && (&pstrb))) || list_setup_read;
   assign regs_init_list_wr_en = apb_write && list_window;
 
   always_comb begin
