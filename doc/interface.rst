@@ -429,8 +429,8 @@ goes up by one in every cycle in which the block is idle (``STATUS.IDLE``: no
 port and no subchannel holds work). It restarts at zero in every cycle in which
 any port holds work, which is from an AR or AW handshake until the last R beat
 or the B response of that burst has left and its lines have left the port,
-while traffic is disabled (``CTRL.TRAFFIC_EN`` clear), while the command list
-runs, and when self-refresh is left. In a cycle in which only a subchannel has
+while traffic is disabled (``CTRL.TRAFFIC_EN`` clear), while ``dram_reset_n``
+is low, while the command list runs, and when self-refresh is left. In a cycle in which only a subchannel has
 work, such as a refresh, it neither counts nor restarts, so periodic refreshes
 do not keep the block out of self-refresh. The count stops at 2^24 - 1.
 
