@@ -75,6 +75,7 @@ ECC and register units (`make mutants-unit UNIT=ecc` and `UNIT=regs`).
 | Mutants of the register units (two rows left the table when the sequencer was rewritten and their lines were gone) | 2 of 2 killed | `make mutants-unit UNIT=regs` |
 | Mutants of the scheduler testbench's units | 7 of 8 killed, 1 proven equivalent (see known issues) | `make mutants-unit UNIT=sched` |
 | Coverage of `rtl/*.sv` over every bench and top-level test, both builds (two exclusions, each with its reason) | 97.2% of lines, 95.0% of branches, 32 of 32 cover points | `make coverage` |
+| Registers with error log and interrupts, and the init and power sequencer, alone (budget 8,000 together; the list macro excluded) | server 6,942 + 1,049 = 7,991, edge 6,812 + 1,049 = 7,861 | `make synth-unit UNIT=cmb_regs` and `UNIT=cmb_init_power`, each also with `BUILD_KIND=edge` |
 | Server build cells, SRAM macros excluded (see known issues) | 518,506 (limit 250,000) | `make synth-server` with `ABC_AREA=1` |
 | Edge build cells, SRAM macros excluded (see known issues) | 329,713 (limit 130,000) | `make synth-edge` |
 
