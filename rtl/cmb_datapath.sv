@@ -132,7 +132,9 @@ module cmb_datapath
   );
 
   always_ff @(posedge clk) begin
-    wr_issue_q <= sched_dp_wr_issue;
+    if (sched_dp_wr_issue.valid) begin
+      wr_issue_q <= sched_dp_wr_issue;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -147,6 +149,7 @@ module cmb_datapath
     wr_fetch_desc       = wr_short ? wr_issue_q : wr_desc_head;
     wr_fetch_desc.valid = wr_due_q[0];
   end
+
   assign wr_fetch_mbuf = wr_fetch_desc.valid && (wr_fetch_desc.partial || wr_fetch_desc.scrub);
 
   always_comb begin
