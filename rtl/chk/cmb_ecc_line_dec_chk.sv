@@ -48,14 +48,21 @@ module cmb_ecc_line_dec_chk
                    dec_valid_s1 && (|cw_corrected) |-> dec_status_s1 != ECC_CLEAN)
   else $error("corrected codeword on a clean line");
 
-  // Only the line check makes a line uncorrectable without an uncorrectable
-  // codeword, and it needs two corrected codewords and the server build.
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   dec_valid_s1 && dec_status_s1 == ECC_UNCORRECTABLE && !(|cw_uncorrectable) |->
-                   !EDGE && !$onehot0(
-      cw_corrected
-  ))
-  else $error("line uncorrectable without cause");
+  // Only the line check of the server build makes a line uncorrectable without
+  // an uncorrectable codeword, and it needs two corrected codewords.
+  if (EDGE) begin : g_edge
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     dec_valid_s1 && dec_status_s1 == ECC_UNCORRECTABLE |-> |cw_uncorrectable)
+    else $error("line uncorrectable without an uncorrectable codeword");
+  end else begin : g_server
+    logic several_corrected;
+    assign several_corrected = !$onehot0(cw_corrected);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     dec_valid_s1 && dec_status_s1 == ECC_UNCORRECTABLE && !(|cw_uncorrectable) |->
+                     several_corrected)
+    else $error("line uncorrectable without cause");
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 
