@@ -36,7 +36,14 @@ module cmb_ecc_line_dec_chk
                    dec_valid_s1 && dec_status_s1 == ECC_CLEAN |-> dec_device_s1 == '0)
   else $error("device reported on a clean line");
 
-  assert property (@(posedge clk) !rst_n |-> !dec_valid_s1)
+  // Checked from the second clock of a reset on. A register that starts with
+  // a random value and sees no reset edge at time zero is cleared by the
+  // first clock only.
+  logic in_reset_q;
+  initial in_reset_q = 1'b0;
+  always @(posedge clk) in_reset_q <= !rst_n;
+
+  assert property (@(posedge clk) in_reset_q && !rst_n |-> !dec_valid_s1)
   else $error("valid line during reset");
 
   // A corrected line has a corrected codeword, and a line with one has a result
