@@ -208,8 +208,8 @@ first rule that separates two candidates deciding:
 A bandwidth cap therefore beats aging, and aging beats QoS. A head's wait is
 the number of cycles since it reached the head of its FIFO, and it counts
 cycles in which the head could not go because its queue was full or its port
-was capped. ``AGE_LIMIT`` = 0 turns aging off. An aged head that may go is
-granted within 2 x ``NumPorts`` + 1 cycles in which it may go, so no port,
+was capped. ``AGE_LIMIT`` = 0 turns aging off. An aged head that may go in
+2 x ``NumPorts`` + 1 consecutive cycles is granted in one of them, so no port,
 direction or the scrubber starves while aging is on.
 
 As an example, take the server build with ``AGE_LIMIT`` = 64. Port 0's read

@@ -66,21 +66,26 @@ module cmb_bw_cap
     else used_q <= used_d;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cap_arb_capped <= '0;
-    else begin
-      for (int p = 0; p < NumPorts; p++) begin
-        logic cap_on;
-        logic full;
-        logic last;
-        cap_on = window_on && (cfg.cap_lines[p] != '0);
-        full   = (used_d[p] >= cfg.cap_lines[p]);
-        last   = (used_d[p] == cfg.cap_lines[p] - 1'b1);
-        for (int s = 0; s < NumSc; s++) begin
-          cap_arb_capped[s][p] <= cap_on && (full || (last && (s[0] == cycle_parity)));
-        end
+  // Capped flags of the next cycle
+  logic [NumSc-1:0][NumPorts-1:0] capped_d;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      logic cap_on;
+      logic full;
+      logic last;
+      cap_on = window_on && (cfg.cap_lines[p] != '0);
+      full   = (used_d[p] >= cfg.cap_lines[p]);
+      last   = (used_d[p] == cfg.cap_lines[p] - 1'b1);
+      for (int s = 0; s < NumSc; s++) begin
+        capped_d[s][p] = cap_on && (full || (last && (s[0] == cycle_parity)));
       end
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cap_arb_capped <= '0;
+    else cap_arb_capped <= capped_d;
   end
 
 endmodule
