@@ -192,13 +192,16 @@ its limit and no round is partly done, which self-refresh entry waits for.
 Each bank has a 9-bit rolling activation count. The placed commands are first
 registered in a compact form (the ACT bank, and the kind and index of a REF or
 RFM), and the counts are updated from that register one cycle later, which
-keeps the 32 adders off the packer's path. Each bank registers three flags from
-its next count: at the blocking threshold, one below it, and at the RFM
-threshold. The activate block is then the first flag, or the second with an
-ACT to that bank in the compact register, so it covers every ACT placed up to
-the previous cycle. The RFM request is taken from the third flag and held low
-in the cycle after a REF or RFM, while the counts are still catching up, so an
-RFM is never requested twice for one need.
+keeps the 32 adders off the packer's path. An ACT and a refresh or RFM of the
+same bank never meet in one cycle, because the device forbids that pair so
+close together, so each count needs only one adder, which adds 1 or the
+negated decrement. The blocking and RFM flags are compares of the registered
+counts. A bank is also blocked in the cycle its own ACT sits in the compact
+register, so the block covers every ACT placed up to the previous cycle. No
+legal sequence notices that extra cycle, because the next ACT to the bank is
+tRC away. The RFM request is held low in the cycle after a REF or RFM, while
+the counts are still catching up, so an RFM is never requested twice for one
+need.
 
 When an owed refresh covers a bank that wants an RFM, the refresh is made
 urgent at once and the RFMs covering that bank are held, because the RFM would
@@ -208,7 +211,10 @@ decides whether the RFM is still needed.
 
 The request toward the scheduler is ``cmb_ref_req_t``. In the cycle after a
 command is placed every field already accounts for it, except that an RFM
-request caused by an ACT may rise one cycle later.
+request caused by an ACT rises one cycle later and a block lowered by a REF or
+RFM falls one cycle later. The scheduler registers the request before it
+picks, so it must not pick a second refresh or RFM in the two cycles after
+picking one, or it would act on a copy that does not yet show the first.
 
 =================  ================================================================
 Field              Meaning

@@ -61,8 +61,8 @@ two cores or more.
    * - refresh_rh_debt
      - ``cmb_refresh_rh``, row hammer off
      - smtbmc yices
-     - unbounded (k-induction, depth 24)
-     - 11 s
+     - unbounded (k-induction, depth 22)
+     - 20 s
    * - refresh_rh_count
      - ``cmb_refresh_rh``, all 32 banks, thresholds up to 31
      - smtbmc yices
@@ -408,6 +408,10 @@ placement.
      - none (harness only)
 
 The debt run turns row hammer off, so that the counts drop out of the model.
+Its depth of 22 is set by the mutation check rather than by the induction. A
+debt fault first shows about 20 cycles after reset, and a shorter base case
+would leave the induction undecided instead of failing.
+
 The count run leaves the refresh free, and its RFM and refresh-first rules
 only decide when the harness may place an RFM.
 
@@ -453,7 +457,7 @@ build folder and runs its proof, which must fail. The faults are listed in
    * - refresh_rh_debt
      - cmb_refresh_rh.sv
      - the refresh turns urgent only above the limit
-     - fails a_limit_slack (9 s), and a_debt_limit at step 20 when the helpers are removed
+     - fails a_limit_slack (19 s), and a_debt_limit at step 20 when the helpers are removed
    * - refresh_rh_debt
      - cmb_refresh_rh.sv
      - the round names the lowest index already done

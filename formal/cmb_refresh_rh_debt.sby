@@ -1,7 +1,7 @@
-# Refresh debt within its limit and same-bank rounds in order, urgent service within 1 cycle, interval 9 to 12 cycles, row hammer off (unbounded, k-induction at depth 24)
+# Refresh debt within its limit and same-bank rounds in order, urgent service within 1 cycle, interval 9 to 12 cycles, row hammer off (unbounded, k-induction at depth 22)
 [options]
 mode prove
-depth 24
+depth 22
 
 [engines]
 smtbmc yices
