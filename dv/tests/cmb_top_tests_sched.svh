@@ -41,6 +41,13 @@ longint      col_pairs = 0;
 longint      col_pairs_ccd_s = 0;
 longint      col_pairs_same_bg = 0;
 
+// Longest run of WR commands between two RD commands, per subchannel
+bit          wr_run_on = 1'b0;
+int unsigned wr_run[NumSc];
+int unsigned wr_run_max[NumSc];
+longint      window_rd[NumSc];
+longint      window_wr[NumSc];
+
 // Last ACT per bank, with its row
 longint      act_time[NumSc][NumBanks];
 int unsigned act_row [NumSc][NumBanks];
@@ -66,6 +73,10 @@ initial begin
     debt_owed_since[s] = -1;
     col_last_rd[s] = -1;
     col_last_bg[s] = -1;
+    wr_run[s] = 0;
+    wr_run_max[s] = 0;
+    window_rd[s] = 0;
+    window_wr[s] = 0;
   end
 end
 
@@ -161,7 +172,16 @@ always begin
               && covers(!ref_same_bank_mode, 32'(refsb_next[s]), bank))
             owed_refresh_met_rfm++;
         end
+        CMD_WR: begin
+          if (wr_run_on) begin
+            window_wr[s]++;
+            wr_run[s]++;
+            if (wr_run[s] > wr_run_max[s]) wr_run_max[s] = wr_run[s];
+          end
+        end
         CMD_RD: begin
+          if (wr_run_on) window_rd[s]++;
+          wr_run[s] = 0;
           if (col_stats_on && col_last_rd[s] >= 0) begin
             col_pairs++;
             if (col_last_bg[s] == int'(slot.bg)) col_pairs_same_bg++;
@@ -377,6 +397,60 @@ task automatic test_sched_bg_stream();
   drain();
 endtask
 
+// The write queue reaches its high watermark while one port keeps a top-QoS read stream
+// going, as in watermark_qos. Reads wait on both subchannels all the time, so a write batch
+// must end at STARVE_CAP write commands, and the reads' share of the data bus is reported.
+task automatic test_sched_watermark_share();
+  localparam int unsigned StarveCap = 32;
+  longint unsigned next_line;
+  int unsigned reads_start;
+  int unsigned writes_start;
+  int unsigned writes_done;
+  real read_share;
+  cfg.set_reference_refresh();
+  bring_up();
+  apb.write(RegSched, (Edge ? 12 : 24) | ((Edge ? 4 : 8) << 8) | (StarveCap << 16));
+  next_line = 64'h8_0000;
+  for (int c = 0; c < 8000; c++) begin
+    if (c == 4000) begin
+      reads_start = sb.rd_done[0];
+      writes_start = 0;
+      for (int p = 1; p < int'(NumPorts); p++) writes_start += sb.b_count[p];
+      wr_run_on = 1'b1;
+    end
+    if (master[0].ar_q.size() < 2) begin
+      cmb_axi_burst b;
+      b = line_read(0, next_line, 8'h1, 2);
+      b.qos = 4'hF;
+      send(0, b);
+      next_line += 2;
+    end
+    for (int p = 1; p < int'(NumPorts); p++)
+    if (master[p].aw_q.size() < 4) begin
+      cmb_axi_burst b;
+      b = line_write(p, {$urandom(), $urandom()} % 64'h10_0000, 8'(p));
+      b.qos = 4'h0;
+      send(p, b);
+    end
+    @(posedge clk);
+  end
+  wr_run_on = 1'b0;
+  writes_done = 0;
+  for (int p = 1; p < int'(NumPorts); p++) writes_done += sb.b_count[p];
+  writes_done -= writes_start;
+  read_share = 100.0 * real'(window_rd[0] + window_rd[1])
+      / real'(window_rd[0] + window_rd[1] + window_wr[0] + window_wr[1] + 1);
+  $display("watermark share: %0d read and %0d write bursts done in 4000 cycles, longest write runs %0d and %0d",
+           sb.rd_done[0] - reads_start, writes_done, wr_run_max[0], wr_run_max[1]);
+  $display("PERF watermark_share_read_pct_of_cas %0.1f", read_share);
+  for (int s = 0; s < NumSc; s++)
+  check(wr_run_max[s] <= StarveCap + 3, $sformatf(
+        "sc%0d sent %0d WR in a row while reads waited, STARVE_CAP %0d", s, wr_run_max[s], StarveCap));
+  check(sb.rd_done[0] > reads_start, "top-QoS read stream stalled");
+  check(writes_done > 0, "writes starved");
+  drain();
+endtask
+
 // A read miss waits on a bank that a page-hit stream keeps open. At most HIT_CAP of the hits
 // queued after the miss may be served before it.
 task automatic test_sched_hit_cap();
@@ -519,9 +593,10 @@ task automatic test_rh_rfm_block();
 endtask
 
 // The customer's corner case: a refresh falls due in the cycle a page-hit stream takes the
-// bank's count to RFM_THRESH. The ACT is swept over the cycles around the due refresh. A
-// crossing well before it is followed by the RFM, one after it by the refresh alone (REF_DEC
-// clears the count), so seeing both outcomes proves the sweep went through the same cycle.
+// bank's count to RFM_THRESH. The crossing ACT is placed exactly at each cycle from 30 before
+// to 4 after the refresh of an idle controller, whose due cycle lies a few pipeline cycles
+// before it, so one trial meets it in the same cycle. An early crossing is followed by the RFM,
+// a late one by the refresh alone (REF_DEC clears the count), and the sweep must show both.
 task automatic rh_corner_trial(int unsigned bank, int offset, longint due, ref int outcome);
   longint unsigned row_base;
   longint sent_at;
@@ -529,7 +604,7 @@ task automatic rh_corner_trial(int unsigned bank, int offset, longint due, ref i
   int latency;
   longint rfm_before;
   longint ref_before;
-  row_base = 17'h200 + 8 * (offset + 16);
+  row_base = 17'h200 + 8 * (offset + 32);
 
   // Three activations with page hits between them, the third one timed to find the latency
   latency = 0;
@@ -582,7 +657,7 @@ task automatic test_ref_rh_corner();
   program_refresh_mode(1'b0, Interval, 2, 0);
   while (refab_seen[0] == 0) @(posedge clk);
   first_ref = last_refresh_time[0];
-  for (int offset = -10; offset <= 3; offset++) begin
+  for (int offset = -30; offset <= 4; offset++) begin
     int result;
     due = first_ref + Interval * ((cycle - first_ref) / Interval + 1);
     rh_corner_trial(bank, offset, due, result);
@@ -848,6 +923,7 @@ task automatic sched_dispatch();
     "sched_reorder": test_sched_reorder();
     "sched_bg_stream": test_sched_bg_stream();
     "sched_hit_cap": test_sched_hit_cap();
+    "sched_watermark_share": test_sched_watermark_share();
     "ref_same_bank": test_ref_same_bank();
     "rh_rfm_block": test_rh_rfm_block();
     "ref_rh_corner": test_ref_rh_corner();
