@@ -116,12 +116,30 @@ and against what it has already placed in the same cycle, and withholds any
 command that would break a rule. A withheld command stays queued and costs a
 retry, never a violation.
 
-The timing engine keeps every constraint as DRAM clocks (tCK) remaining,
-eight per controller cycle. Per bank it holds the open row and the earliest ACT,
-CAS and PRE; per bank group tRRD_L, tCCD_L and tWTR_L; across the subchannel
-tRRD_S, tCCD_S, tWTR_S, the read-to-write turnaround and a four-deep tFAW window.
-A command is eligible in a cycle when its earliest slot plus its slot occupancy
-fits in eight.
+The timing engine keeps every constraint as a down-counter of the DRAM clocks
+(tCK) left before the next command it gates. Its upper bits count whole
+controller cycles and its low three bits give the slot in the cycle where the
+count ends, so a counter drains by one per cycle and allows slot k once its
+cycles are zero and its offset is at most k. Each bank has one such counter: while
+the bank is open it holds the earliest PRE (tRAS and the CAS recoveries), and
+once the bank closes it holds the earliest ACT (tRP after the PRE or the
+auto-precharge). tRCD is read from the same counter until the first CAS after
+the ACT, because until then it still runs down from the ACT. tRC is folded in by
+raising tRAS to tRC - tRP, which changes nothing for DDR5 values. Per bank
+group the engine keeps tRRD_L, tCCD_L and tWTR_L, and across the subchannel
+tRRD_S, tCCD_S, tWTR_S, the read-to-write turnaround, a four-deep tFAW window,
+tRFC per bank index and the tXS or tXP of the last exit. Counter widths follow
+from the register ranges in :doc:`registers`.
+
+The engine answers two questions. For the scheduler it gives per-bank
+readiness of ACT, RD, WR and PRE, and readiness of REFab and of REFsb per bank
+index, each at the last slot where the command still fits in the cycle. For
+the packer it gives the exact earliest slot of each pick. The first three
+picks carry only a CAS, an ACT and a PRE (or PREA, PRESB). The maintenance pick
+carries refresh, RFM, power and command list entries, and a bank command there
+is looked up like the pick of its kind, which is empty while the list runs.
+Refresh, RFM, SRE, PREA and PRESB wait until the bank counters they cover are
+zero, which may cost one cycle against an exact slot.
 
 The first scheduler is in order. It serves the oldest entry of the current
 direction with its PRE, ACT and CAS. The direction turns to writes at the high

@@ -496,11 +496,18 @@ RD                          WR, any bank                         tRTW
 RD                          PRE, same bank                       tRTP
 WR                          PRE, same bank                       CWL + 8 + tWR
 PRE                         ACT, same bank                       tRP
-PRE or auto-precharge       REFAB                                tRP, every bank closed
-REFAB                       any ACT or REFAB                     tRFC_ab
+PRE or auto-precharge       REFAB, RFMAB or SRE                  tRP, every bank closed
+PRE or auto-precharge       REFSB or RFMSB of its bank index     tRP, those 8 banks closed
+REFAB or RFMAB              any ACT, REF or RFM                  tRFC_ab
+REFSB or RFMSB              ACT, REF or RFM to its 8 banks       tRFC_sb
 SRX                         any valid command                    tXS
 PDX                         any valid command                    tXP
 ==========================  ===================================  ============================
+
+An RFM keeps its banks busy as long as a refresh of the same scope, so RFMAB
+is timed with tRFC_ab and RFMSB with tRFC_sb. Only SRX and PDX are legal in
+self-refresh and power-down, and SRE and PDE go out in a cycle with no other
+command.
 
 A RD or WR with auto-precharge closes its bank at the earliest time a PRE would
 be legal there (tRTP after a RD, CWL + 8 + tWR after a WR, and no earlier than

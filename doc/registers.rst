@@ -226,93 +226,137 @@ Control and status
 DRAM timings
 ~~~~~~~~~~~~
 
-Each timing has its own register at 0x040 + 4i with the value in bits 10:0,
-counted in DRAM clocks (tCK). The reset values are the reference timing set
-(DDR5 16 Gb x4 at tCK = 0.375 ns), rounded up.
+Each timing has its own register at 0x040 + 4i, counted in DRAM clocks (tCK).
+The field starts at bit 0 and is only as wide as the largest value a DDR5
+device needs at tCK = 0.375 ns, with some margin. The widest are tRFC
+all-bank, which is 410 ns (1,094 tCK) for a 32 Gb device, and tXS, which is
+tRFC all-bank plus 10 ns. Bits above the field read as zero and ignore writes.
+The reset values are the reference timing set (DDR5 16 Gb x4 at
+tCK = 0.375 ns), rounded up.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 12 18 12
+   :widths: 8 10 24 10 10 10
 
    * - i
      - Address
      - Timing
+     - Bits
+     - Largest
      - Reset
    * - 0
      - 0x040
      - tRCD
+     - 5:0
+     - 63
      - 43
    * - 1
      - 0x044
      - tRP
+     - 5:0
+     - 63
      - 43
    * - 2
      - 0x048
      - tRAS
+     - 6:0
+     - 127
      - 86
    * - 3
      - 0x04C
      - tRC
+     - 7:0
+     - 255
      - 128
    * - 4
      - 0x050
      - tRRD_S
+     - 4:0
+     - 31
      - 8
    * - 5
      - 0x054
      - tRRD_L
+     - 4:0
+     - 31
      - 14
    * - 6
      - 0x058
      - tCCD_S
+     - 4:0
+     - 31
      - 8
    * - 7
      - 0x05C
      - tCCD_L
+     - 5:0
+     - 63
      - 14
    * - 8
      - 0x060
      - tWTR_S
+     - 4:0
+     - 31
      - 7
    * - 9
      - 0x064
      - tWTR_L
+     - 5:0
+     - 63
      - 27
    * - 10
      - 0x068
      - tFAW
+     - 6:0
+     - 127
      - 36
    * - 11
      - 0x06C
      - tRTP
+     - 4:0
+     - 31
      - 20
    * - 12
      - 0x070
      - tWR
+     - 6:0
+     - 127
      - 80
    * - 13
      - 0x074
      - tRFC all-bank
+     - 10:0
+     - 2047
      - 787
    * - 14
      - 0x078
      - tRFC same-bank
+     - 9:0
+     - 1023
      - 347
    * - 15
      - 0x07C
      - Read to write turnaround
+     - 5:0
+     - 63
      - 14
    * - 16
      - 0x080
      - CWL
+     - 6:0
+     - 127
      - 42
    * - 17
      - 0x084
      - tXS
+     - 10:0
+     - 2047
      - 814
    * - 18
      - 0x088
      - tXP
+     - 5:0
+     - 63
      - 20
 
 Slot occupancy and PHY delays

@@ -46,12 +46,11 @@
 #define CMB_LIST_CTRL_START_MASK      0x00000001u
 #define CMB_LIST_CTRL_RESET           0x00000000u
 
-/* DRAM timings in tCK, one register each, bits 10:0 */
+/* DRAM timings in tCK, one register each, from bit 0 */
 #define CMB_REG_TIM_BASE              0x040u
 #define CMB_REG_TIM(i)                (CMB_REG_TIM_BASE + 4u * (unsigned)(i))
 #define CMB_TIM_COUNT                 19u
 #define CMB_TIM_VALUE_SHIFT           0u
-#define CMB_TIM_VALUE_MASK            0x000007FFu
 
 #define CMB_TIM_RCD                   0u
 #define CMB_TIM_RP                    1u
@@ -92,6 +91,27 @@
 #define CMB_REG_TIM_CWL               CMB_REG_TIM(CMB_TIM_CWL)
 #define CMB_REG_TIM_XS                CMB_REG_TIM(CMB_TIM_XS)
 #define CMB_REG_TIM_XP                CMB_REG_TIM(CMB_TIM_XP)
+
+/* Value mask of each timing register */
+#define CMB_TIM_RCD_MASK              0x0000003Fu
+#define CMB_TIM_RP_MASK               0x0000003Fu
+#define CMB_TIM_RAS_MASK              0x0000007Fu
+#define CMB_TIM_RC_MASK               0x000000FFu
+#define CMB_TIM_RRD_S_MASK            0x0000001Fu
+#define CMB_TIM_RRD_L_MASK            0x0000001Fu
+#define CMB_TIM_CCD_S_MASK            0x0000001Fu
+#define CMB_TIM_CCD_L_MASK            0x0000003Fu
+#define CMB_TIM_WTR_S_MASK            0x0000001Fu
+#define CMB_TIM_WTR_L_MASK            0x0000003Fu
+#define CMB_TIM_FAW_MASK              0x0000007Fu
+#define CMB_TIM_RTP_MASK              0x0000001Fu
+#define CMB_TIM_WR_MASK               0x0000007Fu
+#define CMB_TIM_RFC_AB_MASK           0x000007FFu
+#define CMB_TIM_RFC_SB_MASK           0x000003FFu
+#define CMB_TIM_RTW_MASK              0x0000003Fu
+#define CMB_TIM_CWL_MASK              0x0000007Fu
+#define CMB_TIM_XS_MASK               0x000007FFu
+#define CMB_TIM_XP_MASK               0x0000003Fu
 
 /* Reference timing set (DDR5 16 Gb x4, tCK 0.375 ns) */
 #define CMB_TIM_RCD_RESET             43u

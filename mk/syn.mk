@@ -27,3 +27,28 @@ synth-unit:
 	  NUM_CORES=$(SYN_JOBS) $(UNIT_WORK)/results/asap7/$(UNIT_NICK)/base/1_2_yosys.v
 	$(PYTHON) syn/cell_count.py --unit $(UNIT) $(BUILD_KIND) \
 	  $(UNIT_WORK)/reports/asap7/$(UNIT_NICK)/base/synth_stat.txt
+
+# Static timing of a synthesized netlist at the slow corner (make synth-<build> first)
+STA ?= sta
+STA_LIBS = $(shell $(MAKE) -s -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(TOP)/syn/config.mk \
+             CMB_BUILD=$(1) CMB_TOP=$(TOP) WORK_HOME=$(BUILD)/syn/$(1) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
+
+.PHONY: sta sta-server sta-edge sta-unit
+
+sta: sta-server sta-edge
+
+sta-server sta-edge: sta-%:
+	@test -f $(BUILD)/syn/$*/results/asap7/cmb_ddrc_$*/base/1_2_yosys.v || \
+	  { echo "sta-$*: no netlist, run make synth-$* first"; exit 1; }
+	CMB_LIBS="$(call STA_LIBS,$*)" CMB_SDC=$(TOP)/syn/constraints.sdc \
+	  CMB_NETLIST=$(BUILD)/syn/$*/results/asap7/cmb_ddrc_$*/base/1_2_yosys.v \
+	  CMB_REPORT=$(BUILD)/syn/$*/sta.rpt $(STA) -no_init -no_splash -exit syn/sta.tcl
+	$(PYTHON) syn/sta_check.py $* $(BUILD)/syn/$*/sta.rpt
+
+# One unit after make synth-unit, with the block's port constraints on its ports
+sta-unit:
+	@test -n "$(UNIT)" || { echo "sta-unit: set UNIT=<module>"; exit 1; }
+	CMB_LIBS="$(call STA_LIBS,$(BUILD_KIND))" CMB_SDC=$(TOP)/syn/constraints.sdc \
+	  CMB_NETLIST=$(UNIT_WORK)/results/asap7/$(UNIT_NICK)/base/1_2_yosys.v \
+	  CMB_REPORT=$(UNIT_WORK)/sta.rpt $(STA) -no_init -no_splash -exit syn/sta.tcl
+	$(PYTHON) syn/sta_check.py $(UNIT) $(UNIT_WORK)/sta.rpt

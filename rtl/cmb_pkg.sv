@@ -35,6 +35,7 @@ package cmb_pkg;
   localparam int unsigned BaW = 2;
   localparam int unsigned BankW = BgW + BaW;
   localparam int unsigned NumBg = 1 << BgW;
+  localparam int unsigned NumBa = 1 << BaW;
   localparam int unsigned NumBanks = 1 << BankW;
   localparam int unsigned RowW = 17;
   localparam int unsigned ColLineW = 7;
@@ -54,7 +55,7 @@ package cmb_pkg;
   localparam int unsigned MergeBufW = 1;
 
   // Configuration widths
-  localparam int unsigned TckW = 11;
+  localparam int unsigned TckW = 11;  // widest timing field
   localparam int unsigned OccW = 4;
   localparam int unsigned DelayW = 6;
   localparam int unsigned MapSelW = 5;
@@ -211,6 +212,7 @@ package cmb_pkg;
     logic [NumBanks-1:0] wr_ok;
     logic [NumBanks-1:0] pre_ok;
     logic                refab_ok;
+    logic [NumBa-1:0]    refsb_ok;
   } cmb_bank_ready_t;
 
   typedef logic [NumBanks-1:0][RowW-1:0] cmb_open_row_t;
@@ -422,26 +424,72 @@ package cmb_pkg;
   // Configuration from the register block
   // ---------------------------------------------------------------------------
 
+  // Timing field widths, each from the largest value a DDR5 device needs at tCK 0.375 ns
+  localparam int unsigned TimRcdW = 6;
+  localparam int unsigned TimRpW = 6;
+  localparam int unsigned TimRasW = 7;
+  localparam int unsigned TimRcW = 8;
+  localparam int unsigned TimRrdSW = 5;
+  localparam int unsigned TimRrdLW = 5;
+  localparam int unsigned TimCcdSW = 5;
+  localparam int unsigned TimCcdLW = 6;
+  localparam int unsigned TimWtrSW = 5;
+  localparam int unsigned TimWtrLW = 6;
+  localparam int unsigned TimFawW = 7;
+  localparam int unsigned TimRtpW = 5;
+  localparam int unsigned TimWrW = 7;
+  localparam int unsigned TimRfcAbW = 11;
+  localparam int unsigned TimRfcSbW = 10;
+  localparam int unsigned TimRtwW = 6;
+  localparam int unsigned TimCwlW = 7;
+  localparam int unsigned TimXsW = 11;
+  localparam int unsigned TimXpW = 6;
+
+  // Width of timing register i, in cmb_timing_cfg_t order from rcd
+  function automatic int unsigned timing_width(int unsigned i);
+    case (i)
+      0: return TimRcdW;
+      1: return TimRpW;
+      2: return TimRasW;
+      3: return TimRcW;
+      4: return TimRrdSW;
+      5: return TimRrdLW;
+      6: return TimCcdSW;
+      7: return TimCcdLW;
+      8: return TimWtrSW;
+      9: return TimWtrLW;
+      10: return TimFawW;
+      11: return TimRtpW;
+      12: return TimWrW;
+      13: return TimRfcAbW;
+      14: return TimRfcSbW;
+      15: return TimRtwW;
+      16: return TimCwlW;
+      17: return TimXsW;
+      default: return TimXpW;
+    endcase
+  endfunction
+
   typedef struct packed {
-    logic [TckW-1:0] rcd;
-    logic [TckW-1:0] rp;
-    logic [TckW-1:0] ras;
-    logic [TckW-1:0] rc;
-    logic [TckW-1:0] rrd_s;
-    logic [TckW-1:0] rrd_l;
-    logic [TckW-1:0] ccd_s;
-    logic [TckW-1:0] ccd_l;
-    logic [TckW-1:0] wtr_s;
-    logic [TckW-1:0] wtr_l;
-    logic [TckW-1:0] faw;
-    logic [TckW-1:0] rtp;
-    logic [TckW-1:0] wr;
-    logic [TckW-1:0] rfc_ab;
-    logic [TckW-1:0] rfc_sb;
-    logic [TckW-1:0] rtw;
-    logic [TckW-1:0] cwl;
-    logic [TckW-1:0] xs;
-    logic [TckW-1:0] xp;
+    logic [TimRcdW-1:0]   rcd;
+    logic [TimRpW-1:0]    rp;
+    logic [TimRasW-1:0]   ras;
+    logic [TimRcW-1:0]    rc;
+    logic [TimRrdSW-1:0]  rrd_s;
+    logic [TimRrdLW-1:0]  rrd_l;
+    logic [TimCcdSW-1:0]  ccd_s;
+    logic [TimCcdLW-1:0]  ccd_l;
+    logic [TimWtrSW-1:0]  wtr_s;
+    logic [TimWtrLW-1:0]  wtr_l;
+    logic [TimFawW-1:0]   faw;
+    logic [TimRtpW-1:0]   rtp;
+    logic [TimWrW-1:0]    wr;
+    logic [TimRfcAbW-1:0] rfc_ab;
+    logic [TimRfcSbW-1:0] rfc_sb;
+    logic [TimRtwW-1:0]   rtw;
+    logic [TimCwlW-1:0]   cwl;
+    logic [TimXsW-1:0]    xs;
+    logic [TimXpW-1:0]    xp;
   } cmb_timing_cfg_t;
 
   // Line address bit select per mapped bit. Values 30 and 31 give a constant zero.

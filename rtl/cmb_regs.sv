@@ -104,7 +104,7 @@ module cmb_regs
   endfunction
 
   function automatic cmb_reg_word_t rw_mask(int unsigned i);
-    if (i < NumTimingRegs) return cmb_reg_word_t'((1 << TckW) - 1);
+    if (i < NumTimingRegs) return cmb_reg_word_t'((1 << timing_width(i)) - 1);
     if (i < RwOcc0 + 2) return '1;
     if (i == RwOcc0 + 2) return cmb_reg_word_t'((1 << OccW) - 1);
     if (i == RwPhyDly) return 32'h0000_3F3F;
@@ -300,25 +300,25 @@ module cmb_regs
   always_comb begin
     regs_cfg            = '0;
 
-    regs_cfg.tim.rcd    = rw_q[0][TckW-1:0];
-    regs_cfg.tim.rp     = rw_q[1][TckW-1:0];
-    regs_cfg.tim.ras    = rw_q[2][TckW-1:0];
-    regs_cfg.tim.rc     = rw_q[3][TckW-1:0];
-    regs_cfg.tim.rrd_s  = rw_q[4][TckW-1:0];
-    regs_cfg.tim.rrd_l  = rw_q[5][TckW-1:0];
-    regs_cfg.tim.ccd_s  = rw_q[6][TckW-1:0];
-    regs_cfg.tim.ccd_l  = rw_q[7][TckW-1:0];
-    regs_cfg.tim.wtr_s  = rw_q[8][TckW-1:0];
-    regs_cfg.tim.wtr_l  = rw_q[9][TckW-1:0];
-    regs_cfg.tim.faw    = rw_q[10][TckW-1:0];
-    regs_cfg.tim.rtp    = rw_q[11][TckW-1:0];
-    regs_cfg.tim.wr     = rw_q[12][TckW-1:0];
-    regs_cfg.tim.rfc_ab = rw_q[13][TckW-1:0];
-    regs_cfg.tim.rfc_sb = rw_q[14][TckW-1:0];
-    regs_cfg.tim.rtw    = rw_q[15][TckW-1:0];
-    regs_cfg.tim.cwl    = rw_q[16][TckW-1:0];
-    regs_cfg.tim.xs     = rw_q[17][TckW-1:0];
-    regs_cfg.tim.xp     = rw_q[18][TckW-1:0];
+    regs_cfg.tim.rcd    = rw_q[0][TimRcdW-1:0];
+    regs_cfg.tim.rp     = rw_q[1][TimRpW-1:0];
+    regs_cfg.tim.ras    = rw_q[2][TimRasW-1:0];
+    regs_cfg.tim.rc     = rw_q[3][TimRcW-1:0];
+    regs_cfg.tim.rrd_s  = rw_q[4][TimRrdSW-1:0];
+    regs_cfg.tim.rrd_l  = rw_q[5][TimRrdLW-1:0];
+    regs_cfg.tim.ccd_s  = rw_q[6][TimCcdSW-1:0];
+    regs_cfg.tim.ccd_l  = rw_q[7][TimCcdLW-1:0];
+    regs_cfg.tim.wtr_s  = rw_q[8][TimWtrSW-1:0];
+    regs_cfg.tim.wtr_l  = rw_q[9][TimWtrLW-1:0];
+    regs_cfg.tim.faw    = rw_q[10][TimFawW-1:0];
+    regs_cfg.tim.rtp    = rw_q[11][TimRtpW-1:0];
+    regs_cfg.tim.wr     = rw_q[12][TimWrW-1:0];
+    regs_cfg.tim.rfc_ab = rw_q[13][TimRfcAbW-1:0];
+    regs_cfg.tim.rfc_sb = rw_q[14][TimRfcSbW-1:0];
+    regs_cfg.tim.rtw    = rw_q[15][TimRtwW-1:0];
+    regs_cfg.tim.cwl    = rw_q[16][TimCwlW-1:0];
+    regs_cfg.tim.xs     = rw_q[17][TimXsW-1:0];
+    regs_cfg.tim.xp     = rw_q[18][TimXpW-1:0];
 
     for (int unsigned c = 0; c < NumCmdCodes; c++) begin
       regs_cfg.occ[c] = rw_q[RwOcc0+c/8][4*(c%8)+:OccW];

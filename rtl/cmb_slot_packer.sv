@@ -1,8 +1,9 @@
 // Last stage of the scheduler. The four picks are placed in the order CAS, ACT,
 // PRE, maintenance, each at the first run of free slots at or after the earliest
 // slot the timing engine allows. A pick that does not fit, or that clashes with a
-// pick already placed this cycle, is withheld and stays queued. The placed slots
-// are reported back the same cycle and registered toward the PHY.
+// pick already placed this cycle, is withheld and stays queued. The placed picks
+// are reported back the same cycle, and the picks with their slots are registered
+// and spread over the eight slots toward the PHY.
 module cmb_slot_packer
   import cmb_pkg::*;
 (
@@ -64,6 +65,8 @@ module cmb_slot_packer
   endfunction
 
   // Static per-pick attributes, from the registered picks only
+  // The timing engine gives no slot to a command outside its pick's kind, so the
+  // occupancy of the first three picks is read for their own commands only.
   kind_e      [NumPicks-1:0]               pick_kind;
   cover_e     [NumPicks-1:0]               pick_cover;
   logic       [NumPicks-1:0][    OccW-1:0] pick_occ;
@@ -71,13 +74,22 @@ module cmb_slot_packer
   logic       [NumPicks-1:0][NumPicks-1:0] pick_clash;
 
   always_comb begin
+    cmb_cmd_e maint_cmd;
+    maint_cmd = sched_pack_pick_s3[PICK_MAINT].cmd;
+    pick_occ[PICK_CAS] = (sched_pack_pick_s3[PICK_CAS].cmd == CMD_WR) ? cfg.occ[CMD_WR] :
+        cfg.occ[CMD_RD];
+    pick_occ[PICK_ACT] = cfg.occ[CMD_ACT];
+    unique case (sched_pack_pick_s3[PICK_PRE].cmd)
+      CMD_PREA:  pick_occ[PICK_PRE] = cfg.occ[CMD_PREA];
+      CMD_PRESB: pick_occ[PICK_PRE] = cfg.occ[CMD_PRESB];
+      default:   pick_occ[PICK_PRE] = cfg.occ[CMD_PRE];
+    endcase
+    if (int'(maint_cmd) < NumCmdCodes) pick_occ[PICK_MAINT] = cfg.occ[maint_cmd];
+    else pick_occ[PICK_MAINT] = '0;
+
     for (int i = 0; i < NumPicks; i++) begin
-      cmb_cmd_e cmd;
-      cmd = sched_pack_pick_s3[i].cmd;
-      pick_kind[i] = kind_of(cmd);
-      pick_cover[i] = cover_of(cmd);
-      if (int'(cmd) < NumCmdCodes) pick_occ[i] = cfg.occ[cmd];
-      else pick_occ[i] = '0;
+      pick_kind[i]  = kind_of(sched_pack_pick_s3[i].cmd);
+      pick_cover[i] = cover_of(sched_pack_pick_s3[i].cmd);
       if (pick_occ[i] == '0) pick_occ[i] = OccW'(1);
       pick_fill[i] = '0;
       for (int k = 0; k < SlotsPerCycle; k++) pick_fill[i][k] = (OccW'(k) < pick_occ[i]);
@@ -168,18 +180,31 @@ module cmb_slot_packer
   end
 
   // Slot register
-  cmb_slot_vec_t phy_slot_d;
+  // The four picks and their slots are held rather than the eight slots, which
+  // needs half the flops. Placed picks never share a slot.
+  cmb_slot_t [NumPicks-1:0]               out_pick_q;
+  logic      [NumPicks-1:0][SlotIdxW-1:0] out_slot_q;
 
-  always_comb begin
-    phy_slot_d = '0;
-    for (int i = 0; i < NumPicks; i++) begin
-      if (placed[i]) phy_slot_d[placed_slot[i]] = sched_pack_pick_s3[i];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_pick_q <= '0;
+      out_slot_q <= '0;
+    end else begin
+      for (int i = 0; i < NumPicks; i++) begin
+        out_pick_q[i]       <= sched_pack_pick_s3[i];
+        out_pick_q[i].valid <= placed[i];
+        out_slot_q[i]       <= placed_slot[i];
+      end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) phy_slot_q <= '0;
-    else phy_slot_q <= phy_slot_d;
+  always_comb begin
+    phy_slot_q = '0;
+    for (int i = 0; i < NumPicks; i++) begin
+      for (int k = 0; k < SlotsPerCycle; k++) begin
+        if (out_pick_q[i].valid && (out_slot_q[i] == SlotIdxW'(k))) phy_slot_q[k] |= out_pick_q[i];
+      end
+    end
   end
 
 endmodule

@@ -11,3 +11,6 @@ set_output_delay -min [expr {0.00 * $clk_period}] -clock clk [all_outputs]
 
 # The reset is asynchronous into a synchronizer, so it is not timed
 set_false_path -from [get_ports rst_n]
+
+# Before placement the synchronized reset drives every flop through an unbuffered
+# net, so syn/sta.tcl times data pins only (no recovery or removal checks)

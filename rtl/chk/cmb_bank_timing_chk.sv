@@ -5,27 +5,22 @@
 module cmb_bank_timing_chk
   import cmb_pkg::*;
 #(
-    parameter int unsigned WaitW = TckW + 2
+    parameter int unsigned FawW = 7
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input cmb_issue_t      [NumPicks-1:0]            pack_issue_s3,
-    input cmb_bank_ready_t                           timing_sched_ready,
-    input logic            [NumPicks-1:0][      3:0] timing_pack_earliest_s3,
-    input logic            [NumBanks-1:0]            bank_open_q,
-    input logic            [NumBanks-1:0]            act_hit,
-    input logic            [NumBanks-1:0][WaitW-1:0] bank_cas_wait_q,
-    input logic            [   WaitW-1:0]            act_to_cas,
-    input logic            [         3:0][WaitW-1:0] faw_wait_q,
-    input logic                                      self_refresh_q,
-    input logic                                      power_down_q,
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input cmb_issue_t      [NumPicks-1:0]           pack_issue_s3,
+    input cmb_bank_ready_t                          timing_sched_ready,
+    input logic            [NumPicks-1:0][     3:0] timing_pack_earliest_s3,
+    input logic            [NumBanks-1:0]           bank_open_q,
+    input logic            [         3:0][FawW-1:0] faw_q,
+    input logic                                     self_refresh_q,
+    input logic                                     power_down_q,
     // The tracker reads the bank timings only
     /* verilator lint_off UNUSEDSIGNAL */
-    input cmb_timing_cfg_t                           tim
+    input cmb_timing_cfg_t                          tim
     /* verilator lint_on UNUSEDSIGNAL */
 );
-
-  localparam logic [WaitW-1:0] CycleTck = WaitW'(SlotsPerCycle);
 
   // Placed commands by kind
   logic [NumPicks-1:0] is_act;
@@ -70,6 +65,14 @@ module cmb_bank_timing_chk
       is_act | is_cas | is_pre | is_ref | is_power
   ));
 
+  // Open banks per bank index
+  logic [NumBa-1:0] ba_open;
+
+  always_comb begin
+    ba_open = '0;
+    for (int b = 0; b < NumBanks; b++) if (bank_open_q[b]) ba_open[b%NumBa] = 1'b1;
+  end
+
   // Bank state of placed commands
   for (genvar i = 0; i < NumPicks; i++) begin : g_pick
     logic [BankW-1:0] bank;
@@ -82,6 +85,13 @@ module cmb_bank_timing_chk
     a_refab_closed :
     assert property (@(posedge clk) disable iff (!rst_n)
         (is_ref[i] && (pack_issue_s3[i].cmd == CMD_REFAB)) |-> (bank_open_q == '0));
+    a_refsb_closed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (is_ref[i] && ((pack_issue_s3[i].cmd == CMD_REFSB) || (pack_issue_s3[i].cmd == CMD_RFMSB)))
+        |-> (ba_open[pack_issue_s3[i].ba] == 1'b0));
+    a_sre_closed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (is_power[i] && (pack_issue_s3[i].cmd == CMD_SRE)) |-> (bank_open_q == '0));
     a_earliest_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         timing_pack_earliest_s3[i] <= 4'(SlotsPerCycle));
@@ -96,13 +106,7 @@ module cmb_bank_timing_chk
     end
   end
 
-  // The tRCD counter is overwritten on ACT, which is only safe when the old
-  // value would not have outlasted the new one.
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    a_rcd_overwrite :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (act_hit[b] && bank_cas_wait_q[b] > CycleTck) |->
-        (bank_cas_wait_q[b] - CycleTck <= act_to_cas));
     a_ready_act_closed :
     assert property (@(posedge clk) disable iff (!rst_n)
         timing_sched_ready.act_ok[b] |-> !bank_open_q[b]);
@@ -117,6 +121,12 @@ module cmb_bank_timing_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (timing_sched_ready.pre_ok != '0) |-> (!self_refresh_q && !power_down_q));
 
+  for (genvar a = 0; a < NumBa; a++) begin : g_ba
+    a_ready_refsb_closed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        timing_sched_ready.refsb_ok[a] |-> !ba_open[a]);
+  end
+
   a_ready_refab_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
       timing_sched_ready.refab_ok |-> (bank_open_q == '0));
@@ -124,7 +134,7 @@ module cmb_bank_timing_chk
   // The tFAW window stays ordered from newest to oldest
   for (genvar j = 0; j < 3; j++) begin : g_faw
     a_faw_order :
-    assert property (@(posedge clk) disable iff (!rst_n) faw_wait_q[j] >= faw_wait_q[j+1]);
+    assert property (@(posedge clk) disable iff (!rst_n) faw_q[j] >= faw_q[j+1]);
   end
 
   // Only an exit leaves self-refresh or power-down
@@ -157,6 +167,8 @@ module cmb_bank_timing_chk
   since_t [NumBanks-1:0]               since_wr_q;
   since_t [         3:0]               window_q;
   since_t [NumBanks-1:0]               ap_wait_q;
+  since_t [   NumBa-1:0]               ref_wait_q;
+  since_t                              exit_wait_q;
 
   logic   [NumPicks-1:0]               ref_act;
   logic   [NumPicks-1:0]               ref_rd;
@@ -207,13 +219,38 @@ module cmb_bank_timing_chk
 
   logic ok_rcd, ok_rp, ok_ras, ok_rc, ok_rrd_l, ok_rrd_s, ok_ccd_l, ok_ccd_s;
   logic ok_wtr_l, ok_wtr_s, ok_rtw, ok_rtp, ok_wr, ok_faw, ok_ap;
+  logic ok_rfc, ok_ref_rp, ok_exit;
 
   always_comb begin
     {ok_rcd, ok_rp, ok_ras, ok_rc, ok_rrd_l, ok_rrd_s, ok_ccd_l, ok_ccd_s} = '1;
     {ok_wtr_l, ok_wtr_s, ok_rtw, ok_rtp, ok_wr, ok_faw, ok_ap} = '1;
+    {ok_rfc, ok_ref_rp, ok_exit} = '1;
     for (int i = 0; i < NumPicks; i++) begin
-      int slot;
+      int       slot;
+      cmb_cmd_e cmd;
+      logic     all_banks;
       slot = int'(pack_issue_s3[i].slot);
+      cmd = pack_issue_s3[i].cmd;
+      all_banks = (cmd == CMD_REFAB) || (cmd == CMD_RFMAB) || (cmd == CMD_SRE);
+
+      // tXS or tXP holds every command, and a refresh holds ACT and refresh to its banks
+      if (pack_issue_s3[i].valid && span_t'(exit_wait_q) > span_t'(slot)) ok_exit = 1'b0;
+      for (int a = 0; a < NumBa; a++) begin
+        logic covers;
+        covers = (is_act[i] && int'(pack_issue_s3[i].ba) == a) ||
+            (is_ref[i] && (all_banks || int'(pack_issue_s3[i].ba) == a));
+        if (covers && span_t'(ref_wait_q[a]) > span_t'(slot)) ok_rfc = 1'b0;
+      end
+
+      // Refresh and self-refresh wait tRP after every precharge of their banks
+      if (is_ref[i] || (is_power[i] && cmd == CMD_SRE)) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          if (all_banks || (b % NumBa) == int'(pack_issue_s3[i].ba)) begin
+            if (span_t'(since_pre_q[b]) + span_t'(slot) < span_t'(tim.rp)) ok_ref_rp = 1'b0;
+            if (span_t'(ap_wait_q[b]) > span_t'(slot)) ok_ref_rp = 1'b0;
+          end
+        end
+      end
       for (int b = 0; b < NumBanks; b++) begin
         logic  [NumPicks-1:0] act_here;
         logic  [NumPicks-1:0] pre_here;
@@ -275,7 +312,11 @@ module cmb_bank_timing_chk
       since_wr_q  <= {NumBanks{Saturated}};
       window_q    <= {4{Saturated}};
       ap_wait_q   <= '0;
+      ref_wait_q  <= '0;
+      exit_wait_q <= '0;
     end else begin
+      for (int a = 0; a < NumBa; a++) ref_wait_q[a] <= drain_span(span_t'(ref_wait_q[a]));
+      exit_wait_q <= drain_span(span_t'(exit_wait_q));
       for (int b = 0; b < NumBanks; b++) begin
         since_act_q[b] <= age_since(since_act_q[b]);
         since_pre_q[b] <= age_since(since_pre_q[b]);
@@ -297,6 +338,22 @@ module cmb_bank_timing_chk
           window_q <= {
             age_since(window_q[2]), age_since(window_q[1]), age_since(window_q[0]), after
           };
+        end
+        if (pack_issue_s3[i].valid) begin
+          unique case (pack_issue_s3[i].cmd)
+            CMD_REFAB, CMD_RFMAB: begin
+              for (int a = 0; a < NumBa; a++) begin
+                ref_wait_q[a] <= drain_span(span_t'(pack_issue_s3[i].slot) + span_t'(tim.rfc_ab));
+              end
+            end
+            CMD_REFSB, CMD_RFMSB: begin
+              ref_wait_q[pack_issue_s3[i].ba] <=
+                  drain_span(span_t'(pack_issue_s3[i].slot) + span_t'(tim.rfc_sb));
+            end
+            CMD_SRX: exit_wait_q <= drain_span(span_t'(pack_issue_s3[i].slot) + span_t'(tim.xs));
+            CMD_PDX: exit_wait_q <= drain_span(span_t'(pack_issue_s3[i].slot) + span_t'(tim.xp));
+            default: ;
+          endcase
         end
         if (ref_rd[i]) since_rd_q[ref_bank[i]] <= after;
         if (ref_wr[i]) since_wr_q[ref_bank[i]] <= after;
@@ -350,12 +407,18 @@ module cmb_bank_timing_chk
   assert property (@(posedge clk) disable iff (!rst_n) ok_faw);
   a_auto_precharge :
   assert property (@(posedge clk) disable iff (!rst_n) ok_ap);
+  a_trfc :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_rfc);
+  a_ref_trp :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_ref_rp);
+  a_txs_txp :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_exit);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 
 bind cmb_bank_timing cmb_bank_timing_chk #(
-    .WaitW(WaitW)
+    .FawW(FawW)
 ) u_bank_timing_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
@@ -363,10 +426,7 @@ bind cmb_bank_timing cmb_bank_timing_chk #(
     .timing_sched_ready     (timing_sched_ready),
     .timing_pack_earliest_s3(timing_pack_earliest_s3),
     .bank_open_q            (bank_open_q),
-    .act_hit                (act_hit),
-    .bank_cas_wait_q        (bank_cas_wait_q),
-    .act_to_cas             (act_to_cas),
-    .faw_wait_q             (faw_wait_q),
+    .faw_q                  (faw_q),
     .self_refresh_q         (self_refresh_q),
     .power_down_q           (power_down_q),
     .tim                    (cfg.tim)
