@@ -30,9 +30,9 @@ Unit                   Instances       Job
 ``cmb_axi_port``       one per port    AXI4 slave. Splits bursts into lines, keeps same-ID
                                        order in its return slots, holds write data and
                                        returned lines in single-port RAMs, drives B and R
-``cmb_addr_map``       one per port    Bit selection of subchannel, bank group, bank, row
-                                       and column, XOR of row bits into the bank bits,
-                                       capacity check
+``cmb_addr_map``       one per sc      Bit selection of subchannel, bank group, bank, row
+                                       and column, XOR of row bits into the bank bits, for
+                                       the request the arbiter grants
 ``cmb_port_arb``       one per sc      One insertion per cycle from the ports' FIFOs
 ``cmb_sched``          one per sc      Read and write queues (``cmb_txn_queue``), hazards,
                                        row-hit tracking, three-stage selection
@@ -59,12 +59,22 @@ Request path
 
 A port accepts AR and AW independently. Its splitter walks a burst beat by beat
 and emits one line request each time the burst enters a new 64-byte line, at up
-to one read line and one write line per cycle. The address mapper picks every
-mapped bit from the line address by a register selector and then folds selected
-row bits into the subchannel, bank-group and bank bits, which spreads a stream
-that strides through rows over all banks. The request lands in one of four small
-FIFOs (read or write, subchannel 0 or 1), so a full queue on one subchannel never
-holds up the other.
+to one read line and one write line per cycle. The port needs only two facts
+about a line, its subchannel and whether it is below ``CAPACITY``, so the full
+address map runs later, once per subchannel behind the arbiter. The request
+carries the line address and lands in one of four small FIFOs (read or write,
+subchannel 0 or 1), so a full queue on one subchannel never holds up the other.
+
+The subchannel bit is the selected line bit XORed with the parity of the row
+bits under ``XOR_SC``. Every row bit is itself a selected line bit, so the whole
+hash is the parity of the line address under one 30-bit mask. The port builds
+that mask once, one row bit per cycle, after traffic is enabled, and keeps its
+ready signals low for those 17 cycles. After that the hash is an AND and an XOR
+tree per side instead of 18 bit multiplexers. This is exact because the map
+registers may change only while traffic is off. For example, with the server
+reset selects (``MAP_SEL0.SC`` = 0, ``ROW0`` = 13) and ``XOR_SC`` = 1, the
+mask has bits 0 and 13 set, so line 0x0001 goes to subchannel 1 and line
+0x2001 to subchannel 0.
 
 A read line first reserves one of the port's 32 return slots. The slot records
 the AXI ID, a stored head flag and whether it is the youngest line of its ID. A
@@ -72,13 +82,29 @@ new line links behind the youngest slot of the same ID, and becomes head if
 there is none. Note that a slot sending its last beat in the same cycle is left
 out of that match, because otherwise the new line would link behind a slot that
 is about to be freed and reused, and two slots of one ID could end up waiting
-on each other.
+on each other. Only the fields that are searched in parallel are flops (busy,
+ready, head, youngest, subchannel, out of range, ID, next index and response).
+The beat fields of the line and a copy of its ID go to a 32-entry register file,
+which is read once, when the line leaves its slot.
 
-Write beats are gathered in a one-line assembly register and written to the
-32-line write buffer in one access. A line with all 64 strobes set is a full
-write. Anything else is a partial write and keeps its strobes in a four-entry
-table. The write line request leaves once its data is in the buffer, and B goes
-out in AW order when every line of the burst has entered a subchannel queue.
+A line leaves its slot for the two-line output buffer when it heads its chain
+and its data is in, or at once as it returns when it heads its chain and the
+buffer has room. A returning line's data is written into the buffer in its
+return cycle and its beat fields arrive from the register file in the next,
+which is the cycle R first shows it. A stored line is read from its bank and
+written into the buffer one cycle later together with its beat fields.
+
+Write beats are merged under their strobes into a one-line assembly register.
+The merged line is also the write data of the 32-line write buffer, so a line
+goes to the buffer in the cycle of its last beat when no fetch holds the RAM.
+Otherwise it waits in the register, and W pauses until it has been written. A
+line with all 64 strobes set is a full write, anything else a partial write.
+The strobes of every line go to a register file at the line's buffer index and
+come back with the data when the line is fetched. The write line request
+leaves once its data is in the buffer, and B goes out in AW order when every
+line of the burst has entered a subchannel queue. Lines enter the FIFOs in AW
+order, so a burst still has a line waiting exactly when one of its lines is at
+the head of a FIFO, and the burst table needs no per-burst counters.
 
 Each subchannel's arbiter takes at most one line per cycle from the ports'
 FIFO heads, round-robin over ports and directions in this release. It counts
@@ -215,7 +241,9 @@ RAMs
 RAM                        Instances (server)  Size       Kind
 =========================  ==================  =========  ===========================
 Write buffer               4                   32 x 512   single-port macro
+Write strobes              4                   32 x 64    register-file macro
 Return bank                8                   32 x 512   single-port macro
+Return slot beat fields    4                   32 x 31    register-file macro
 Command list               1                   64 x 49    flops (under 4,096 bits)
 =========================  ==================  =========  ===========================
 

@@ -290,11 +290,15 @@ complete at once with DECERR. The subchannel model pops line requests whenever
 it chooses and returns each popped line on its own subchannel at any later
 time, in any order between lines. R ready is free. The return banks hold only
 line data, which plays no part in ordering, so they are cut out of the model
-and their read data is left free.
+and their read data is left free. The port's subchannel mask is tied to line
+bit 0 instead of being built from the map registers. Registers without reset
+and the register file of the slot beat fields start at zero in the model, as
+every register did when all of them were reset. The RTL writes each of them
+before it reads it, so this removes only start states that cannot matter.
 
 Two one-line bursts of the same ID are tracked. The first (A) has line bits 3:2
 equal to 01 and the second (B), accepted after A, has 10, and no other burst
-uses these bits. The mapper places those bits in the row, so the subchannel
+uses these bits. The line requests carry the line address, so the subchannel
 model knows A's and B's lines when it pops them and returns them with SLVERR
 and EXOKAY respectively, which then mark their R beats.
 

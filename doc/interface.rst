@@ -73,7 +73,10 @@ Every port is an AXI4 slave with a 256-bit data bus, 36-bit addresses and 8-bit
 IDs. AR and AW are accepted independently. The ready signals ``awready``,
 ``wready`` and ``arready`` are low during reset and stay low until traffic is
 enabled (``CTRL.TRAFFIC_EN``), so no port accepts a transfer while the logic
-behind it is held.
+behind it is held. Each port then derives its subchannel hash from the map
+registers, so its ready signals stay low for the first 17 cycles in which
+traffic is enabled. Clearing ``CTRL.TRAFFIC_EN`` closes the ports again, and
+read lines of bursts already accepted wait until traffic is enabled again.
 
 Bursts
 ~~~~~~

@@ -7,16 +7,22 @@ depth 12
 abc bmc3
 
 [script]
-read_slang --top cmb_axi_port_rd_prove cmb_pkg.sv cmb_ram_sp.sv cmb_line_fifo.sv cmb_burst_split.sv cmb_addr_map.sv cmb_axi_port_rd.sv cmb_axi_port_rd_prove.sv
+read_slang --top cmb_axi_port_rd_prove cmb_pkg.sv cmb_ram_sp.sv cmb_ram_rf.sv cmb_line_fifo.sv cmb_first_set.sv cmb_burst_split.sv cmb_axi_port_rd.sv cmb_axi_port_rd_prove.sv
 prep -top cmb_axi_port_rd_prove -flatten
 # Line data plays no part in ordering, so the return banks are cut out and their read data left free
 delete t:$mem_v2 r:WIDTH=512 %i
+# Registers without reset and the slot register file start at zero, as if reset.
+# The RTL writes each of them before it reads it.
+memory_map
+opt_clean
+setundef -zero -init
 
 [files]
 ../rtl/cmb_pkg.sv
 ../rtl/cmb_ram_sp.sv
 ../rtl/cmb_line_fifo.sv
 ../rtl/cmb_burst_split.sv
-../rtl/cmb_addr_map.sv
+../rtl/cmb_ram_rf.sv
+../rtl/cmb_first_set.sv
 ../rtl/cmb_axi_port_rd.sv
 cmb_axi_port_rd_prove.sv

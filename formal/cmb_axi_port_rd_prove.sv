@@ -20,24 +20,14 @@ module cmb_axi_port_rd_prove
 
   always_ff @(posedge clk) rst_n <= 1'b1;
 
-  // Line bit 0 picks the subchannel, line bits 2 and 3 land in row bits 0 and
-  // 1, where they mark the two tracked lines, and lines from 16 up are out of
-  // range.
-  localparam logic [MapSelW-1:0] SelZero = MapSelW'(31);
-
+  // Line bit 0 picks the subchannel, and lines from 16 up are out of range.
+  // Line bits 2 and 3 mark the two tracked lines.
   cmb_cfg_t cfg;
 
   always_comb begin
     cfg                = '0;
     cfg.traffic_enable = 1'b1;
     cfg.capacity       = (LineAddrW + 1)'(16);
-    cfg.map.sc_sel     = MapSelW'(0);
-    cfg.map.bg_sel     = {BgW{SelZero}};
-    cfg.map.ba_sel     = {BaW{SelZero}};
-    cfg.map.row_sel    = {RowW{SelZero}};
-    cfg.map.col_sel    = {ColLineW{SelZero}};
-    cfg.map.row_sel[0] = MapSelW'(2);
-    cfg.map.row_sel[1] = MapSelW'(3);
   end
 
   // AR: full-width INCR bursts of one or two lines, IDs 0 and 1
@@ -67,6 +57,8 @@ module cmb_axi_port_rd_prove
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg              (cfg),
+      .sc_mask          (LineAddrW'(1)),
+      .traffic_ready    (1'b1),
       .s_axi_arvalid    (arvalid),
       .s_axi_arready    (arready),
       .s_axi_arid       (arid),

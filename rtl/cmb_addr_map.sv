@@ -1,8 +1,8 @@
 // Line address to subchannel, bank group, bank, row and column. Every mapped
 // bit picks one line address bit by its select field (30 and 31 give zero),
 // then the masked row bits are folded into the subchannel, bank group and bank
-// bits. The mapper is combinational and fills the splitter's stage, whose
-// result is registered by the request FIFOs.
+// bits. One mapper sits behind the arbiter of each subchannel and maps the
+// granted request in the grant cycle.
 module cmb_addr_map
   import cmb_pkg::*;
 (
@@ -14,15 +14,15 @@ module cmb_addr_map
     output cmb_map_addr_t                 map_split_addr
 );
 
+  // The select indexes the line address padded with zeros, so each mapped bit
+  // is one multiplexer and select values 30 and 31 read a zero. A compare
+  // chain over every select value gives the same function with about a third
+  // more cells.
   function automatic logic select_bit(logic [LineAddrW-1:0] line, logic [MapSelW-1:0] sel);
-    logic bit_value;
-    bit_value = 1'b0;
-    for (int unsigned i = 0; i < LineAddrW; i++) begin
-      if (sel == MapSelW'(i)) begin
-        bit_value = line[i];
-      end
-    end
-    return bit_value;
+    logic [2**MapSelW-1:0] padded;
+    padded = '0;
+    padded[LineAddrW-1:0] = line;
+    return padded[sel];
   endfunction
 
   logic                sc;

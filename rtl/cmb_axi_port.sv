@@ -85,8 +85,18 @@ module cmb_axi_port
     output logic port_idle
 );
 
-  logic rd_idle;
-  logic wr_idle;
+  logic [LineAddrW-1:0] sc_mask;
+  logic                 traffic_ready;
+  logic                 rd_idle;
+  logic                 wr_idle;
+
+  cmb_sc_mask u_sc_mask (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .sc_mask      (sc_mask),
+      .traffic_ready(traffic_ready)
+  );
 
   cmb_axi_port_rd #(
       .PortIndex(PortIndex)
@@ -94,6 +104,8 @@ module cmb_axi_port
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg              (cfg),
+      .sc_mask          (sc_mask),
+      .traffic_ready    (traffic_ready),
       .s_axi_arvalid    (s_axi_arvalid),
       .s_axi_arready    (s_axi_arready),
       .s_axi_arid       (s_axi_arid),
@@ -121,6 +133,8 @@ module cmb_axi_port
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg               (cfg),
+      .sc_mask           (sc_mask),
+      .traffic_ready     (traffic_ready),
       .s_axi_awvalid     (s_axi_awvalid),
       .s_axi_awready     (s_axi_awready),
       .s_axi_awid        (s_axi_awid),

@@ -1,19 +1,24 @@
-// Read side of an AXI port. Each AR burst is split into line runs, mapped, and
-// given one of the 32 return slots before its line request enters the FIFO of
+// Read side of an AXI port. Each AR burst is split into line runs, and every
+// line takes one of the 32 return slots before its request enters the FIFO of
 // its subchannel. Slots of one ID form a chain through a stored head flag, a
 // youngest flag and a next index, and a line leaves its slot for the two-line
 // output buffer only as head of its chain, so R keeps AR order per ID whatever
-// order the subchannels return in. Returned lines land in one single-port bank
-// per subchannel, or go straight into the output buffer when they head their
-// chain and the buffer has room.
+// order the subchannels return in. The slot flops hold only what is searched
+// in parallel, and the beat fields sit in a register file read when the line
+// leaves.
 module cmb_axi_port_rd
   import cmb_pkg::*;
 #(
     parameter int unsigned PortIndex = 0
 ) (
-    input logic     clk,
-    input logic     rst_n,
-    input cmb_cfg_t cfg,
+    input logic                     clk,
+    input logic                     rst_n,
+    // Only the capacity is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cmb_cfg_t                 cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     [LineAddrW-1:0] sc_mask,
+    input logic                     traffic_ready,
 
     // AXI read address
     input  logic                s_axi_arvalid,
@@ -47,6 +52,7 @@ module cmb_axi_port_rd
   localparam int unsigned UserW = AxiIdW + AxiQosW;
   localparam int unsigned FifoDepth = 2;
   localparam int unsigned OutLines = 2;
+  localparam int unsigned HalfW = LineW / 2;
 
   // Beats of one line, advanced beat by beat on R
   typedef struct packed {
@@ -57,11 +63,24 @@ module cmb_axi_port_rd
     logic                   last;
   } beats_t;
 
+  // Per-slot fields read only when the line leaves
+  typedef struct packed {
+    logic [AxiIdW-1:0] id;
+    beats_t            beats;
+  } slot_meta_t;
+
   typedef struct packed {
     logic [AxiIdW-1:0] id;
     cmb_resp_e         resp;
     beats_t            beats;
   } out_meta_t;
+
+  // Fields of a request that differ between lines
+  typedef struct packed {
+    logic [ReturnSlotW-1:0] rslot;
+    logic [AxiQosW-1:0]     qos;
+    logic [LineAddrW-1:0]   line;
+  } fifo_entry_t;
 
   function automatic logic [LineOffsetW-1:0] next_offset(
       logic [LineOffsetW-1:0] off, logic [2:0] size, logic [LineOffsetW-1:0] wmask);
@@ -70,95 +89,99 @@ module cmb_axi_port_rd
     return (off & ~wmask) | ((aligned + (LineOffsetW'(1) << size)) & wmask);
   endfunction
 
-  function automatic logic [ReturnSlotW-1:0] first_set(logic [ReturnSlots-1:0] vector);
-    logic [ReturnSlotW-1:0] index;
-    index = '0;
-    for (int i = ReturnSlots - 1; i >= 0; i--) begin
-      if (vector[i]) begin
-        index = ReturnSlotW'(i);
-      end
-    end
-    return index;
-  endfunction
-
   // Splitter
-  logic                                             split_burst_ready;
-  logic                                             split_run_valid;
-  logic          [  LineAddrW-1:0]                  split_run_line;
-  logic          [LineOffsetW-1:0]                  split_run_off;
-  logic          [            2:0]                  split_run_size;
-  logic          [LineOffsetW-1:0]                  split_run_wmask;
-  logic          [            6:0]                  split_run_count;
-  logic                                             split_run_last;
-  logic          [      UserW-1:0]                  split_run_user;
-  logic                                             split_idle;
-  logic          [     AxiIdW-1:0]                  split_run_id;
-  logic          [    AxiQosW-1:0]                  split_run_qos;
-  cmb_map_addr_t                                    map_split_addr;
+  logic                                           split_burst_ready;
+  logic                                           split_run_valid;
+  logic        [  LineAddrW-1:0]                  split_run_line;
+  logic        [LineOffsetW-1:0]                  split_run_off;
+  logic        [            2:0]                  split_run_size;
+  logic        [LineOffsetW-1:0]                  split_run_wmask;
+  logic        [            6:0]                  split_run_count;
+  logic                                           split_run_last;
+  logic        [      UserW-1:0]                  split_run_user;
+  logic                                           split_idle;
+  logic        [     AxiIdW-1:0]                  split_run_id;
+  logic        [    AxiQosW-1:0]                  split_run_qos;
+  logic                                           run_sc;
+  logic                                           run_out_of_range;
 
   // Request FIFOs
-  logic          [      NumSc-1:0]                  fifo_push;
-  logic          [      NumSc-1:0]                  fifo_full;
-  logic          [      NumSc-1:0]                  fifo_empty;
-  cmb_port_req_t                                    fifo_push_req;
+  logic        [      NumSc-1:0]                  fifo_push;
+  logic        [      NumSc-1:0]                  fifo_full;
+  logic        [      NumSc-1:0]                  fifo_empty;
+  fifo_entry_t                                    fifo_push_entry;
+  fifo_entry_t [      NumSc-1:0]                  fifo_head;
 
   // Slot array
-  logic          [ReturnSlots-1:0]                  slot_busy_q;
-  logic          [ReturnSlots-1:0]                  slot_ready_q;
-  logic          [ReturnSlots-1:0]                  slot_head_q;
-  logic          [ReturnSlots-1:0]                  slot_youngest_q;
-  logic          [ReturnSlots-1:0]                  slot_sc_q;
-  logic          [ReturnSlots-1:0][     AxiIdW-1:0] slot_id_q;
-  logic          [ReturnSlots-1:0][ReturnSlotW-1:0] slot_next_q;
-  cmb_resp_e     [ReturnSlots-1:0]                  slot_resp_q;
-  beats_t        [ReturnSlots-1:0]                  slot_beats_q;
+  logic        [ReturnSlots-1:0]                  slot_busy_q;
+  logic        [ReturnSlots-1:0]                  slot_ready_q;
+  logic        [ReturnSlots-1:0]                  slot_head_q;
+  logic        [ReturnSlots-1:0]                  slot_youngest_q;
+  logic        [ReturnSlots-1:0]                  slot_sc_q;
+  logic        [ReturnSlots-1:0]                  slot_decerr_q;
+  logic        [ReturnSlots-1:0][     AxiIdW-1:0] slot_id_q;
+  logic        [ReturnSlots-1:0][ReturnSlotW-1:0] slot_next_q;
+  cmb_resp_e   [ReturnSlots-1:0]                  slot_resp_q;
 
-  logic                                             alloc_fire;
-  logic                                             alloc_free_any;
-  logic          [ReturnSlotW-1:0]                  alloc_idx;
-  beats_t                                           alloc_beats;
-  logic          [ReturnSlots-1:0]                  alloc_match;
-  logic                                             alloc_linked;
+  logic                                           alloc_fire;
+  logic        [ReturnSlotW-1:0]                  alloc_idx;
+  slot_meta_t                                     alloc_meta;
+  logic        [ReturnSlots-1:0]                  alloc_match;
+  logic                                           alloc_linked;
 
-  logic          [ReturnSlots-1:0]                  leave_onehot;
-  logic                                             leave_valid;
-  logic          [ReturnSlotW-1:0]                  leave_idx;
-  logic          [ReturnSlots-1:0]                  handoff_onehot;
+  logic        [ReturnSlots-1:0]                  leave_onehot;
+  logic                                           leave_valid;
+  logic        [ReturnSlotW-1:0]                  leave_idx;
+  logic        [ReturnSlots-1:0]                  handoff_onehot;
+  slot_meta_t                                     leave_meta;
 
-  // Load of the output buffer
-  logic          [ReturnSlots-1:0]                  pick_candidate;
-  logic          [ReturnSlots-1:0]                  pick_mask_q;
-  logic                                             pick_valid;
-  logic          [ReturnSlotW-1:0]                  pick_idx;
-  logic                                             pick_fire;
-  logic          [      NumSc-1:0]                  bypass_candidate;
-  logic                                             bypass_fire;
-  logic                                             bypass_sc;
-  logic          [ReturnSlotW-1:0]                  bypass_idx;
+  // Choice of the line that leaves
+  logic        [ReturnSlots-1:0]                  pick_candidate;
+  logic        [ReturnSlotW-1:0]                  pick_last_q;
+  logic        [ReturnSlots-1:0]                  pick_mask;
+  logic                                           pick_valid;
+  logic        [ReturnSlotW-1:0]                  pick_idx;
+  logic        [ReturnSlotW-1:0]                  pick_idx_masked;
+  logic        [ReturnSlotW-1:0]                  pick_idx_any;
+  logic                                           pick_fire;
+  logic        [      NumSc-1:0]                  bypass_candidate;
+  logic                                           bypass_fire;
+  logic                                           bypass_sc;
+  logic        [ReturnSlotW-1:0]                  bypass_idx;
 
-  logic                                             inflight_q;
-  out_meta_t                                        inflight_meta_q;
-  logic                                             inflight_sc_q;
-  logic                                             inflight_zero_q;
+  // Line in its second cycle: meta from the register file, data from a bank
+  logic                                           load_q;
+  logic                                           load_pick_q;
+  logic                                           load_bank_q;
+  logic                                           load_sc_q;
+  logic                                           load_entry_q;
+  cmb_resp_e                                      load_resp_q;
+  out_meta_t                                      load_meta;
 
-  logic          [      NumSc-1:0]                  bank_en;
-  logic          [      NumSc-1:0][      LineW-1:0] bank_rdata;
+  logic        [      NumSc-1:0]                  bank_en;
+  logic        [      NumSc-1:0][      LineW-1:0] bank_rdata;
 
-  logic          [   OutLines-1:0]                  out_valid_q;
-  out_meta_t     [   OutLines-1:0]                  out_meta_q;
-  logic          [   OutLines-1:0][      LineW-1:0] out_data_q;
-  logic                                             out_read_ptr_q;
-  logic                                             out_write_ptr_q;
-  logic          [            1:0]                  out_count;
-  logic                                             out_write;
-  out_meta_t                                        out_write_meta;
-  logic          [      LineW-1:0]                  out_write_data;
-  out_meta_t                                        out_head;
-  logic                                             out_beat;
-  logic                                             out_pop;
+  // Output buffer
+  logic        [   OutLines-1:0]                  out_valid_q;
+  out_meta_t   [   OutLines-1:0]                  out_meta_q;
+  out_meta_t   [   OutLines-1:0]                  out_meta_now;
+  logic        [   OutLines-1:0][      LineW-1:0] out_data_q;
+  logic        [            1:0]                  out_used_q;
+  logic                                           out_read_ptr_q;
+  logic                                           out_write_ptr_q;
+  logic                                           out_room;
+  logic        [      LineW-1:0]                  ret_data;
+  logic        [      LineW-1:0]                  bank_data;
+  logic        [   OutLines-1:0]                  out_from_ret;
+  logic        [   OutLines-1:0]                  out_from_bank;
+  logic        [   OutLines-1:0]                  out_keep;
+  logic        [   OutLines-1:0][            1:0] out_half_sel;
+  out_meta_t                                      out_head;
+  logic                                           out_beat;
+  logic                                           out_pop;
 
-  // AR split and map
-  assign s_axi_arready = cfg.traffic_enable && split_burst_ready;
+  // AR split
+  assign s_axi_arready = traffic_ready && split_burst_ready;
 
   cmb_burst_split #(
       .UserW(UserW)
@@ -186,23 +209,27 @@ module cmb_axi_port_rd
 
   assign {split_run_id, split_run_qos} = split_run_user;
 
-  cmb_addr_map u_map (
-      .cfg           (cfg),
-      .split_map_line(split_run_line),
-      .map_split_addr(map_split_addr)
-  );
+  // Subchannel and range of the line
+  assign run_sc = ^(split_run_line & sc_mask);
+  assign run_out_of_range = {1'b0, split_run_line} >= cfg.capacity;
 
   // Slot reservation
-  assign alloc_free_any = !(&slot_busy_q);
-  assign alloc_idx = first_set(~slot_busy_q);
-  assign alloc_fire = split_run_valid && alloc_free_any &&
-      (map_split_addr.out_of_range || !fifo_full[map_split_addr.sc]);
+  cmb_first_set #(
+      .Width(ReturnSlots)
+  ) u_alloc_first (
+      .vector(~slot_busy_q),
+      .index (alloc_idx)
+  );
 
-  assign alloc_beats.off = split_run_off;
-  assign alloc_beats.size = split_run_size;
-  assign alloc_beats.wmask = split_run_wmask;
-  assign alloc_beats.count = split_run_count;
-  assign alloc_beats.last = split_run_last;
+  assign alloc_fire = traffic_ready && split_run_valid && !(&slot_busy_q) &&
+      (run_out_of_range || !fifo_full[run_sc]);
+
+  assign alloc_meta.id = split_run_id;
+  assign alloc_meta.beats.off = split_run_off;
+  assign alloc_meta.beats.size = split_run_size;
+  assign alloc_meta.beats.wmask = split_run_wmask;
+  assign alloc_meta.beats.count = split_run_count;
+  assign alloc_meta.beats.last = split_run_last;
 
   // A slot leaving this cycle is left out of the match, so a new line of its
   // ID becomes head at once and nothing links to a slot about to be freed.
@@ -216,32 +243,35 @@ module cmb_axi_port_rd
   assign alloc_linked = |alloc_match;
 
   // Line requests
-  always_comb begin
-    fifo_push_req = '0;
-    fifo_push_req.port = PortIndex[PortW-1:0];
-    fifo_push_req.rslot = alloc_idx;
-    fifo_push_req.qos = split_run_qos;
-    fifo_push_req.line = split_run_line;
-  end
+  assign fifo_push_entry.rslot = alloc_idx;
+  assign fifo_push_entry.qos = split_run_qos;
+  assign fifo_push_entry.line = split_run_line;
 
   for (genvar s = 0; s < NumSc; s++) begin : g_fifo
-    assign fifo_push[s] = alloc_fire && !map_split_addr.out_of_range &&
-        (map_split_addr.sc == 1'(s));
+    assign fifo_push[s] = alloc_fire && !run_out_of_range && (run_sc == 1'(s));
 
     cmb_line_fifo #(
-        .Width($bits(cmb_port_req_t)),
+        .Width($bits(fifo_entry_t)),
         .Depth(FifoDepth)
     ) u_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
         .push     (fifo_push[s]),
-        .push_data(fifo_push_req),
+        .push_data(fifo_push_entry),
         .full     (fifo_full[s]),
         .pop_valid(port_arb_rd_valid[s]),
-        .pop_data (port_arb_rd_req[s]),
+        .pop_data (fifo_head[s]),
         .pop_ready(arb_port_rd_ready[s]),
         .empty    (fifo_empty[s])
     );
+
+    always_comb begin
+      port_arb_rd_req[s] = '0;
+      port_arb_rd_req[s].port = PortIndex[PortW-1:0];
+      port_arb_rd_req[s].rslot = fifo_head[s].rslot;
+      port_arb_rd_req[s].qos = fifo_head[s].qos;
+      port_arb_rd_req[s].line = fifo_head[s].line;
+    end
   end
 
   // Output buffer load. Stored lines that head their chain are picked round
@@ -250,28 +280,39 @@ module cmb_axi_port_rd
   always_comb begin
     for (int unsigned t = 0; t < ReturnSlots; t++) begin
       pick_candidate[t] = slot_busy_q[t] && slot_ready_q[t] && slot_head_q[t] &&
-          ((slot_resp_q[t] == RESP_DECERR) || !dp_port_ret[slot_sc_q[t]].valid);
+          (slot_decerr_q[t] || !dp_port_ret[slot_sc_q[t]].valid);
     end
   end
 
-  assign pick_valid = |pick_candidate;
-  assign pick_idx = (|(pick_candidate & pick_mask_q)) ? first_set(
-      pick_candidate & pick_mask_q
-  ) : first_set(
-      pick_candidate
+  cmb_first_set #(
+      .Width(ReturnSlots)
+  ) u_pick_masked (
+      .vector(pick_candidate & pick_mask),
+      .index (pick_idx_masked)
   );
 
-  assign out_count = 2'(out_valid_q[0]) + 2'(out_valid_q[1]);
-  assign pick_fire = pick_valid && (out_count + 2'(inflight_q) <= 2'd1 + 2'(out_pop));
+  cmb_first_set #(
+      .Width(ReturnSlots)
+  ) u_pick_any (
+      .vector(pick_candidate),
+      .index (pick_idx_any)
+  );
+
+  assign pick_mask  = ~((ReturnSlots'(2) << pick_last_q) - 1'b1);
+  assign pick_valid = |pick_candidate;
+  assign pick_idx   = (|(pick_candidate & pick_mask)) ? pick_idx_masked : pick_idx_any;
+
+  assign out_room   = (out_used_q != 2'(OutLines)) || out_pop;
+  assign pick_fire  = pick_valid && out_room;
 
   for (genvar s = 0; s < NumSc; s++) begin : g_bypass
     assign bypass_candidate[s] = dp_port_ret[s].valid && slot_head_q[dp_port_ret[s].rslot];
   end
 
-  assign bypass_fire = !pick_valid && !inflight_q && (|bypass_candidate) &&
-      ((out_count < 2'd2) || out_pop);
-  assign bypass_sc = !bypass_candidate[0];
-  assign bypass_idx = dp_port_ret[bypass_sc].rslot;
+  // A picked line arriving this cycle owns the buffer's write port
+  assign bypass_fire = !pick_valid && !(load_q && load_pick_q) && (|bypass_candidate) && out_room;
+  assign bypass_sc   = !bypass_candidate[0];
+  assign bypass_idx  = dp_port_ret[bypass_sc].rslot;
 
   always_comb begin
     leave_onehot = '0;
@@ -286,7 +327,7 @@ module cmb_axi_port_rd
     end
   end
 
-  // Slot state
+  // Slot control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_busy_q     <= '0;
@@ -294,10 +335,7 @@ module cmb_axi_port_rd
       slot_head_q     <= '0;
       slot_youngest_q <= '0;
       slot_sc_q       <= '0;
-      slot_id_q       <= '0;
-      slot_next_q     <= '0;
-      slot_resp_q     <= {ReturnSlots{RESP_OKAY}};
-      slot_beats_q    <= '0;
+      slot_decerr_q   <= '0;
     end else begin
       for (int unsigned t = 0; t < ReturnSlots; t++) begin
         if (leave_onehot[t]) begin
@@ -308,42 +346,71 @@ module cmb_axi_port_rd
         end
         if (alloc_match[t] && alloc_fire) begin
           slot_youngest_q[t] <= 1'b0;
-          slot_next_q[t] <= alloc_idx;
         end
       end
 
       for (int unsigned s = 0; s < NumSc; s++) begin
         if (dp_port_ret[s].valid) begin
           slot_ready_q[dp_port_ret[s].rslot] <= 1'b1;
-          slot_resp_q[dp_port_ret[s].rslot]  <= dp_port_ret[s].resp;
         end
       end
 
       if (alloc_fire) begin
         slot_busy_q[alloc_idx] <= 1'b1;
-        slot_ready_q[alloc_idx] <= map_split_addr.out_of_range;
+        slot_ready_q[alloc_idx] <= run_out_of_range;
         slot_head_q[alloc_idx] <= !alloc_linked;
         slot_youngest_q[alloc_idx] <= 1'b1;
-        slot_sc_q[alloc_idx] <= map_split_addr.sc;
-        slot_id_q[alloc_idx] <= split_run_id;
-        slot_resp_q[alloc_idx] <= map_split_addr.out_of_range ? RESP_DECERR : RESP_OKAY;
-        slot_beats_q[alloc_idx] <= alloc_beats;
+        slot_sc_q[alloc_idx] <= run_sc;
+        slot_decerr_q[alloc_idx] <= run_out_of_range;
       end
     end
   end
 
+  // Slot payload, qualified by the busy flag
+  always_ff @(posedge clk) begin
+    for (int unsigned t = 0; t < ReturnSlots; t++) begin
+      if (alloc_match[t] && alloc_fire) begin
+        slot_next_q[t] <= alloc_idx;
+      end
+    end
+
+    for (int unsigned s = 0; s < NumSc; s++) begin
+      if (dp_port_ret[s].valid) begin
+        slot_resp_q[dp_port_ret[s].rslot] <= dp_port_ret[s].resp;
+      end
+    end
+
+    if (alloc_fire) begin
+      slot_id_q[alloc_idx]   <= split_run_id;
+      slot_resp_q[alloc_idx] <= run_out_of_range ? RESP_DECERR : RESP_OKAY;
+    end
+  end
+
+  cmb_ram_rf #(
+      .Width($bits(slot_meta_t)),
+      .Depth(ReturnSlots)
+  ) u_meta (
+      .clk    (clk),
+      .wr_en  (alloc_fire),
+      .wr_addr(alloc_idx),
+      .wr_data(alloc_meta),
+      .rd_en  (leave_valid),
+      .rd_addr(leave_idx),
+      .rd_data(leave_meta)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_mask_q <= '0;
+      pick_last_q <= ReturnSlotW'(ReturnSlots - 1);
     end else if (pick_fire) begin
-      pick_mask_q <= ~((ReturnSlots'(2) << pick_idx) - 1'b1);
+      pick_last_q <= pick_idx;
     end
   end
 
   // Return banks, written by the subchannels with priority
   for (genvar s = 0; s < NumSc; s++) begin : g_bank
     assign bank_en[s] = dp_port_ret[s].valid ||
-        (pick_fire && (slot_sc_q[pick_idx] == 1'(s)) && (slot_resp_q[pick_idx] != RESP_DECERR));
+        (pick_fire && (slot_sc_q[pick_idx] == 1'(s)) && !slot_decerr_q[pick_idx]);
 
     cmb_ram_sp #(
         .Width(LineW),
@@ -358,41 +425,42 @@ module cmb_axi_port_rd
     );
   end
 
-  // Bank read in flight
+  // The line that left last cycle: its meta arrives from the register file,
+  // and a picked line's data from its bank. An out-of-range line reads no
+  // bank and is loaded as zeros.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inflight_q      <= 1'b0;
-      inflight_meta_q <= '0;
-      inflight_sc_q   <= 1'b0;
-      inflight_zero_q <= 1'b0;
+      load_q       <= 1'b0;
+      load_pick_q  <= 1'b0;
+      load_bank_q  <= 1'b0;
+      load_sc_q    <= 1'b0;
+      load_entry_q <= 1'b0;
+      load_resp_q  <= RESP_OKAY;
     end else begin
-      inflight_q <= pick_fire;
-      if (pick_fire) begin
-        inflight_meta_q.id    <= slot_id_q[pick_idx];
-        inflight_meta_q.resp  <= slot_resp_q[pick_idx];
-        inflight_meta_q.beats <= slot_beats_q[pick_idx];
-        inflight_sc_q         <= slot_sc_q[pick_idx];
-        inflight_zero_q       <= slot_resp_q[pick_idx] == RESP_DECERR;
+      load_q <= leave_valid;
+      if (leave_valid) begin
+        load_pick_q  <= pick_fire;
+        load_bank_q  <= pick_fire && !slot_decerr_q[pick_idx];
+        load_sc_q    <= pick_fire ? slot_sc_q[pick_idx] : bypass_sc;
+        load_entry_q <= out_write_ptr_q;
+        load_resp_q  <= pick_fire ? slot_resp_q[pick_idx] : dp_port_ret[bypass_sc].resp;
       end
     end
   end
 
-  // Output buffer write
+  assign load_meta.id = leave_meta.id;
+  assign load_meta.resp = load_resp_q;
+  assign load_meta.beats = leave_meta.beats;
+
+  // Meta of each buffered line as seen this cycle
   always_comb begin
-    out_write = inflight_q || bypass_fire;
-    if (inflight_q) begin
-      out_write_meta = inflight_meta_q;
-      out_write_data = inflight_zero_q ? '0 : bank_rdata[inflight_sc_q];
-    end else begin
-      out_write_meta.id    = slot_id_q[bypass_idx];
-      out_write_meta.resp  = dp_port_ret[bypass_sc].resp;
-      out_write_meta.beats = slot_beats_q[bypass_idx];
-      out_write_data       = dp_port_ret[bypass_sc].data;
+    for (int unsigned e = 0; e < OutLines; e++) begin
+      out_meta_now[e] = (load_q && (load_entry_q == 1'(e))) ? load_meta : out_meta_q[e];
     end
   end
 
   // R beats
-  assign out_head = out_meta_q[out_read_ptr_q];
+  assign out_head = out_meta_now[out_read_ptr_q];
   assign out_beat = s_axi_rvalid && s_axi_rready;
   assign out_pop = out_beat && (out_head.beats.count == 7'd1);
 
@@ -400,41 +468,82 @@ module cmb_axi_port_rd
   assign s_axi_rid = out_head.id;
   assign s_axi_rresp = out_head.resp;
   assign s_axi_rlast = out_head.beats.last && (out_head.beats.count == 7'd1);
-  assign s_axi_rdata = out_head.beats.off[LineOffsetW-1] ?
-      out_data_q[out_read_ptr_q][LineW-1:AxiDataW] : out_data_q[out_read_ptr_q][AxiDataW-1:0];
 
+  // Line data. The sources are paired first so that every buffer bit takes
+  // three AND-OR terms (returned line, bank line, hold), which map to one
+  // gate per bit. A line loaded with no source selected is all zeros.
+  assign ret_data = ({LineW{!bypass_sc}} & dp_port_ret[0].data) |
+      ({LineW{bypass_sc}} & dp_port_ret[1].data);
+  assign bank_data = ({LineW{!load_sc_q}} & bank_rdata[0]) | ({LineW{load_sc_q}} & bank_rdata[1]);
+
+  always_comb begin
+    for (int unsigned e = 0; e < OutLines; e++) begin
+      out_from_ret[e] = bypass_fire && (out_write_ptr_q == 1'(e));
+      out_from_bank[e] = load_q && load_bank_q && (load_entry_q == 1'(e));
+      out_keep[e] = !out_from_ret[e] && !(load_q && load_pick_q && (load_entry_q == 1'(e)));
+      out_half_sel[e][0] = (out_read_ptr_q == 1'(e)) && !out_head.beats.off[LineOffsetW-1];
+      out_half_sel[e][1] = (out_read_ptr_q == 1'(e)) && out_head.beats.off[LineOffsetW-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < OutLines; e++) begin
+      out_data_q[e] <= ({LineW{out_from_ret[e]}} & ret_data) |
+          ({LineW{out_from_bank[e]}} & bank_data) | ({LineW{out_keep[e]}} & out_data_q[e]);
+    end
+  end
+
+  always_comb begin
+    s_axi_rdata = '0;
+    for (int unsigned e = 0; e < OutLines; e++) begin
+      s_axi_rdata = s_axi_rdata | ({HalfW{out_half_sel[e][0]}} & out_data_q[e][HalfW-1:0]) |
+          ({HalfW{out_half_sel[e][1]}} & out_data_q[e][LineW-1:HalfW]);
+    end
+  end
+
+  // Buffer control. A line takes its entry when it leaves its slot. A
+  // returning line is valid on R the next cycle, a picked line once its bank
+  // read has arrived.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q     <= '0;
-      out_meta_q      <= '0;
+      out_used_q      <= '0;
       out_read_ptr_q  <= 1'b0;
       out_write_ptr_q <= 1'b0;
     end else begin
-      if (out_beat) begin
-        if (out_pop) begin
-          out_valid_q[out_read_ptr_q] <= 1'b0;
-          out_read_ptr_q <= !out_read_ptr_q;
-        end else begin
-          out_meta_q[out_read_ptr_q].beats.count <= out_head.beats.count - 1'b1;
-          out_meta_q[out_read_ptr_q].beats.off <= next_offset(
-              out_head.beats.off, out_head.beats.size, out_head.beats.wmask
-          );
-        end
+      if (out_pop) begin
+        out_valid_q[out_read_ptr_q] <= 1'b0;
+        out_read_ptr_q <= !out_read_ptr_q;
       end
-      if (out_write) begin
+      if (bypass_fire) begin
         out_valid_q[out_write_ptr_q] <= 1'b1;
-        out_meta_q[out_write_ptr_q] <= out_write_meta;
+      end
+      if (load_q && load_pick_q) begin
+        out_valid_q[load_entry_q] <= 1'b1;
+      end
+      if (leave_valid) begin
         out_write_ptr_q <= !out_write_ptr_q;
+      end
+      if (leave_valid != out_pop) begin
+        out_used_q <= leave_valid ? out_used_q + 1'b1 : out_used_q - 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (out_write) begin
-      out_data_q[out_write_ptr_q] <= out_write_data;
+    for (int unsigned e = 0; e < OutLines; e++) begin
+      if (out_beat && !out_pop && (out_read_ptr_q == 1'(e))) begin
+        out_meta_q[e] <= out_meta_now[e];
+        out_meta_q[e].beats.count <= out_meta_now[e].beats.count - 1'b1;
+        out_meta_q[e].beats.off <= next_offset(
+            out_meta_now[e].beats.off, out_meta_now[e].beats.size, out_meta_now[e].beats.wmask
+        );
+      end else if (load_q && (load_entry_q == 1'(e))) begin
+        out_meta_q[e] <= load_meta;
+      end
     end
   end
 
-  assign rd_idle = split_idle && (&fifo_empty) && !(|slot_busy_q) && !inflight_q && !(|out_valid_q);
+  assign rd_idle = split_idle && (&fifo_empty) && !(|slot_busy_q) && !load_q && !(|out_valid_q);
 
 endmodule

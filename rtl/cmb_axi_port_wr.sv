@@ -1,18 +1,23 @@
 // Write side of an AXI port. AW bursts are split into line runs, and the W
 // beats of each run are merged under their strobes into a one-line assembly
 // register. A finished line is written to the 32-line write buffer in one
-// access (a fetch from a subchannel wins the RAM) and its request enters the
-// FIFO of its subchannel, with its strobes in a small table when the line is
-// partial. B leaves in AW order once every line of its burst has been taken
+// access (a fetch from a subchannel wins the RAM), its strobes go to a
+// register file at the same index, and its request enters the FIFO of its
+// subchannel. B leaves in AW order once every line of its burst has been taken
 // by an arbiter or dropped as out of range.
 module cmb_axi_port_wr
   import cmb_pkg::*;
 #(
     parameter int unsigned PortIndex = 0
 ) (
-    input logic     clk,
-    input logic     rst_n,
-    input cmb_cfg_t cfg,
+    input logic                     clk,
+    input logic                     rst_n,
+    // Only the capacity is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cmb_cfg_t                 cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     [LineAddrW-1:0] sc_mask,
+    input logic                     traffic_ready,
 
     // AXI write address
     input  logic                s_axi_awvalid,
@@ -41,8 +46,11 @@ module cmb_axi_port_wr
     output logic          [NumSc-1:0] port_arb_wr_valid,
     input  logic          [NumSc-1:0] arb_port_wr_ready,
 
-    // Write data fetch
+    // Write data fetch. Every buffer line keeps its own strobes, so the
+    // partial flag and strobe index of a fetch are not needed here.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  cmb_fetch_req_t  [NumSc-1:0] dp_port_fetch_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     output cmb_fetch_data_t             port_dp_fetch_data,
 
     output logic wr_idle
@@ -51,114 +59,93 @@ module cmb_axi_port_wr
   localparam int unsigned FifoDepth = 2;
   localparam int unsigned Bursts = 8;
   localparam int unsigned BurstW = $clog2(Bursts);
-  localparam int unsigned PendingW = 3;
   localparam int unsigned UserW = BurstW + AxiQosW;
-  localparam int unsigned FifoW = BurstW + $bits(cmb_port_req_t);
 
+  // A finished line as its request needs it
   typedef struct packed {
-    logic [AxiIdW-1:0]   id;
-    logic                decerr;
-    logic                done;
-    logic [PendingW-1:0] pending;
-  } burst_entry_t;
-
-  // Finished line waiting for the write buffer
-  typedef struct packed {
-    cmb_map_addr_t      addr;
+    logic                 sc;
+    logic                 out_of_range;
+    logic                 last;
+    logic [BurstW-1:0]    burst;
+    logic [AxiQosW-1:0]   qos;
     logic [LineAddrW-1:0] line;
-    logic               partial;
-    logic               last;
-    logic [BurstW-1:0]  burst;
-    logic [AxiQosW-1:0] qos;
   } line_info_t;
 
-  function automatic logic [WriteBufW-1:0] first_set(logic [WriteBufLines-1:0] vector);
-    logic [WriteBufW-1:0] index;
-    index = '0;
-    for (int i = WriteBufLines - 1; i >= 0; i--) begin
-      if (vector[i]) begin
-        index = WriteBufW'(i);
-      end
-    end
-    return index;
-  endfunction
+  // Fields of a request that differ between lines
+  typedef struct packed {
+    logic [BurstW-1:0]    burst;
+    logic                 partial;
+    logic [WriteBufW-1:0] wbuf;
+    logic [AxiQosW-1:0]   qos;
+    logic [LineAddrW-1:0] line;
+  } fifo_entry_t;
 
   // Splitter
-  logic                                             split_burst_ready;
-  logic                                             split_run_valid;
-  logic          [    LineAddrW-1:0]                split_run_line;
-  logic          [  LineOffsetW-1:0]                split_run_off;
-  logic          [              2:0]                split_run_size;
-  logic          [  LineOffsetW-1:0]                split_run_wmask;
-  logic          [              6:0]                split_run_count;
-  logic                                             split_run_last;
-  logic          [        UserW-1:0]                split_run_user;
-  logic                                             split_idle;
-  logic          [       BurstW-1:0]                split_run_burst;
-  logic          [      AxiQosW-1:0]                split_run_qos;
-  cmb_map_addr_t                                    map_split_addr;
-  logic                                             aw_fire;
+  logic                                        split_burst_ready;
+  logic                                        split_run_valid;
+  logic        [    LineAddrW-1:0]             split_run_line;
+  logic        [  LineOffsetW-1:0]             split_run_off;
+  logic        [              2:0]             split_run_size;
+  logic        [  LineOffsetW-1:0]             split_run_wmask;
+  logic        [              6:0]             split_run_count;
+  logic                                        split_run_last;
+  logic        [        UserW-1:0]             split_run_user;
+  logic                                        split_idle;
+  logic        [       BurstW-1:0]             split_run_burst;
+  logic        [      AxiQosW-1:0]             split_run_qos;
+  logic                                        aw_fire;
 
   // Burst table
-  burst_entry_t  [       Bursts-1:0]                burst_q;
-  logic          [       Bursts-1:0]                burst_valid_q;
-  logic          [       BurstW-1:0]                burst_head_q;
-  logic          [       BurstW-1:0]                burst_tail_q;
-  logic                                             burst_full_q;
-  logic                                             b_fire;
-  logic          [       Bursts-1:0][ PendingW-1:0] burst_pending_d;
+  logic        [       Bursts-1:0][AxiIdW-1:0] burst_id_q;
+  logic        [       Bursts-1:0]             burst_decerr_q;
+  logic        [       Bursts-1:0]             burst_done_q;
+  logic        [       Bursts-1:0]             burst_valid_q;
+  logic        [       BurstW-1:0]             burst_head_q;
+  logic        [       BurstW-1:0]             burst_tail_q;
+  logic                                        burst_full_q;
+  logic                                        burst_queued;
+  logic                                        b_fire;
 
   // W beat and assembly
-  logic          [              6:0]                beat_count_q;
-  logic          [  LineOffsetW-1:0]                beat_off_q;
-  logic          [  LineOffsetW-1:0]                beat_off;
-  logic          [  LineOffsetW-1:0]                beat_upper;
-  logic          [  LineOffsetW-1:0]                beat_aligned;
-  logic          [    LineBytes-1:0]                beat_lanes;
-  logic          [    LineBytes-1:0]                beat_strobe;
-  logic                                             beat_ends_run;
-  logic                                             w_fire;
+  logic        [              6:0]             beat_count_q;
+  logic        [  LineOffsetW-1:0]             beat_off_q;
+  logic        [  LineOffsetW-1:0]             beat_off;
+  logic        [  LineOffsetW-1:0]             beat_upper;
+  logic        [  LineOffsetW-1:0]             beat_aligned;
+  logic        [    LineBytes-1:0]             beat_lanes;
+  logic        [    LineBytes-1:0]             beat_strobe;
+  logic                                        beat_ends_run;
+  logic                                        w_fire;
 
-  logic                                             asm_full_q;
-  logic          [        LineW-1:0]                asm_data_q;
-  logic          [    LineBytes-1:0]                asm_strobe_q;
-  logic          [        LineW-1:0]                asm_data_d;
-  logic          [    LineBytes-1:0]                asm_strobe_d;
-  line_info_t                                       asm_info_q;
-  logic                                             asm_drain;
-  line_info_t                                       run_info;
-  logic                                             line_done;
-  logic                                             line_direct;
-  logic                                             line_valid;
-  logic                                             line_store;
-  line_info_t                                       line_info;
-  logic          [        LineW-1:0]                line_data;
-  logic          [    LineBytes-1:0]                line_strobe;
+  logic                                        asm_full_q;
+  logic        [        LineW-1:0]             asm_data_q;
+  logic        [    LineBytes-1:0]             asm_strobe_q;
+  logic        [        LineW-1:0]             asm_data;
+  logic        [    LineBytes-1:0]             asm_strobe;
+  logic                                        asm_drain;
+  logic                                        line_done;
+  logic                                        line_direct;
+  logic                                        line_valid;
+  logic                                        line_store;
+  logic                                        line_partial;
+  line_info_t                                  line_info;
 
-  // Write buffer and strobe table
-  logic          [WriteBufLines-1:0]                wbuf_busy_q;
-  logic          [    WriteBufW-1:0]                wbuf_alloc;
-  logic          [StrobeEntries-1:0]                strobe_busy_q;
-  logic          [StrobeEntries-1:0][LineBytes-1:0] strobe_table_q;
-  logic          [   StrobeIdxW-1:0]                strobe_alloc;
-  logic                                             fetch_valid;
-  logic                                             fetch_sc;
-  logic          [    WriteBufW-1:0]                fetch_wbuf;
-  logic                                             fetch_partial;
-  logic          [   StrobeIdxW-1:0]                fetch_strobe_idx;
-  logic          [    LineBytes-1:0]                fetch_strobe_q;
+  // Write buffer
+  logic        [WriteBufLines-1:0]             wbuf_busy_q;
+  logic        [    WriteBufW-1:0]             wbuf_alloc;
+  logic                                        fetch_valid;
+  logic                                        fetch_sc;
+  logic        [    WriteBufW-1:0]             fetch_wbuf;
 
   // Request FIFOs
-  logic          [        NumSc-1:0]                fifo_push;
-  logic          [        NumSc-1:0]                fifo_full;
-  logic          [        NumSc-1:0]                fifo_empty;
-  logic          [        NumSc-1:0]                fifo_pop;
-  logic          [        NumSc-1:0][    FifoW-1:0] fifo_head;
-  logic          [        NumSc-1:0][   BurstW-1:0] fifo_head_burst;
-  cmb_port_req_t                                    fifo_push_req;
+  logic        [        NumSc-1:0]             fifo_push;
+  logic        [        NumSc-1:0]             fifo_full;
+  logic        [        NumSc-1:0]             fifo_empty;
+  fifo_entry_t                                 fifo_push_entry;
+  fifo_entry_t [        NumSc-1:0]             fifo_head;
 
-  // AW split and map
-  assign s_axi_awready = cfg.traffic_enable && split_burst_ready && !burst_full_q;
+  // AW split
+  assign s_axi_awready = traffic_ready && split_burst_ready && !burst_full_q;
   assign aw_fire = s_axi_awvalid && s_axi_awready;
 
   cmb_burst_split #(
@@ -181,17 +168,11 @@ module cmb_axi_port_wr
       .run_count  (split_run_count),
       .run_last   (split_run_last),
       .run_user   (split_run_user),
-      .run_advance(w_fire && beat_ends_run),
+      .run_advance(line_valid),
       .split_idle (split_idle)
   );
 
   assign {split_run_burst, split_run_qos} = split_run_user;
-
-  cmb_addr_map u_map (
-      .cfg           (cfg),
-      .split_map_line(split_run_line),
-      .map_split_addr(map_split_addr)
-  );
 
   // Byte lanes of the beat. An unaligned first beat starts at its address,
   // every beat ends at the end of its size-aligned container.
@@ -206,58 +187,58 @@ module cmb_axi_port_wr
     end
   end
 
-  assign beat_strobe = beat_lanes & {2{s_axi_wstrb}};
+  assign beat_strobe = {LineBytes{w_fire}} & beat_lanes & {2{s_axi_wstrb}};
 
-  // W accept and merge
-  assign s_axi_wready = cfg.traffic_enable && split_run_valid && (!asm_full_q || asm_drain);
+  // W accept and merge. The W channel stops while a finished line waits, so
+  // the merged line is also the write data of the buffer, whether the line
+  // is written at its last beat or later from the register.
+  assign s_axi_wready = traffic_ready && split_run_valid && !asm_full_q;
   assign w_fire = s_axi_wvalid && s_axi_wready;
 
   always_comb begin
-    asm_strobe_d = ((beat_count_q == '0) ? '0 : asm_strobe_q) | beat_strobe;
+    asm_strobe = ((w_fire && (beat_count_q == '0)) ? '0 : asm_strobe_q) | beat_strobe;
     for (int unsigned b = 0; b < LineBytes; b++) begin
-      asm_data_d[8*b+:8] = beat_strobe[b] ? s_axi_wdata[8*(b%AxiStrbW)+:8] : asm_data_q[8*b+:8];
+      asm_data[8*b+:8] = ({8{beat_strobe[b]}} & s_axi_wdata[8*(b%AxiStrbW)+:8]) |
+          ({8{!beat_strobe[b]}} & asm_data_q[8*b+:8]);
     end
   end
 
-  assign run_info.addr = map_split_addr;
-  assign run_info.line = split_run_line;
-  assign run_info.partial = !(&asm_strobe_d);
-  assign run_info.last = split_run_last;
-  assign run_info.burst = split_run_burst;
-  assign run_info.qos = split_run_qos;
+  always_ff @(posedge clk) begin
+    asm_data_q <= asm_data;
+  end
+
+  // The run stays in the splitter until its line is stored or dropped
+  assign line_info.sc = ^(split_run_line & sc_mask);
+  assign line_info.out_of_range = {1'b0, split_run_line} >= cfg.capacity;
+  assign line_info.last = split_run_last;
+  assign line_info.burst = split_run_burst;
+  assign line_info.qos = split_run_qos;
+  assign line_info.line = split_run_line;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_count_q <= '0;
       beat_off_q   <= '0;
-    end else if (w_fire) begin
-      beat_count_q <= beat_ends_run ? '0 : beat_count_q + 1'b1;
-      beat_off_q <= (beat_off & ~split_run_wmask) |
-          ((beat_aligned + (LineOffsetW'(1) << split_run_size)) & split_run_wmask);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (w_fire) begin
-      asm_data_q <= asm_data_d;
+      asm_strobe_q <= '0;
+    end else begin
+      asm_strobe_q <= asm_strobe;
+      if (w_fire) begin
+        beat_count_q <= beat_ends_run ? '0 : beat_count_q + 1'b1;
+        beat_off_q <= (beat_off & ~split_run_wmask) |
+            ((beat_aligned + (LineOffsetW'(1) << split_run_size)) & split_run_wmask);
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      asm_full_q   <= 1'b0;
-      asm_strobe_q <= '0;
-      asm_info_q   <= '0;
+      asm_full_q <= 1'b0;
     end else begin
       if (asm_drain) begin
         asm_full_q <= 1'b0;
       end
-      if (w_fire) begin
-        asm_strobe_q <= asm_strobe_d;
-      end
       if (line_done && !line_direct) begin
         asm_full_q <= 1'b1;
-        asm_info_q <= run_info;
       end
     end
   end
@@ -267,29 +248,26 @@ module cmb_axi_port_wr
   assign fetch_valid = dp_port_fetch_req[0].valid || dp_port_fetch_req[1].valid;
   assign fetch_sc = !dp_port_fetch_req[0].valid;
   assign fetch_wbuf = dp_port_fetch_req[fetch_sc].wbuf;
-  assign fetch_partial = dp_port_fetch_req[fetch_sc].partial;
-  assign fetch_strobe_idx = dp_port_fetch_req[fetch_sc].strobe_idx;
-  assign wbuf_alloc = first_set(~wbuf_busy_q);
-  assign strobe_alloc = (!strobe_busy_q[0]) ? 2'd0 : (!strobe_busy_q[1]) ? 2'd1 :
-      (!strobe_busy_q[2]) ? 2'd2 : 2'd3;
 
-  assign asm_drain = asm_full_q && (asm_info_q.addr.out_of_range ||
-      (!fetch_valid && !(&wbuf_busy_q) && (!asm_info_q.partial || !(&strobe_busy_q)) &&
-       !fifo_full[asm_info_q.addr.sc]));
+  cmb_first_set #(
+      .Width(WriteBufLines)
+  ) u_wbuf_first (
+      .vector(~wbuf_busy_q),
+      .index (wbuf_alloc)
+  );
 
-  // A line finished by this beat goes straight to the buffer when the RAM and
-  // every resource it could need are free, so streaming W loses no cycle to
-  // a fetch that falls in the cycle after the last beat. Whether it is partial
-  // is not known in time, so a free strobe entry is always required.
+  assign asm_drain = asm_full_q && (line_info.out_of_range ||
+      (!fetch_valid && !(&wbuf_busy_q) && !fifo_full[line_info.sc]));
+
+  // A line finished by this beat goes straight to the buffer when the RAM is
+  // free, so streaming W loses no cycle unless a fetch takes that cycle.
   assign line_done = w_fire && beat_ends_run;
-  assign line_direct = line_done && !asm_full_q && (map_split_addr.out_of_range ||
-      (!fetch_valid && !(&wbuf_busy_q) && !(&strobe_busy_q) && !fifo_full[map_split_addr.sc]));
+  assign line_direct = line_done && (line_info.out_of_range ||
+      (!fetch_valid && !(&wbuf_busy_q) && !fifo_full[line_info.sc]));
 
   assign line_valid = asm_drain || line_direct;
-  assign line_info = asm_full_q ? asm_info_q : run_info;
-  assign line_data = asm_full_q ? asm_data_q : asm_data_d;
-  assign line_strobe = asm_full_q ? asm_strobe_q : asm_strobe_d;
-  assign line_store = line_valid && !line_info.addr.out_of_range;
+  assign line_store = line_valid && !line_info.out_of_range;
+  assign line_partial = !(&asm_strobe);
 
   cmb_ram_sp #(
       .Width(LineW),
@@ -299,103 +277,101 @@ module cmb_axi_port_wr
       .en   (fetch_valid || line_store),
       .we   (!fetch_valid),
       .addr (fetch_valid ? fetch_wbuf : wbuf_alloc),
-      .wdata(line_data),
+      .wdata(asm_data),
       .rdata(port_dp_fetch_data.data)
+  );
+
+  cmb_ram_rf #(
+      .Width(LineBytes),
+      .Depth(WriteBufLines)
+  ) u_strobe (
+      .clk    (clk),
+      .wr_en  (line_store),
+      .wr_addr(wbuf_alloc),
+      .wr_data(asm_strobe),
+      .rd_en  (fetch_valid),
+      .rd_addr(fetch_wbuf),
+      .rd_data(port_dp_fetch_data.strobe)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wbuf_busy_q    <= '0;
-      strobe_busy_q  <= '0;
-      strobe_table_q <= '0;
-      fetch_strobe_q <= '0;
+      wbuf_busy_q <= '0;
     end else begin
       if (fetch_valid) begin
         wbuf_busy_q[fetch_wbuf] <= 1'b0;
-        if (fetch_partial) begin
-          strobe_busy_q[fetch_strobe_idx] <= 1'b0;
-        end
-        fetch_strobe_q <= fetch_partial ? strobe_table_q[fetch_strobe_idx] : '1;
       end
       if (line_store) begin
         wbuf_busy_q[wbuf_alloc] <= 1'b1;
-        if (line_info.partial) begin
-          strobe_busy_q[strobe_alloc]  <= 1'b1;
-          strobe_table_q[strobe_alloc] <= line_strobe;
-        end
       end
     end
   end
 
-  assign port_dp_fetch_data.strobe = fetch_strobe_q;
-
   // Line requests
-  always_comb begin
-    fifo_push_req = '0;
-    fifo_push_req.port = PortIndex[PortW-1:0];
-    fifo_push_req.write = 1'b1;
-    fifo_push_req.partial = line_info.partial;
-    fifo_push_req.wbuf = wbuf_alloc;
-    fifo_push_req.strobe_idx = line_info.partial ? strobe_alloc : '0;
-    fifo_push_req.qos = line_info.qos;
-    fifo_push_req.line = line_info.line;
-  end
+  assign fifo_push_entry.burst = line_info.burst;
+  assign fifo_push_entry.partial = line_partial;
+  assign fifo_push_entry.wbuf = wbuf_alloc;
+  assign fifo_push_entry.qos = line_info.qos;
+  assign fifo_push_entry.line = line_info.line;
 
   for (genvar s = 0; s < NumSc; s++) begin : g_fifo
-    assign fifo_push[s] = line_store && (line_info.addr.sc == 1'(s));
-    assign fifo_pop[s] = port_arb_wr_valid[s] && arb_port_wr_ready[s];
-    assign {fifo_head_burst[s], port_arb_wr_req[s]} = fifo_head[s];
+    assign fifo_push[s] = line_store && (line_info.sc == 1'(s));
 
     cmb_line_fifo #(
-        .Width(FifoW),
+        .Width($bits(fifo_entry_t)),
         .Depth(FifoDepth)
     ) u_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
         .push     (fifo_push[s]),
-        .push_data({line_info.burst, fifo_push_req}),
+        .push_data(fifo_push_entry),
         .full     (fifo_full[s]),
         .pop_valid(port_arb_wr_valid[s]),
         .pop_data (fifo_head[s]),
         .pop_ready(arb_port_wr_ready[s]),
         .empty    (fifo_empty[s])
     );
+
+    always_comb begin
+      port_arb_wr_req[s] = '0;
+      port_arb_wr_req[s].port = PortIndex[PortW-1:0];
+      port_arb_wr_req[s].write = 1'b1;
+      port_arb_wr_req[s].partial = fifo_head[s].partial;
+      port_arb_wr_req[s].wbuf = fifo_head[s].wbuf;
+      port_arb_wr_req[s].qos = fifo_head[s].qos;
+      port_arb_wr_req[s].line = fifo_head[s].line;
+    end
   end
 
-  // Burst table in AW order. Each entry counts its lines waiting in a FIFO
-  // and learns at its last line that no more will come.
+  // Burst table in AW order. Lines enter the FIFOs in AW order, so a line of
+  // the oldest burst still waiting for an arbiter is at the head of its FIFO.
   assign b_fire = s_axi_bvalid && s_axi_bready;
 
   always_comb begin
-    for (int unsigned e = 0; e < Bursts; e++) begin
-      burst_pending_d[e] = burst_q[e].pending;
-      if (line_store && (line_info.burst == BurstW'(e))) begin
-        burst_pending_d[e] = burst_pending_d[e] + 1'b1;
-      end
-      for (int unsigned s = 0; s < NumSc; s++) begin
-        if (fifo_pop[s] && (fifo_head_burst[s] == BurstW'(e))) begin
-          burst_pending_d[e] = burst_pending_d[e] - 1'b1;
-        end
+    burst_queued = 1'b0;
+    for (int unsigned s = 0; s < NumSc; s++) begin
+      if (!fifo_empty[s] && (fifo_head[s].burst == burst_head_q)) begin
+        burst_queued = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      burst_q       <= '0;
-      burst_valid_q <= '0;
-      burst_head_q  <= '0;
-      burst_tail_q  <= '0;
-      burst_full_q  <= 1'b0;
+      burst_valid_q  <= '0;
+      burst_head_q   <= '0;
+      burst_tail_q   <= '0;
+      burst_full_q   <= 1'b0;
+      burst_decerr_q <= '0;
+      burst_done_q   <= '0;
     end else begin
       for (int unsigned e = 0; e < Bursts; e++) begin
-        burst_q[e].pending <= burst_pending_d[e];
         if (line_valid && (line_info.burst == BurstW'(e))) begin
-          if (line_info.addr.out_of_range) begin
-            burst_q[e].decerr <= 1'b1;
+          if (line_info.out_of_range) begin
+            burst_decerr_q[e] <= 1'b1;
           end
           if (line_info.last) begin
-            burst_q[e].done <= 1'b1;
+            burst_done_q[e] <= 1'b1;
           end
         end
       end
@@ -405,9 +381,8 @@ module cmb_axi_port_wr
       end
       if (aw_fire) begin
         burst_valid_q[burst_tail_q] <= 1'b1;
-        burst_q[burst_tail_q].id <= s_axi_awid;
-        burst_q[burst_tail_q].decerr <= 1'b0;
-        burst_q[burst_tail_q].done <= 1'b0;
+        burst_decerr_q[burst_tail_q] <= 1'b0;
+        burst_done_q[burst_tail_q] <= 1'b0;
         burst_tail_q <= burst_tail_q + 1'b1;
       end
       if (aw_fire != b_fire) begin
@@ -416,10 +391,15 @@ module cmb_axi_port_wr
     end
   end
 
-  assign s_axi_bvalid = burst_valid_q[burst_head_q] && burst_q[burst_head_q].done &&
-      (burst_q[burst_head_q].pending == '0);
-  assign s_axi_bid = burst_q[burst_head_q].id;
-  assign s_axi_bresp = burst_q[burst_head_q].decerr ? RESP_DECERR : RESP_OKAY;
+  always_ff @(posedge clk) begin
+    if (aw_fire) begin
+      burst_id_q[burst_tail_q] <= s_axi_awid;
+    end
+  end
+
+  assign s_axi_bvalid = burst_valid_q[burst_head_q] && burst_done_q[burst_head_q] && !burst_queued;
+  assign s_axi_bid = burst_id_q[burst_head_q];
+  assign s_axi_bresp = burst_decerr_q[burst_head_q] ? RESP_DECERR : RESP_OKAY;
 
   assign wr_idle = split_idle && !asm_full_q && (&fifo_empty) && !(|wbuf_busy_q) &&
       !(|burst_valid_q);

@@ -16,6 +16,8 @@ rtl/cmb_ecc_line_enc.sv
 rtl/cmb_ecc_line_dec.sv
 rtl/cmb_datapath.sv
 rtl/cmb_line_fifo.sv
+rtl/cmb_first_set.sv
+rtl/cmb_sc_mask.sv
 rtl/cmb_burst_split.sv
 rtl/cmb_axi_port_rd.sv
 rtl/cmb_axi_port_wr.sv

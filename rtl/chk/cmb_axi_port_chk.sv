@@ -54,7 +54,13 @@ module cmb_axi_port_chk
     input logic [        NumSc-1:0] wr_fifo_push,
     input logic [        NumSc-1:0] wr_fifo_full,
     input logic [WriteBufLines-1:0] wbuf_busy,
-    input logic [StrobeEntries-1:0] strobe_busy
+
+    // Output buffer, assembly register and subchannel mask
+    input logic [1:0] out_used,
+    input logic       bypass_fire,
+    input logic       load_pick,
+    input logic       asm_full,
+    input logic       traffic_ready
 );
 
   localparam int unsigned SeqW = 32;
@@ -101,8 +107,7 @@ module cmb_axi_port_chk
 
     a_fetch_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
-        dp_port_fetch_req[s].valid |-> wbuf_busy[dp_port_fetch_req[s].wbuf] &&
-        (!dp_port_fetch_req[s].partial || strobe_busy[dp_port_fetch_req[s].strobe_idx]));
+        dp_port_fetch_req[s].valid |-> wbuf_busy[dp_port_fetch_req[s].wbuf]);
   end
 
   // Ready low in reset and while traffic is off
@@ -126,6 +131,21 @@ module cmb_axi_port_chk
   a_one_fetch :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(dp_port_fetch_req[0].valid && dp_port_fetch_req[1].valid));
+
+  // One line a cycle into the two-line output buffer
+  a_out_used :
+  assert property (@(posedge clk) disable iff (!rst_n) out_used <= 2'd2);
+
+  a_out_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bypass_fire && load_pick));
+
+  // W waits while a finished line holds the assembly register
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n) asm_full |-> !s_axi_wready);
+
+  // The subchannel mask is only used with traffic enabled
+  a_mask_traffic :
+  assert property (@(posedge clk) disable iff (!rst_n) traffic_ready |-> traffic_enable);
 
   // Slot conservation
   logic [SeqW-1:0] alloc_count_q;
@@ -299,5 +319,9 @@ bind cmb_axi_port cmb_axi_port_chk u_chk (
     .wr_fifo_push     (u_wr.fifo_push),
     .wr_fifo_full     (u_wr.fifo_full),
     .wbuf_busy        (u_wr.wbuf_busy_q),
-    .strobe_busy      (u_wr.strobe_busy_q)
+    .out_used         (u_rd.out_used_q),
+    .bypass_fire      (u_rd.bypass_fire),
+    .load_pick        (u_rd.load_q && u_rd.load_pick_q),
+    .asm_full         (u_wr.asm_full_q),
+    .traffic_ready    (traffic_ready)
 );

@@ -1,0 +1,65 @@
+// Subchannel mask of one port. The subchannel bit of a line is the parity of
+// the line address bits under this mask, which folds the selected bit and the
+// row bits of the XOR hash into one vector. The mask is built one row bit per
+// cycle after traffic is enabled, and the port holds its ready signals and its
+// line requests until it is complete. The map may change only while traffic
+// is off, so the mask stays exact for as long as traffic runs.
+module cmb_sc_mask
+  import cmb_pkg::*;
+(
+    input logic     clk,
+    input logic     rst_n,
+    // Only the subchannel fields of the map and the traffic enable are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cmb_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic [LineAddrW-1:0] sc_mask,
+    output logic                 traffic_ready
+);
+
+  localparam int unsigned StepW = $clog2(RowW);
+
+  // Select values past the line address give no bit
+  function automatic logic [LineAddrW-1:0] line_bit(logic [MapSelW-1:0] sel);
+    logic [LineAddrW-1:0] decoded;
+    for (int unsigned i = 0; i < LineAddrW; i++) begin
+      decoded[i] = sel == MapSelW'(i);
+    end
+    return decoded;
+  endfunction
+
+  logic [    StepW-1:0] step_q;
+  logic [LineAddrW-1:0] mask_q;
+  logic                 ready_q;
+  logic [  MapSelW-1:0] step_sel;
+
+  assign step_sel = cfg.traffic_enable ? cfg.map.row_sel[step_q] : cfg.map.sc_sel;
+
+  // Traffic off: restart from the selected bit. Traffic on: fold one row bit
+  // into the mask per cycle until every row bit has been seen.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q  <= '0;
+      mask_q  <= '0;
+      ready_q <= 1'b0;
+    end else if (!cfg.traffic_enable) begin
+      step_q  <= '0;
+      mask_q  <= line_bit(step_sel);
+      ready_q <= 1'b0;
+    end else if (!ready_q) begin
+      if (cfg.map.sc_xor[step_q]) begin
+        mask_q <= mask_q ^ line_bit(step_sel);
+      end
+      if (step_q == StepW'(RowW - 1)) begin
+        ready_q <= 1'b1;
+      end else begin
+        step_q <= step_q + 1'b1;
+      end
+    end
+  end
+
+  assign sc_mask = mask_q;
+  assign traffic_ready = ready_q;
+
+endmodule
