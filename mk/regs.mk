@@ -28,7 +28,7 @@ $(REGS_BUILD)/server/Vregs_tb $(REGS_BUILD)/edge/Vregs_tb: $(REGS_BUILD)/%/Vregs
 	  $(REGS_RTL) $(REGS_TB) > $(REGS_BUILD)/$*/build.log 2>&1 || \
 	  { tail -n 40 $(REGS_BUILD)/$*/build.log; exit 1; }
 
-$(REGS_BUILD)/top/Vregs_tb: $(SERVER_F) $(CHK_F) $(REGS_DEPS)
+$(REGS_BUILD)/top/Vregs_tb: $(SERVER_F) $(CHK_F) $(shell cat $(SERVER_F) $(CHK_F) 2>/dev/null) $(REGS_DEPS)
 	@mkdir -p $(REGS_BUILD)/top
 	$(VERILATOR) $(REGS_FLAGS) +define+CMB_REGS_TOP -GEdge=0 -Mdir $(REGS_BUILD)/top/obj \
 	  -o ../Vregs_tb -f $(SERVER_F) -f $(CHK_F) $(REGS_TB) > $(REGS_BUILD)/top/build.log 2>&1 || \
