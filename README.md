@@ -76,6 +76,9 @@ ECC and register units (`make mutants-unit UNIT=ecc` and `UNIT=regs`).
 | Coverage of `rtl/*.sv` over every bench and top-level test, both builds (two exclusions, each with its reason) | 97.2% of lines, 95.0% of branches, 32 of 32 cover points | `make coverage` |
 | Server build cells, SRAM macros excluded (see known issues) | 518,506 (limit 250,000) | `make synth-server` with `ABC_AREA=1` |
 | Edge build cells, SRAM macros excluded (see known issues) | 329,713 (limit 130,000) | `make synth-edge` |
+| Refresh and row-hammer manager, one subchannel (budget 4,000) | 4,584 | `make synth-unit UNIT=cmb_refresh_rh` |
+| Port arbiter without its address mapper, server / edge (budget 2,500 / 1,500) | 2,123 / 1,043 | `make synth-unit UNIT=cmb_port_arb` (`BUILD_KIND=edge`) |
+| Bandwidth caps, server | 699 | `make synth-unit UNIT=cmb_bw_cap` |
 
 The top-level tests (`make test-top`) run 18 tests on each build (smoke,
 registers, random mixes with and without backpressure, a hot-line mix, a write
@@ -123,6 +126,15 @@ Misses and open checks.
 - Throughput misses every bandwidth target (table above). The in-order
   scheduler serves one request at a time per subchannel, so random reads wait
   out tRCD and tRP for each line. Reordering is the planned fix.
+- The streaming figure fell when the arbiter started to apply QoS. The AXI
+  agents draw a random AxQOS per burst, so the highest-QoS burst fills the
+  queues and the scheduler sees one stream, in one bank group, at a time.
+  With aging off (its register field is not in the map yet) `perf_stream`
+  gave 38.6% of peak on the server build and 71.1% of the ceiling on the edge
+  build, and with the age limit forced to 16 cycles in a local copy it gave
+  44.6% on the server build. The table above still shows the round-robin
+  figures. Running the performance tests with one QoS on every port is the
+  likely fix, since the targets say nothing about QoS.
 - Reads get a small share against a steady write stream. In `watermark_qos`
   a top-QoS read stream completes 2.8 read bursts per 1,000 cycles against 176
   write bursts, about one read line per starvation cap of writes. The turn
