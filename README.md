@@ -135,6 +135,11 @@ Misses and open checks.
   44.6% on the server build. The table above still shows the round-robin
   figures. Running the performance tests with one QoS on every port is the
   likely fix, since the targets say nothing about QoS.
+- The refresh manager is over its cell budget (4,584 against 4,000). Its 64
+  per-bank threshold compares cost about 720 cells, and a count can only
+  cross a threshold upward by one ACT at a time, so a shared compare on the
+  activated bank, with the compares after a REF or RFM done a bank index per
+  cycle, is the planned saving.
 - Reads get a small share against a steady write stream. In `watermark_qos`
   a top-QoS read stream completes 2.8 read bursts per 1,000 cycles against 176
   write bursts, about one read line per starvation cap of writes. The turn
