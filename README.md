@@ -136,7 +136,8 @@ Misses and open checks.
   figures. Running the performance tests with one QoS on every port is the
   likely fix, since the targets say nothing about QoS.
 - The refresh manager is over its cell budget (4,584 against 4,000). Its 64
-  per-bank threshold compares cost about 720 cells, and a count can only
+  per-bank threshold compares cost about 720 cells in a trial synthesis with
+  the flow's mapping script (not a make target), and a count can only
   cross a threshold upward by one ACT at a time, so a shared compare on the
   activated bank, with the compares after a REF or RFM done a bank index per
   cycle, is the planned saving.
