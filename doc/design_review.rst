@@ -37,8 +37,7 @@ First review
      - Picks in one cycle are bank-disjoint, and the packer checks every
        command against the placed ones and withholds what breaks a rule.
      - ``sched:withhold``, ``sched:refresh``, slot packer checker
-       assertions. A directed top-level test of the same cycle is not
-       written yet.
+       assertions, ``top:ref_act_same_cycle``
    * - 3
      - Select, pack and timing update in one cycle need about 3.45 ns.
      - high
@@ -54,7 +53,8 @@ First review
      - high
      - In same-bank mode each interval owes one REFsb to each bank index,
        counted in whole rounds (see the second review, case 4).
-     - Not built yet. Same-bank refresh is a known issue.
+     - ``top:ref_same_bank``, and the DIMM model's round and debt checks
+       in every top-level test
    * - 6
      - A line links behind a slot that sends its last beat in the same cycle,
        the slot is reused and two slots of one ID wait on each other.
@@ -90,7 +90,8 @@ First review
      - Self-refresh cleared refresh debt it had not repaid.
      - medium
      - Debt and counter are frozen through self-refresh.
-     - Not built yet. Power states are a known issue.
+     - ``top:power_sr_debt``, ``top:power_sr_command``, the refresh debt
+       proof of ``make formal``
    * - 12
      - The edge build cannot reach 65% of the channel peak.
      - medium
@@ -130,32 +131,33 @@ Second review
      - Turns ignore DRAM timing and count only requests free of dependency
        and buffer waits. After a turn the direction holds until one of its
        CAS commands issues.
-     - ``sched:random`` (no-progress watchdog), ``top:watermark_qos``
-       (reads keep completing under a steady write stream)
+     - ``sched:random`` (no-progress watchdog), ``top:watermark_qos``,
+       ``top:sched_watermark_share`` (see the third review, case 18)
    * - 3
      - The scoreboard's read rule accepted any earlier write to a byte, so a
        lost write passed.
      - high
      - The per-byte rule now excludes writes superseded by a completed
        later write before the read's AR.
-     - The reference model of ``make test-top`` implements the rule. No
-       directed test plants a stale value in the scoreboard yet.
+     - The reference model of ``make test-top`` implements the rule, and
+       ``top:sb_selfcheck`` plants a stale value and checks that the
+       scoreboard reports it.
    * - 4
      - Per-index same-bank refresh debt sends one index several REFsb before
        another gets one, and rows miss refreshes.
      - high
      - Same-bank debt is kept in whole rounds of four REFsb with four done
        flags, and no index gets a second REFsb before all four have had one.
-     - Not built yet (same-bank refresh is a known issue).
+     - ``top:ref_same_bank``, the DIMM model's round-order check, and the
+       refresh checker's round assertion
    * - 5
      - The controller is reset while the DIMM is in self-refresh, and the
        recovery list sends commands to a sleeping device.
      - high
      - The recovery list begins with SRX and PDX, which an awake device
        ignores, then waits tXS.
-     - The rule is in the specification. The test that resets the
-       controller while the DIMM is in self-refresh or power-down is not
-       written yet (listed in the README).
+     - ``top:reset_in_self_refresh``, ``top:reset_in_power_down``,
+       ``top:reset_sr_exit``
    * - 6
      - With a failed check-symbol device, a poisoned all-zero line reads as a
        correctable error and returns OKAY.
@@ -164,3 +166,61 @@ Second review
        exhaustive search, so no single stuck device makes the line correct.
      - ``make test-ecc`` (poison with x4 and x8 device faults) and the
        generator's exhaustive check (``make ecc-vectors-check``)
+
+Third review
+------------
+
+This review looked at the rework of the scheduler, refresh, row hammer and
+the cell budgets before the second release was designed. Its figures were the
+reviewer's estimates from reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 14
+     - A data path budget of 12,000 cells cannot hold eight decoders and
+       encoders, the 640- and 512-bit registers and the merge buffers.
+     - high
+     - Budget raised to 14,000 (server) and 13,000 (edge). Decode and route
+       share a cycle, and the read tag FIFO sits in a register file.
+     - ``make synth-unit UNIT=cmb_datapath`` and ``make synth`` (figures in
+       the README)
+   * - 15
+     - Refresh and row hammer need 32 rolling counters of 9 bits, and with
+       the server scheduler at 38,000 the edge build came to about 131,000
+       cells.
+     - high
+     - Rebudgeted, with one address mapper per subchannel behind the
+       arbiter, the command list and queue payload in small macros.
+     - ``make synth`` (figures in the README)
+   * - 16
+     - An RFM waits behind a refresh of the same bank index that is not
+       urgent, and the refresh waits for the bank's queued requests, which
+       can no longer leave.
+     - high
+     - A refresh that an RFM waits behind is made urgent at once.
+     - ``top:ref_rh_corner`` (with the read queue filling with requests to
+       the hammered bank), ``top:rh_rfm_block``, refresh checker
+   * - 17
+     - Self-refresh entered with the debt at its limit and a same-bank round
+       half done, and the resumed interval pushes the debt past its limit
+       during tXS.
+     - medium
+     - Entry waits until the debt is below its limit and no round is partly
+       done, and the interval restarts only after tXS.
+     - ``top:power_sr_debt``, the refresh debt proof of ``make formal``
+   * - 18
+     - Under a steady write stream the write batch ends at its cap with the
+       queue above the high watermark, which ends the next read batch after
+       one CAS.
+     - medium
+     - After a write batch ends at its cap, the read batch runs to its own
+       cap or until no read is ready.
+     - ``top:sched_watermark_share``, scheduler checker
+
