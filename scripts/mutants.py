@@ -791,6 +791,9 @@ def make_command(copy, target, row, jobs, build=None):
         command.append("TB_TESTS=" + " ".join(match.group(1).split("+")))
     if build:
         command += [f"TB_BUILDS={build}", f"TB_JOBS={max(1, jobs)}"]
+        # MUTANT_TB_OPT=-O0 trades simulation speed for a build several times shorter
+        if os.environ.get("MUTANT_TB_OPT"):
+            command.append(f"TB_OPT={os.environ['MUTANT_TB_OPT']}")
     return command
 
 

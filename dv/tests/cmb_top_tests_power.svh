@@ -9,7 +9,7 @@ longint          pwr_now = 0;
 int unsigned     pwr_count[NumSc][NumCmdCodes];
 longint          pwr_last[NumSc][NumCmdCodes];
 bit              pwr_asleep[NumSc];
-longint          pwr_sleep_start[NumSc];
+longint          pwr_sleep_times[NumSc][$];
 longint          pwr_wake_times[NumSc][$];
 int unsigned     pwr_round_pos[NumSc];
 logic [RowW-1:0] pwr_row[NumSc][NumBanks];
@@ -31,7 +31,6 @@ initial begin
   pwr_clear_counts();
   for (int s = 0; s < NumSc; s++) begin
     pwr_asleep[s] = 1'b0;
-    pwr_sleep_start[s] = -1;
     pwr_round_pos[s] = 0;
   end
 end
@@ -71,8 +70,8 @@ always @(negedge clk) begin
           if (slot.cmd == CMD_PDE && sb.last_handshake >= 0
               && (pwr_pde_after_handshake < 0 || pwr_now - sb.last_handshake < pwr_pde_after_handshake))
             pwr_pde_after_handshake = pwr_now - sb.last_handshake;
+          if (!pwr_asleep[s]) pwr_sleep_times[s].push_back(pwr_now);
           pwr_asleep[s] = 1'b1;
-          pwr_sleep_start[s] = pwr_now;
         end
         CMD_SRX, CMD_PDX: begin
           if (pwr_asleep[s]) pwr_wake_times[s].push_back(pwr_now);
@@ -91,10 +90,16 @@ always @(negedge clk) begin
     end
 end
 
-// The first exit on subchannel s at or after a handshake, or -1
-function longint pwr_wake_after(int s, longint handshake);
-  foreach (pwr_wake_times[s][i]) if (pwr_wake_times[s][i] >= handshake) return pwr_wake_times[s][i];
-  return -1;
+// Whether subchannel s slept at a handshake, and the exit that ended that sleep (-1 if none)
+function bit pwr_asleep_at(int s, longint handshake, output longint exit_time);
+  exit_time = -1;
+  foreach (pwr_sleep_times[s][i]) begin
+    if (pwr_sleep_times[s][i] >= handshake) break;
+    if (i < pwr_wake_times[s].size() && pwr_wake_times[s][i] < handshake) continue;
+    if (i < pwr_wake_times[s].size()) exit_time = pwr_wake_times[s][i];
+    return 1'b1;
+  end
+  return 1'b0;
 endfunction
 
 // ---------------------------------------------------------------------------
@@ -117,6 +122,8 @@ task automatic read_status(output int unsigned power, output bit pending,
   debt1 = st[15:12];
 endtask
 
+// Self-refresh counts as reached once SR_PENDING has cleared, because POWER reads 2 from
+// the PREA of the entry but SR_PENDING clears only when SRE is handed on
 task automatic wait_power(int unsigned state, int unsigned max_polls = 3000);
   int unsigned power;
   int unsigned debt0;
@@ -124,9 +131,10 @@ task automatic wait_power(int unsigned state, int unsigned max_polls = 3000);
   bit pending;
   for (int i = 0; i < int'(max_polls); i++) begin
     read_status(power, pending, debt0, debt1);
-    if (power == state) return;
+    if (power == state && !(state == PowerSelfRefresh && pending)) return;
   end
-  check(1'b0, $sformatf("STATUS.POWER never reached %0d (still %0d)", state, power));
+  check(1'b0, $sformatf("STATUS.POWER never reached %0d (still %0d, SR_PENDING %0d)", state,
+                        power, pending));
 endtask
 
 // A write the block must refuse: PSLVERR and no effect
@@ -152,6 +160,7 @@ task automatic same_bank_refresh(int unsigned postpone);
   dimm_param("POSTPONE", postpone);
   dimm_param("REF_SAME_BANK", 1);
   apb.write(RegRefInterval, 650);
+  apb.write(RegRefresh, 32'h2 | (postpone << 4) | (2 << 8));
   apb.write(RegRefresh, 32'h3 | (postpone << 4) | (2 << 8));
   dimm_param("REF_CHECK", 1);
 endtask
@@ -176,15 +185,12 @@ endtask
 // Wake by one read and check the exit reached the slots within 8 cycles of its AR handshake
 task automatic wake_by_read(longint unsigned line);
   cmb_axi_burst b;
-  bit asleep[NumSc];
-  for (int s = 0; s < NumSc; s++) asleep[s] = pwr_asleep[s];
   b = line_read(0, line, 8'h21);
   send(0, b);
   drain();
   for (int s = 0; s < NumSc; s++) begin
     longint exit_time;
-    if (!asleep[s]) continue;
-    exit_time = pwr_wake_after(s, b.addr_time);
+    if (!pwr_asleep_at(s, b.addr_time, exit_time)) continue;
     check(exit_time >= 0 && exit_time - b.addr_time <= 8, $sformatf(
           "sc%0d exit at cycle %0d for the AR handshake of cycle %0d", s, exit_time,
           b.addr_time));
@@ -225,21 +231,17 @@ task automatic test_power_idle();
       default: gap = $urandom_range(1200);
     endcase
 
-    // Work arriving in the middle of a gap wakes the DRAM
-    if (round % 3 == 2) begin
-      drain();
-      wait_cycles(gap);
-      if (pwr_asleep[0] || pwr_asleep[1]) wake_by_read(base + round);
-    end else begin
-      drain();
-      wait_cycles(gap);
-    end
+    drain();
+    wait_cycles(gap);
     if (gap > sr_idle + 200) begin
       read_status(power, pending, debt0, debt1);
       check(power == PowerSelfRefresh, $sformatf(
             "STATUS.POWER %0d after %0d idle cycles with SR_IDLE %0d", power, gap, sr_idle));
       sr_seen++;
     end
+
+    // Work arriving in the middle of a gap wakes the DRAM
+    if (round % 3 == 2) wake_by_read(base + round);
   end
   drain();
   read_block(base, 64);
@@ -278,15 +280,24 @@ task automatic test_power_sr_debt();
   fork
     random_traffic(100000, 40);
   join_none
+  // An urgent round on sc0 half done: two REFSB placed and the debt still at its limit
   waited = 0;
-  while (!(pwr_round_pos[0] == 2 && pwr_count[0][CMD_REFSB] >= 2) && waited < 40000) begin
-    @(posedge clk);
-    waited++;
+  debt0 = 0;
+  while (waited < 40000) begin
+    int unsigned refsb_seen;
+    refsb_seen = pwr_count[0][CMD_REFSB];
+    while (!(pwr_round_pos[0] == 2 && pwr_count[0][CMD_REFSB] > refsb_seen) && waited < 40000) begin
+      @(posedge clk);
+      waited++;
+    end
+    read_status(power, pending, debt0, debt1);
+    if (debt0 == 2 && pwr_round_pos[0] != 0) break;
   end
-  check(pwr_round_pos[0] == 2, "no same-bank round reached its half under traffic");
+  check(debt0 == 2 && pwr_round_pos[0] != 0, "scenario not reached: no urgent round half done");
   apb.write(RegPowerCmd, SrEnter);
+  $display("SR_ENTER at cycle %0d with sc0 debt %0d and its round at index %0d", cycle, debt0,
+           pwr_round_pos[0]);
   read_status(power, pending, debt0, debt1);
-  $display("SR_ENTER with sc0 debt %0d and the round at index %0d", debt0, pwr_round_pos[0]);
   check(pending && power == PowerActive, $sformatf(
         "SR_ENTER under traffic: POWER %0d SR_PENDING %0d", power, pending));
   wait_cycles(2000);
@@ -298,8 +309,7 @@ task automatic test_power_sr_debt();
   // Entry once the block is idle, the debt below its limit and no round open
   wait_power(PowerSelfRefresh);
   read_status(power, pending, debt0, debt1);
-  check(!pending && debt0 < 2 && debt1 < 2, $sformatf(
-        "in self-refresh with SR_PENDING %0d and debts %0d %0d", pending, debt0, debt1));
+  check(debt0 < 2 && debt1 < 2, $sformatf("in self-refresh with debts %0d %0d", debt0, debt1));
   wait_cycles(3 * 650 + 100);
   read_status(power, pending, debt0, debt1);
   check(power == PowerSelfRefresh && debt0 < 2 && debt1 < 2, $sformatf(
@@ -348,8 +358,6 @@ task automatic test_power_sr_command();
   wait fork;
   drain();
   wait_power(PowerSelfRefresh);
-  read_status(power, pending, debt0, debt1);
-  check(!pending, "SR_PENDING still set in self-refresh");
   for (int s = 0; s < NumSc; s++) begin
     check(pwr_asleep[s] && pwr_last[s][CMD_SRE] > pwr_last[s][CMD_PREA] && pwr_last[s][CMD_PREA] > 0,
           $sformatf("sc%0d: no PREA then SRE before POWER read 2", s));
@@ -393,8 +401,6 @@ task automatic test_power_sr_command();
   apb.wait_idle();
   apb.write(RegPowerCmd, SrEnter);
   wait_power(PowerSelfRefresh);
-  read_status(power, pending, debt0, debt1);
-  check(!pending, "SR_PENDING set in self-refresh");
   cfg.tim[11] = 24;
   apb.write(RegTimBase + 4 * 11, cfg.tim[11]);
   dimm_param("tRTP", cfg.tim[11]);
@@ -821,6 +827,7 @@ task automatic test_irq();
 
   // Refresh debt at its limit: the list holds the schedulers over an interval
   cfg.ref_postpone = 1;
+  cfg.ref_pullin = 0;
   cfg.ref_interval = 300;
   apb.write(RegRefresh, 0);
   dimm_param("REF_CHECK", 0);
@@ -829,7 +836,7 @@ task automatic test_irq();
   apb.program_refresh();
   dimm_param("REF_CHECK", 1);
   list.delete();
-  list.push_back(cmb_apb_driver::op(0, 0, 320));
+  list.push_back(cmb_apb_driver::op(0, 0, 400));
   list.push_back(cmb_apb_driver::op(ListOpEnd, 0, 0));
   apb.load_list(list);
   apb.start_list(1'b0);

@@ -58,7 +58,8 @@ make coverage  # line, branch and cover-point coverage (outside CI)
 
 CI runs `.ci/run`, which installs the Python package `galois` and runs
 `make lint`, `make elab`, `make test`, `make formal` and the mutants of the
-ECC and register units (`make mutants-unit UNIT=ecc` and `UNIT=regs`).
+ECC, register and scheduler units (`make mutants-unit UNIT=ecc`, `UNIT=regs`
+and `UNIT=sched`).
 
 ## Measured results
 
@@ -72,7 +73,8 @@ ECC and register units (`make mutants-unit UNIT=ecc` and `UNIT=regs`).
 | SymbiYosys proofs (queues, scheduler dependencies, per-bank and group timing unbounded; port same-ID order bounded at 12 cycles) | 5 passed, 0 failed | `make formal` |
 | Murphi models (port 5,863 states, pipeline 109,599, starvation 215,853) | no error, no deadlock | `make model` |
 | Mutants of the ECC and register units | 10 of 10 killed | `make mutants-unit UNIT=ecc`, `UNIT=regs` |
-| Mutants of the scheduler testbench's units | 7 of 8 killed, 1 proven equivalent (see known issues) | `make mutants-unit UNIT=sched` |
+| Mutants of the scheduler testbench's units | 7 of 8 killed, 1 proven equivalent by eqy (m19) | `make mutants-unit UNIT=sched` |
+| Mutants checked by top-level tests (server build, see known issues) | 7 of 12 killed, 1 survived (m06), 4 not run yet | `make mutants-unit UNIT=top` |
 | Coverage of `rtl/*.sv` over every bench and top-level test, both builds (two exclusions, each with its reason) | 97.2% of lines, 95.0% of branches, 32 of 32 cover points | `make coverage` |
 | Server build cells, SRAM macros excluded (see known issues) | 518,506 (limit 250,000) | `make synth-server` with `ABC_AREA=1` |
 | Edge build cells, SRAM macros excluded (see known issues) | 329,713 (limit 130,000) | `make synth-edge` |
@@ -84,7 +86,13 @@ returning in reverse order, poison after an uncorrectable merge read, partial
 write chains, ECC symbol and device faults, both subchannels returning to one
 port in one cycle, reset in mid-traffic and in mid-burst with the recovery
 list, and the four performance tests). All 36 pass with no DIMM timing
-violation.
+violation. Eleven more tests cover power-down and self-refresh, controller
+reset while the DIMM is in power-down or self-refresh, the customer's reset
+followed by a self-refresh exit, patrol scrub, the chipkill line check,
+interrupts, a scoreboard self-check with a planted stale value and the
+directed cases of the protocol models. Of these, `sb_selfcheck`,
+`model_cases`, `reset_in_power_down` and `reset_in_self_refresh` were run and
+pass on the server build; the others wait for their features (known issues).
 
 Performance, over 50,000 cycles after warm-up with refresh on and the
 reference timing set (`make test-top`, tests `perf_*`):
@@ -141,18 +149,28 @@ Misses and open checks.
   this release, gave 329,713 cells against its limit of 130,000. Timing at
   333 MHz has not been analysed. Reaching the limits needs a rework of the
   per-bank timing counters, the queue entries and the port slot arrays.
-- Mutants m04 and m05 survived `make test-sched` at first and are now killed
-  by its `ccdl` and `openpage` cases. Mutant m19 (`cmb_slot_packer.sv`)
-  survives: its line is overwritten by the loop that follows, and a Yosys
-  miter of the packer against the mutant proved them equal by induction (run
-  by hand, not yet a make target, and not eqy). The mutant runner has no state
-  for a proven-equivalent row, so the scheduler share of the mutants is not in
-  CI yet. The twelve rows checked by top-level tests have not been run.
-- Tests not written yet: controller reset while the DIMM is in self-refresh or
-  power-down (second review, case 5), the REF-against-ACT same-cycle case at
-  the top level, a scoreboard self-check with a planted stale value (second
-  review, case 3), and the directed cases of the Murphi models
-  (`doc/protocol_models.rst`).
+- Mutant m19 (`cmb_slot_packer.sv`) survives `make test-sched`, because its
+  line is overwritten by the loop that follows. The mutant runner proves it
+  equivalent with eqy (`dv/mutants/m19.eqy`) on every run. In the last run
+  only m19 of the scheduler share was run; the other seven rows were killed
+  in earlier runs. Nine rows have moved since the draw (edits above them), and
+  the runner follows a line whose text occurs once in its unit.
+- The mutants checked by top-level tests are not in CI, because each row
+  compiles the top-level testbench (about 100 MB of C++). They were run with
+  `MUTANT_TB_OPT=-O0` (all but m02, m12 and m16), which shortens that
+  build, and on the edge build only when the server build did not kill the
+  row. Killed: m02, m12, m13, m15, m16, m17 and m18 (m18 by
+  the cycle watchdog). Mutant m06 (`cmb_burst_split.sv`, the default of
+  `burst.lmask`) survives `random_mix` on both builds, and eqy with the
+  strategies of `m19.eqy` finds one partition of the burst register it cannot
+  prove, so it needs a new test or a deeper proof. Rows m21, m22, m29 and m30
+  (`random_mix`) have not been run yet.
+- Top-level tests that fail because their feature is not built yet, listed in
+  `dv/tests/known_failures.txt`: `power_idle`, `power_sr_debt`,
+  `power_sr_command` and `reset_sr_exit` (power states by idle timer and
+  POWER_CMD), `scrub` (patrol scrub), `irq` (interrupts), and
+  `chipkill_line` on the server build (the line check). `power_sr_debt` also
+  needs same-bank refresh.
 - The port same-ID proof is bounded at 12 cycles. Deeper runs did not finish
   within five minutes.
 - `cmb_sched.sv` is about 850 lines, past the 600-line guide for one module.
