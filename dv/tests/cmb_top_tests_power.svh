@@ -358,6 +358,9 @@ task automatic test_power_sr_command();
   wait fork;
   drain();
   wait_power(PowerSelfRefresh);
+
+  // SR_PENDING clears when SRE is handed on, and the packer places it tRP after the PREA
+  for (int i = 0; i < 64 && !(pwr_asleep[0] && pwr_asleep[1]); i++) @(posedge clk);
   for (int s = 0; s < NumSc; s++) begin
     check(pwr_asleep[s] && pwr_last[s][CMD_SRE] > pwr_last[s][CMD_PREA] && pwr_last[s][CMD_PREA] > 0,
           $sformatf("sc%0d: no PREA then SRE before POWER read 2", s));
