@@ -74,7 +74,7 @@ and `UNIT=sched`).
 | Murphi models (port 5,863 states, pipeline 109,599, starvation 215,853) | no error, no deadlock | `make model` |
 | Mutants of the ECC and register units | 10 of 10 killed | `make mutants-unit UNIT=ecc`, `UNIT=regs` |
 | Mutants of the scheduler testbench's units | 7 of 8 killed, 1 proven equivalent by eqy (m19) | `make mutants-unit UNIT=sched` |
-| Mutants checked by top-level tests (server build, see known issues) | 10 of 12 killed, 1 survived (m06), 1 unfinished (m30) | `make mutants-unit UNIT=top` |
+| Mutants checked by top-level tests (server build, see known issues) | 10 of 12 killed, 2 survived (m06, m30) | `make mutants-unit UNIT=top` |
 | Coverage of `rtl/*.sv` over every bench and top-level test, both builds (two exclusions, each with its reason) | 97.2% of lines, 95.0% of branches, 32 of 32 cover points | `make coverage` |
 | Server build cells, SRAM macros excluded (see known issues) | 518,506 (limit 250,000) | `make synth-server` with `ABC_AREA=1` |
 | Edge build cells, SRAM macros excluded (see known issues) | 329,713 (limit 130,000) | `make synth-edge` |
@@ -164,9 +164,8 @@ Misses and open checks.
   `burst.lmask`) survives `random_mix` on both builds, and eqy with the
   strategies of `m19.eqy` finds one partition of the burst register it cannot
   prove, so it needs a new test or a deeper proof. Mutant m30
-  (`cmb_refresh_rh.sv`, the default of `ref_sched_req`) passed `random_mix` and
-  `reset_traffic` on the server build, and its edge run did not finish in
-  the session.
+  (`cmb_refresh_rh.sv`, the default of `ref_sched_req`) survives `random_mix`
+  and `reset_traffic` on both builds and has no proof yet.
 - Top-level tests that fail because their feature is not built yet, listed in
   `dv/tests/known_failures.txt`: `power_idle`, `power_sr_debt`,
   `power_sr_command` and `reset_sr_exit` (power states by idle timer and
