@@ -123,20 +123,87 @@ tRRD_S, tCCD_S, tWTR_S, the read-to-write turnaround and a four-deep tFAW window
 A command is eligible in a cycle when its earliest slot plus its slot occupancy
 fits in eight.
 
-The first scheduler is in order. It serves the oldest entry of the current
-direction with its PRE, ACT and CAS. The direction turns to writes at the high
-watermark or when no read is queued, and back at the low watermark or when no
-write is queued, with a starvation cap so that neither direction holds the bus
-forever. Turns are decided on requests that are free of dependencies and buffer
-waits, never on DRAM timing. After a turn the scheduler keeps the new direction
-until one of its CAS commands has gone out, because right after a write burst
-no read meets tWTR for several cycles, and a rule that turned back at once
-would let a steady write stream hold off every read.
+Each queue entry holds its line request and its scheduling state: the row-hit
+and late bits, the dependency, and the merge buffer of a partial write. An age
+matrix per queue gives the oldest entry of any request
+vector, and we run two searches per queue each cycle, one for CAS and one for
+ACT.
 
-Pages stay open. A bank is closed when a miss to it waits and no queued entry
-hits its row, for refresh, or after the page timeout. A CAS carries
-auto-precharge when it is the last queued hit to its row and a miss waits. A
-close-page mode puts auto-precharge on every CAS without a further queued hit.
+Stage one turns the timing engine's per-bank vectors, the refresh request, the
+hit caps, the page timers and the picks now in stage three into a handful of
+per-bank vectors first. Each entry then looks up one bit for its CAS and one for
+its ACT, which is what keeps the scheduler small. Two per-bank summaries are
+built from the entries, ready hits and ready misses, split by direction. An
+entry counts as ready when it waits for no write, and for a merge read when a
+merge buffer is free. Only ready entries take part in row decisions, because a
+hit that cannot issue must never hold a bank open against a miss.
+
+Stage two picks first-ready, oldest-first:
+
+* CAS: the oldest entry of the current direction whose row is open and whose CAS
+  meets timing. Candidates outside the bank group of the CAS before last go
+  first, so a stream spread over bank groups runs at tCCD_S.
+* ACT: the oldest ready entry whose bank is closed, from the current direction
+  first. The other direction may open banks during a batch, but not a bank where
+  the current direction has a miss waiting.
+* PRE: the lowest-numbered bank that wants closing. A bank wants closing when a
+  ready miss of the current direction waits and no ready hit of that direction is
+  left, when its hit cap is reached, when refresh or RFM needs it, or after the
+  page timeout.
+* Maintenance: the command-list entry while the list holds the scheduler, else
+  a refresh or RFM whose banks are all closed.
+
+The picks of one cycle fall in different banks by construction, since CAS goes
+to open banks with a ready hit, ACT to closed banks, PRE to open banks without
+one, and a refresh or RFM only to closed banks that no CAS or ACT of the last
+two cycles touched. In stage three we add auto-precharge to the CAS when no
+other ready entry hits its row and either a ready miss waits on the bank or
+close-page mode is set. That check compares the CAS bank with every entry once,
+so it needs no per-bank summary.
+
+Hits cannot hold a bank forever. A request that arrives while a miss waits on
+its bank is marked late. At most ``HIT_CAP`` late hits are served while the miss
+waits, and the bank is then closed once the hits older than the miss are done.
+The next ACT therefore goes to the miss, which is older than every late entry.
+The late marks of a bank are cleared when it is activated. An urgent refresh or
+a pending RFM stops hits to its banks at once.
+
+The page timer of a bank counts in eighths of ``PAGE_TIMEOUT`` off one shared
+prescaler, so an idle open bank with no ready hit closes between seven eighths
+and all of the timeout after its last command. We chose that over a 16-bit
+counter per bank to save about 2,000 cells.
+
+Batching
+~~~~~~~~
+
+The scheduler serves reads or writes in batches. It turns to writes when the
+write queue reaches ``WQ_HIGH``, when no read is ready while writes are, or when
+the read batch has placed ``STARVE_CAP`` reads while writes waited. It turns back
+when the write queue drains to ``WQ_LOW``, when no write is ready, or when the
+write batch has placed ``STARVE_CAP`` writes while reads waited. The turn rules
+count ready requests only and ignore DRAM timing, and a new direction is kept
+until one of its CAS commands has gone out, because right after a write burst
+no read meets tWTR for several cycles.
+
+A steady write stream keeps the write queue above its high watermark, so a read
+batch that follows a write batch ended at its cap would end again after one
+read. We therefore protect that read batch from the watermark. It runs until it
+has placed ``STARVE_CAP`` reads or no read is ready, and only then can writes
+take over. While both directions have ready work, reads thus get at least half
+of the CAS commands in steady state (``make test-sched``, case ``batch``).
+
+Refresh and refresh management
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A refresh below its postponement limit goes only when no ready request targets
+its banks (all of them for REFab, one bank index in every group for REFsb).
+Traffic to the other bank indices goes on during a same-bank refresh. An urgent
+refresh and an RFM are served alike: no new ACT or hit to their banks, the open
+ones are closed, and the command goes out when they are all closed. An RFM that
+shares a bank with a pending refresh waits for that refresh, which the refresh
+manager marks urgent for that reason. ``act_block`` keeps the ACT of a bank out
+of stage one, and stage three drops an ACT whose bank became blocked after it
+was picked.
 
 Refresh
 -------

@@ -181,6 +181,52 @@ value, and two completed writes in sequence leave only the second acceptable. A
 read never returns a value that was never written, and writes from one port
 take effect in AW order.
 
+Scheduling
+----------
+
+Each subchannel reorders its queued lines freely within the ordering rules
+above. Which request goes first is otherwise not specified, but the bounds
+below hold, and a testbench may check them on the command slots. A request is
+ready when it waits for no earlier write to its line and, for the merge read of
+a partial write, a merge buffer is free.
+
+=======================================  ============================================
+Situation                                Bound
+=======================================  ============================================
+Reads and writes both ready              The scheduler works in batches of one
+                                         direction. A write batch places at most
+                                         ``STARVE_CAP`` + 2 WR commands while reads
+                                         stay ready.
+A write batch ended at its cap           The next read batch places at least
+                                         ``STARVE_CAP`` RD commands before the next
+                                         WR, unless a cycle comes with no ready
+                                         read. The high watermark cannot end it.
+A miss waits on a bank with open hits    At most ``HIT_CAP`` + 3 hits that arrived
+                                         after the miss are served before the bank
+                                         is closed for it. Hits queued before the
+                                         miss are served first.
+Urgent refresh or RFM on a bank          No new ACT or hit to the bank from three
+                                         cycles after the request is raised.
+Refresh below its postponement limit     Sent only while no ready request targets
+                                         its banks.
+``act_block`` of a bank                  No ACT to the bank while it is asserted.
+Open bank with no queued hit             Closed between 7/8 and all of
+                                         ``PAGE_TIMEOUT`` cycles after its last
+                                         command (values below 8 act as 8).
+Close-page mode                          A RD or WR carries auto-precharge when no
+                                         other ready request hits its row.
+Open-page mode                           A RD or WR carries auto-precharge when no
+                                         other ready request hits its row and a
+                                         ready miss waits on its bank.
+=======================================  ============================================
+
+The batching bound means that while both directions have ready work, each turn
+gives reads at least a starvation cap's worth of CAS commands against at most
+``STARVE_CAP`` + 2 writes, so reads keep close to half of the data bus under a
+steady write stream. In same-bank refresh mode, traffic to the other bank
+indices continues while a REFsb runs. An RFM that shares a bank with a pending
+refresh goes after that refresh.
+
 PHY interface
 -------------
 

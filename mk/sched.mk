@@ -5,6 +5,8 @@ SCHED_VERILATOR ?= verilator
 
 SCHED_RTL := rtl/cmb_pkg.sv \
              rtl/cmb_txn_queue.sv \
+             rtl/cmb_sched_elig.sv \
+             rtl/cmb_sched_turn.sv \
              rtl/cmb_sched.sv \
              rtl/cmb_bank_timing.sv \
              rtl/cmb_slot_packer.sv \
@@ -17,8 +19,8 @@ SCHED_DV := dv/sched/cmb_sched_timing_mon.sv \
 SCHED_VFLAGS := --binary --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl --top-module cmb_sched_tb
 
 # Runs as test:seed, per build
-SCHED_RUNS_SERVER := random:1 random:2 random:3 withhold:1 refresh:1 merge2:1 ccdl:1 openpage:1
-SCHED_RUNS_EDGE := random:4 withhold:2 refresh:2 merge2:2 ccdl:2 openpage:2
+SCHED_RUNS_SERVER := random:1 random:2 random:3 withhold:1 refresh:1 merge2:1 ccdl:1 openpage:1 raw:1 bgroup:1 batch:1 hitcap:1 refsb:1 rfm:1
+SCHED_RUNS_EDGE := random:4 withhold:2 refresh:2 merge2:2 ccdl:2 openpage:2 raw:2 bgroup:2 batch:2 hitcap:2 refsb:2 rfm:2
 
 $(SCHED_BUILD)/server/Vcmb_sched_tb: $(SCHED_RTL) $(SCHED_DV)
 	mkdir -p $(SCHED_BUILD)
@@ -40,7 +42,7 @@ test-sched: $(SCHED_BUILD)/server/Vcmb_sched_tb $(SCHED_BUILD)/edge/Vcmb_sched_t
 	  for run in $$runs; do \
 	    test=$${run%%:*}; seed=$${run##*:}; \
 	    log=$(SCHED_BUILD)/$$build.$$test.$$seed.log; \
-	    timeout 300 $(SCHED_BUILD)/$$build/Vcmb_sched_tb +test=$$test +seed=$$seed > $$log 2>&1; \
+	    timeout 600 $(SCHED_BUILD)/$$build/Vcmb_sched_tb +test=$$test +seed=$$seed > $$log 2>&1; \
 	    if grep -q '^RESULT: PASS' $$log && ! grep -q 'Assertion failed' $$log; then \
 	      pass=$$((pass + 1)); echo "PASS $$build $$test $$seed"; \
 	    else \

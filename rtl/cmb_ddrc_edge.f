@@ -6,6 +6,8 @@ rtl/cmb_addr_map.sv
 rtl/cmb_axi_port.sv
 rtl/cmb_port_arb.sv
 rtl/cmb_txn_queue.sv
+rtl/cmb_sched_elig.sv
+rtl/cmb_sched_turn.sv
 rtl/cmb_sched.sv
 rtl/cmb_bank_timing.sv
 rtl/cmb_slot_packer.sv

@@ -254,6 +254,7 @@ package cmb_pkg;
     logic                  valid;
     cmb_line_req_t         req;
     logic                  row_hit;
+    logic                  late;
     logic                  dep_valid;
     logic [QueueIdxW-1:0]  dep_idx;
     logic                  latest;

@@ -1,10 +1,10 @@
-// Scheduler of one subchannel: a read and a write queue, three stages from
-// eligibility to placement. Stage one registers per-entry eligibility from the
-// timing engine's registered bank state, stage two takes the oldest entry of the
-// current direction (in order for now) and registers its command, and stage
-// three is the packer, whose report frees entries, clears dependants, moves
-// row-hit bits and allocates merge buffers. Refresh and the command list go out
-// through the maintenance pick.
+// Scheduler of one subchannel: a read and a write queue and three stages from
+// eligibility to placement. Stage one registers which entries could take a CAS
+// or an ACT, stage two picks first-ready oldest-first over the age matrices (CAS
+// in the current direction, preferring a fresh bank group, ACT in either) plus a
+// PRE and a maintenance command per bank, and stage three is the packer. The
+// packer's report frees entries, clears dependants, moves row-hit bits and
+// allocates merge buffers, and we add auto-precharge to the CAS on its way there.
 module cmb_sched
   import cmb_pkg::*;
 #(
@@ -62,8 +62,8 @@ module cmb_sched
   cmb_queue_entry_t                            rq_ins_entry;
   logic             [QueueIdxW-1:0]            rq_ins_idx;
   entry_vec_t                                  rq_free;
-  logic             [          0:0][Depth-1:0] rq_oldest_req;
-  logic             [          0:0][Depth-1:0] rq_oldest;
+  logic             [          1:0][Depth-1:0] rq_oldest_req;
+  logic             [          1:0][Depth-1:0] rq_oldest;
   cmb_queue_entry_t [    Depth-1:0]            rq_entry;
   entry_vec_t                                  rq_valid;
   logic             [  QueueIdxW:0]            rq_count;
@@ -73,8 +73,8 @@ module cmb_sched
   logic             [QueueIdxW-1:0]            wq_ins_idx;
   entry_vec_t                                  wq_done;
   entry_vec_t                                  wq_latest_clear;
-  logic             [          0:0][Depth-1:0] wq_oldest_req;
-  logic             [          0:0][Depth-1:0] wq_oldest;
+  logic             [          1:0][Depth-1:0] wq_oldest_req;
+  logic             [          1:0][Depth-1:0] wq_oldest;
   cmb_queue_entry_t [    Depth-1:0]            wq_entry;
   entry_vec_t                                  wq_valid;
   logic             [  QueueIdxW:0]            wq_count;
@@ -84,7 +84,6 @@ module cmb_sched
   logic             [    BankW-1:0]            issue_act_bank;
   logic             [     RowW-1:0]            issue_act_row;
   logic             [ NumBanks-1:0]            issue_close;
-  logic             [ NumBanks-1:0]            issue_touch;
 
   // Merge buffers
   logic             [MergeBufs-1:0]            mbuf_busy_q;
@@ -103,11 +102,14 @@ module cmb_sched
   logic             [QueueIdxW-1:0]            cas_idx_d;
   logic                                        cas_merge_q;
   logic                                        cas_merge_d;
+  logic                                        cas_late_q;
   logic                                        maint_init_q;
   logic                                        maint_init_d;
   logic                                        maint_ref_q;
   logic                                        maint_ref_d;
-  logic             [          1:0]            ref_recent_q;
+  logic                                        maint_ref_prev_q;
+  logic                                        cas_old_valid_q;
+  logic             [      BgW-1:0]            cas_old_bg_q;
   logic                                        cas_placed;
   logic                                        rd_placed;
   logic                                        wr_placed;
@@ -128,25 +130,23 @@ module cmb_sched
     issue_act_bank  = '0;
     issue_act_row   = '0;
     issue_close     = '0;
-    issue_touch     = '0;
     for (int p = 0; p < NumPicks; p++) begin
       logic [BankW-1:0] bank;
       bank = {pack_issue_s3[p].bg, pack_issue_s3[p].ba};
       if (pack_issue_s3[p].valid) begin
         unique case (pack_issue_s3[p].cmd)
           CMD_ACT: begin
-            issue_act_valid   = 1'b1;
-            issue_act_bank    = bank;
-            issue_act_row     = pack_issue_s3[p].row;
-            issue_touch[bank] = 1'b1;
+            issue_act_valid = 1'b1;
+            issue_act_bank  = bank;
+            issue_act_row   = pack_issue_s3[p].row;
           end
           CMD_RD, CMD_WR: begin
-            issue_touch[bank] = 1'b1;
             if (pack_issue_s3[p].ap) issue_close[bank] = 1'b1;
           end
           CMD_PRE: issue_close[bank] = 1'b1;
-          CMD_PREA, CMD_REFAB, CMD_SRE: issue_close = '1;
-          CMD_PRESB, CMD_REFSB: begin
+          // Refresh management closes its banks too
+          CMD_PREA, CMD_REFAB, CMD_RFMAB, CMD_SRE: issue_close = '1;
+          CMD_PRESB, CMD_REFSB, CMD_RFMSB: begin
             for (int g = 0; g < NumBg; g++) issue_close[{g[BgW-1:0], pack_issue_s3[p].ba}] = 1'b1;
           end
           default: ;
@@ -237,6 +237,13 @@ module cmb_sched
     if (issue_act_valid && issue_act_bank == ins_bank) ins_row_hit = issue_act_row == ins.row;
   end
 
+  // A request that arrives while a miss waits on its bank is younger than that
+  // miss, so its hits count against the hit cap
+  logic                ins_late;
+  logic [NumBanks-1:0] miss_wait_q;
+
+  assign ins_late = miss_wait_q[ins_bank];
+
   assign rq_ins_valid = ins_valid && (!ins.write || ins.partial);
   assign wq_ins_valid = ins_valid && ins.write;
 
@@ -245,6 +252,7 @@ module cmb_sched
     rq_ins_entry.valid     = 1'b1;
     rq_ins_entry.req       = ins;
     rq_ins_entry.row_hit   = ins_row_hit;
+    rq_ins_entry.late      = ins_late;
     rq_ins_entry.dep_valid = ins_dep_valid;
     rq_ins_entry.dep_idx   = ins_dep_idx;
     rq_ins_entry.merge     = ins.write;
@@ -254,6 +262,7 @@ module cmb_sched
     wq_ins_entry.valid     = 1'b1;
     wq_ins_entry.req       = ins;
     wq_ins_entry.row_hit   = ins_row_hit;
+    wq_ins_entry.late      = ins_late;
     wq_ins_entry.dep_valid = ins_dep_valid;
     wq_ins_entry.dep_idx   = ins_dep_idx;
     wq_ins_entry.latest    = 1'b1;
@@ -264,7 +273,7 @@ module cmb_sched
 
   cmb_txn_queue #(
       .Depth (Depth),
-      .NumReq(1)
+      .NumReq(2)
   ) u_rd_queue (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -290,7 +299,7 @@ module cmb_sched
 
   cmb_txn_queue #(
       .Depth (Depth),
-      .NumReq(1)
+      .NumReq(2)
   ) u_wr_queue (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -322,259 +331,73 @@ module cmb_sched
   // Stage one: eligibility
   // ---------------------------------------------------------------------------
 
-  logic       [NumBanks-1:0]                   bank_open;
-  logic       [NumBanks-1:0]                   hit_any;
-  logic       [NumBanks-1:0]                   hit_two;
-  logic       [NumBanks-1:0]                   miss_any;
-  logic       [NumBanks-1:0]                   pre_want;
-  logic       [NumBanks-1:0]                   timeout;
-  logic       [NumBanks-1:0]                   capped;
-  logic                                        ref_close;
-  logic                                        queues_empty;
-  entry_vec_t                                  rq_ready;
-  entry_vec_t                                  wq_ready;
+  logic                      dir_wr_q;
+  logic                      read_protect_q;
+  entry_vec_t                rq_ready;
+  entry_vec_t                wq_ready;
+  entry_vec_t                rd_cas_s2;
+  entry_vec_t                wr_cas_s2;
+  entry_vec_t                rd_act_s2;
+  entry_vec_t                wr_act_s2;
+  logic       [NumBanks-1:0] rd_pre_s2;
+  logic       [NumBanks-1:0] wr_pre_s2;
+  logic                      rd_avail_s2;
+  logic                      wr_avail_s2;
+  cmb_slot_t                 maint_s2;
+  logic       [NumBanks-1:0] maint_banks_s2;
 
-  // Stage two inputs
-  entry_vec_t                                  rd_cand_s2;
-  entry_vec_t                                  rd_cas_s2;
-  entry_vec_t                                  rd_act_s2;
-  entry_vec_t                                  rd_pre_s2;
-  entry_vec_t                                  rd_ap_s2;
-  entry_vec_t                                  wr_cand_s2;
-  entry_vec_t                                  wr_cas_s2;
-  entry_vec_t                                  wr_act_s2;
-  entry_vec_t                                  wr_pre_s2;
-  entry_vec_t                                  wr_ap_s2;
-  logic                                        pre_bank_valid_s2;
-  logic       [   BankW-1:0]                   pre_bank_s2;
-  logic                                        ref_close_s2;
-  logic                                        ref_urgent_s2;
-  logic                                        refab_ok_s2;
-  logic                                        rd_avail_s2;
-  logic                                        wr_avail_s2;
-
-  entry_vec_t                                  rd_cand_d;
-  entry_vec_t                                  rd_cas_d;
-  entry_vec_t                                  rd_act_d;
-  entry_vec_t                                  rd_pre_d;
-  entry_vec_t                                  rd_ap_d;
-  entry_vec_t                                  wr_cand_d;
-  entry_vec_t                                  wr_cas_d;
-  entry_vec_t                                  wr_act_d;
-  entry_vec_t                                  wr_pre_d;
-  entry_vec_t                                  wr_ap_d;
-  logic                                        pre_bank_valid_d;
-  logic       [   BankW-1:0]                   pre_bank_d;
-
-  // Page timeout and hit cap state
-  logic       [NumBanks-1:0][PageTimeoutW-1:0] idle_q;
-  logic                                        head_miss_valid_q;
-  logic       [   BankW-1:0]                   head_miss_bank_q;
-  logic       [    CapW-1:0]                   hit_count_q;
-
-  assign bank_open    = timing_sched_ready.open;
-  assign queues_empty = rq_count == '0 && wq_count == '0 && !ins_valid;
-  assign ref_close    = ref_sched_req.pending && (ref_sched_req.urgent || queues_empty);
-
-  // Entries free of dependency and buffer waits. Only these may drive a row decision.
-  always_comb begin
-    for (int e = 0; e < Depth; e++) begin
-      rq_ready[e] = rq_entry[e].valid && !rq_entry[e].dep_valid &&
-                    (!rq_entry[e].merge || !(&mbuf_busy_q));
-      wq_ready[e] = wq_entry[e].valid && !wq_entry[e].dep_valid &&
-                    (!wq_entry[e].req.partial ||
-                     (wq_entry[e].mbuf_valid && dp_sched_mbuf_ready[wq_entry[e].mbuf]));
-    end
-  end
-
-  // Per-bank summaries over ready entries
-  always_comb begin
-    hit_any  = '0;
-    hit_two  = '0;
-    miss_any = '0;
-    for (int e = 0; e < Depth; e++) begin
-      logic [BankW-1:0] rbank;
-      logic [BankW-1:0] wbank;
-      rbank = {rq_entry[e].req.bg, rq_entry[e].req.ba};
-      wbank = {wq_entry[e].req.bg, wq_entry[e].req.ba};
-      if (rq_ready[e] && rq_entry[e].row_hit) begin
-        hit_two[rbank] = hit_two[rbank] | hit_any[rbank];
-        hit_any[rbank] = 1'b1;
-      end
-      if (wq_ready[e] && wq_entry[e].row_hit) begin
-        hit_two[wbank] = hit_two[wbank] | hit_any[wbank];
-        hit_any[wbank] = 1'b1;
-      end
-      if (rq_ready[e] && !rq_entry[e].row_hit) miss_any[rbank] = 1'b1;
-      if (wq_ready[e] && !wq_entry[e].row_hit) miss_any[wbank] = 1'b1;
-    end
-  end
-
-  // Banks to close, and the one whose PRE goes to stage two
-  always_comb begin
-    for (int b = 0; b < NumBanks; b++) begin
-      timeout[b] = cfg.page_timeout != '0 && idle_q[b] >= cfg.page_timeout;
-      capped[b]  = head_miss_valid_q && head_miss_bank_q == BankW'(b) && hit_count_q >= cfg.hit_cap;
-    end
-    pre_want         = bank_open & ((timeout & ~hit_any) | capped | {NumBanks{ref_close}});
-    pre_bank_valid_d = 1'b0;
-    pre_bank_d       = '0;
-    for (int b = NumBanks - 1; b >= 0; b--) begin
-      if (pre_want[b] && timing_sched_ready.pre_ok[b]) begin
-        pre_bank_valid_d = 1'b1;
-        pre_bank_d       = BankW'(b);
-      end
-    end
-  end
-
-  // Entry commands. Banks being closed take no CAS or ACT, which keeps the
-  // picks of one cycle in different banks.
-  always_comb begin
-    for (int e = 0; e < Depth; e++) begin
-      logic [BankW-1:0] rbank;
-      logic [BankW-1:0] wbank;
-      rbank = {rq_entry[e].req.bg, rq_entry[e].req.ba};
-      wbank = {wq_entry[e].req.bg, wq_entry[e].req.ba};
-
-      rd_cand_d[e] = rq_ready[e];
-      rd_cas_d[e] = rq_entry[e].row_hit && timing_sched_ready.rd_ok[rbank] && !pre_want[rbank];
-      rd_act_d[e] = !bank_open[rbank] && timing_sched_ready.act_ok[rbank] && !ref_close;
-      rd_pre_d[e]  = bank_open[rbank] && !rq_entry[e].row_hit && timing_sched_ready.pre_ok[rbank] &&
-                     !pre_want[rbank];
-      rd_ap_d[e] = !hit_two[rbank] && (cfg.page_close || miss_any[rbank]);
-
-      wr_cand_d[e] = wq_ready[e];
-      wr_cas_d[e] = wq_entry[e].row_hit && timing_sched_ready.wr_ok[wbank] && !pre_want[wbank];
-      wr_act_d[e] = !bank_open[wbank] && timing_sched_ready.act_ok[wbank] && !ref_close;
-      wr_pre_d[e]  = bank_open[wbank] && !wq_entry[e].row_hit && timing_sched_ready.pre_ok[wbank] &&
-                     !pre_want[wbank];
-      wr_ap_d[e] = !hit_two[wbank] && (cfg.page_close || miss_any[wbank]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_cand_s2        <= '0;
-      rd_cas_s2         <= '0;
-      rd_act_s2         <= '0;
-      rd_pre_s2         <= '0;
-      rd_ap_s2          <= '0;
-      wr_cand_s2        <= '0;
-      wr_cas_s2         <= '0;
-      wr_act_s2         <= '0;
-      wr_pre_s2         <= '0;
-      wr_ap_s2          <= '0;
-      pre_bank_valid_s2 <= 1'b0;
-      pre_bank_s2       <= '0;
-      ref_close_s2      <= 1'b0;
-      ref_urgent_s2     <= 1'b0;
-      refab_ok_s2       <= 1'b0;
-      rd_avail_s2       <= 1'b0;
-      wr_avail_s2       <= 1'b0;
-    end else begin
-      rd_cand_s2        <= rd_cand_d;
-      rd_cas_s2         <= rd_cas_d;
-      rd_act_s2         <= rd_act_d;
-      rd_pre_s2         <= rd_pre_d;
-      rd_ap_s2          <= rd_ap_d;
-      wr_cand_s2        <= wr_cand_d;
-      wr_cas_s2         <= wr_cas_d;
-      wr_act_s2         <= wr_act_d;
-      wr_pre_s2         <= wr_pre_d;
-      wr_ap_s2          <= wr_ap_d;
-      pre_bank_valid_s2 <= pre_bank_valid_d;
-      pre_bank_s2       <= pre_bank_d;
-      ref_close_s2      <= ref_close;
-      ref_urgent_s2     <= ref_sched_req.pending && ref_sched_req.urgent;
-      refab_ok_s2       <= timing_sched_ready.refab_ok;
-      rd_avail_s2       <= |rq_ready;
-      wr_avail_s2       <= |wq_ready;
-    end
-  end
-
-  // Idle time of open banks with no ready hit
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      idle_q <= '0;
-    end else begin
-      for (int b = 0; b < NumBanks; b++) begin
-        if (!bank_open[b] || hit_any[b] || issue_touch[b]) idle_q[b] <= '0;
-        else if (idle_q[b] != '1) idle_q[b] <= idle_q[b] + 1'b1;
-      end
-    end
-  end
+  cmb_sched_elig #(
+      .Depth(Depth)
+  ) u_elig (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg                (cfg),
+      .rq_entry           (rq_entry),
+      .wq_entry           (wq_entry),
+      .mbuf_busy          (mbuf_busy_q),
+      .dp_sched_mbuf_ready(dp_sched_mbuf_ready),
+      .dir_wr             (dir_wr_q),
+      .timing_sched_ready (timing_sched_ready),
+      .ref_sched_req      (ref_sched_req),
+      .pick_q             (pick_q),
+      .pack_issue_s3      (pack_issue_s3),
+      .cas_late_s3        (cas_late_q),
+      .elig_rq_ready      (rq_ready),
+      .elig_wq_ready      (wq_ready),
+      .elig_rd_cas_s2     (rd_cas_s2),
+      .elig_wr_cas_s2     (wr_cas_s2),
+      .elig_rd_act_s2     (rd_act_s2),
+      .elig_wr_act_s2     (wr_act_s2),
+      .elig_rd_pre_s2     (rd_pre_s2),
+      .elig_wr_pre_s2     (wr_pre_s2),
+      .elig_rd_avail_s2   (rd_avail_s2),
+      .elig_wr_avail_s2   (wr_avail_s2),
+      .elig_miss_wait_q   (miss_wait_q),
+      .elig_maint_s2      (maint_s2),
+      .elig_maint_banks_s2(maint_banks_s2)
+  );
 
   // ---------------------------------------------------------------------------
   // Stage two: direction and select
   // ---------------------------------------------------------------------------
 
-  logic            dir_wr_q;
-  logic            turn_hold_q;
-  logic [CapW-1:0] starve_q;
-  logic            turn;
-  logic            cur_avail;
-  logic            other_avail;
-  logic            starved;
-  logic            dir_cas_placed;
 
-  assign cur_avail      = dir_wr_q ? wr_avail_s2 : rd_avail_s2;
-  assign other_avail    = dir_wr_q ? rd_avail_s2 : wr_avail_s2;
-  assign starved        = cfg.starve_cap != '0 && starve_q >= cfg.starve_cap;
-  assign dir_cas_placed = cas_placed && cas_wr_q == dir_wr_q;
+  cmb_sched_turn u_turn (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg                (cfg),
+      .wq_count           (wq_count),
+      .rd_avail_s2        (rd_avail_s2),
+      .wr_avail_s2        (wr_avail_s2),
+      .cas_placed         (cas_placed),
+      .cas_placed_wr      (cas_wr_q),
+      .turn_dir_wr_q      (dir_wr_q),
+      .turn_read_protect_q(read_protect_q)
+  );
 
-  // After a turn the new direction is kept until it has placed a CAS, so a
-  // watermark cannot turn straight back and starve the other side.
-  always_comb begin
-    turn = 1'b0;
-    if (!turn_hold_q && other_avail) begin
-      if (dir_wr_q) turn = wq_count <= cfg.wq_low || !cur_avail || starved;
-      else turn = wq_count >= cfg.wq_high || !cur_avail || starved;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dir_wr_q    <= 1'b0;
-      turn_hold_q <= 1'b0;
-      starve_q    <= '0;
-    end else if (turn) begin
-      dir_wr_q    <= !dir_wr_q;
-      turn_hold_q <= 1'b1;
-      starve_q    <= '0;
-    end else begin
-      if (dir_cas_placed || !cur_avail) turn_hold_q <= 1'b0;
-      if (dir_cas_placed && other_avail && starve_q != '1) starve_q <= starve_q + 1'b1;
-    end
-  end
-
-  // Banks and bank groups of the two previous cycles' picks
-  logic [NumBanks-1:0] bank_mask;
-  logic [   NumBg-1:0] cas_bg_mask;
-  logic [   NumBg-1:0] act_bg_mask;
-  logic                recent_cas_act;
-
-  always_comb begin
-    bank_mask      = '0;
-    cas_bg_mask    = '0;
-    act_bg_mask    = '0;
-    recent_cas_act = 1'b0;
-    for (int p = 0; p <= int'(PICK_PRE); p++) begin
-      if (pick_q[p].valid) bank_mask[{pick_q[p].bg, pick_q[p].ba}] = 1'b1;
-      if (pick_prev_q[p].valid) bank_mask[{pick_prev_q[p].bg, pick_prev_q[p].ba}] = 1'b1;
-    end
-    if (pick_q[PICK_CAS].valid) cas_bg_mask[pick_q[PICK_CAS].bg] = 1'b1;
-    if (pick_prev_q[PICK_CAS].valid) cas_bg_mask[pick_prev_q[PICK_CAS].bg] = 1'b1;
-    if (pick_q[PICK_ACT].valid) act_bg_mask[pick_q[PICK_ACT].bg] = 1'b1;
-    if (pick_prev_q[PICK_ACT].valid) act_bg_mask[pick_prev_q[PICK_ACT].bg] = 1'b1;
-    recent_cas_act = pick_q[PICK_CAS].valid || pick_q[PICK_ACT].valid ||
-                     pick_prev_q[PICK_CAS].valid || pick_prev_q[PICK_ACT].valid;
-  end
-
-  // In-order head of each queue, never the entry whose CAS is in stage three
+  // Entries whose CAS is in stage three
   entry_vec_t rd_in_s3;
   entry_vec_t wr_in_s3;
-  entry_vec_t rd_head;
-  entry_vec_t wr_head;
 
   always_comb begin
     rd_in_s3 = '0;
@@ -583,207 +406,241 @@ module cmb_sched
     wr_in_s3[cas_idx_q[DepthW-1:0]] = pick_q[PICK_CAS].valid && cas_wr_q;
   end
 
-  assign rq_oldest_req[0] = rd_cand_s2 & rq_valid & ~rd_in_s3;
-  assign wq_oldest_req[0] = wr_cand_s2 & wq_valid & ~wr_in_s3;
-  assign rd_head          = rq_oldest[0];
-  assign wr_head          = wq_oldest[0];
-
-  // Per-entry masks
-  entry_vec_t                           rd_cas_ok;
-  entry_vec_t                           rd_act_ok;
-  entry_vec_t                           rd_pre_ok;
-  entry_vec_t                           wr_cas_ok;
-  entry_vec_t                           wr_act_ok;
-  entry_vec_t                           wr_pre_ok;
-  logic                                 merge_ok;
-  logic                                 traffic_ok;
-  logic                                 cas_stop;
-  logic       [$clog2(MergeBufs+1)-1:0] mbuf_free;
+  // Merge reads need a buffer beyond the one a merge RD in stage three takes
+  logic                           merge_ok;
+  logic                           traffic_ok;
+  logic [$clog2(MergeBufs+1)-1:0] mbuf_free;
 
   always_comb begin
     mbuf_free = '0;
     for (int b = 0; b < MergeBufs; b++) mbuf_free += ($clog2(MergeBufs + 1))'(!mbuf_busy_q[b]);
   end
 
-  // A merge RD in stage three holds a buffer already
   assign merge_ok = mbuf_free > ($clog2(
       MergeBufs + 1
   ))'(pick_q[PICK_CAS].valid && !cas_wr_q && cas_merge_q);
   assign traffic_ok = !init_sched_hold;
-  assign cas_stop = ref_close_s2 && ref_urgent_s2;
+
+  // Stage one already left out the picks of two cycles ago, so only the picks
+  // now in stage three are masked here. Among CAS candidates, those outside the
+  // bank group of the CAS before them are preferred.
+  entry_vec_t rd_cas_req;
+  entry_vec_t wr_cas_req;
+  entry_vec_t rd_cas_fresh;
+  entry_vec_t wr_cas_fresh;
+  entry_vec_t rd_act_req;
+  entry_vec_t wr_act_req;
 
   always_comb begin
     for (int e = 0; e < Depth; e++) begin
-      logic [BankW-1:0] rbank;
-      logic [BankW-1:0] wbank;
-      logic             parity_ok;
-      rbank = {rq_entry[e].req.bg, rq_entry[e].req.ba};
-      wbank = {wq_entry[e].req.bg, wq_entry[e].req.ba};
-
-      rd_cas_ok[e] = rd_cas_s2[e] && !bank_mask[rbank] && !cas_bg_mask[rq_entry[e].req.bg] &&
-                     (!rq_entry[e].merge || merge_ok);
-      rd_act_ok[e] = rd_act_s2[e] && !bank_mask[rbank] && !act_bg_mask[rq_entry[e].req.bg];
-      rd_pre_ok[e] = rd_pre_s2[e] && !bank_mask[rbank];
+      logic parity_ok;
+      rd_cas_req[e] = rd_cas_s2[e] && rq_valid[e] && !rd_in_s3[e] &&
+                      !(pick_q[PICK_CAS].valid && rq_entry[e].req.bg == pick_q[PICK_CAS].bg) &&
+                      (!rq_entry[e].merge || merge_ok);
+      rd_cas_fresh[e] = rd_cas_req[e] && !(cas_old_valid_q && rq_entry[e].req.bg == cas_old_bg_q);
+      rd_act_req[e] = rd_act_s2[e] && rq_valid[e] &&
+                      !(pick_q[PICK_ACT].valid && rq_entry[e].req.bg == pick_q[PICK_ACT].bg);
 
       // Fetch parity of the WR's data cycle, checked one cycle ahead
       parity_ok = wq_entry[e].req.scrub ||
                   !(cycle_parity ^ cfg.wr_dly[0] ^ wq_entry[e].req.port[0] ^ ScIndex[0]);
-      wr_cas_ok[e] = wr_cas_s2[e] && !bank_mask[wbank] && !cas_bg_mask[wq_entry[e].req.bg] &&
-                     parity_ok;
-      wr_act_ok[e] = wr_act_s2[e] && !bank_mask[wbank] && !act_bg_mask[wq_entry[e].req.bg];
-      wr_pre_ok[e] = wr_pre_s2[e] && !bank_mask[wbank];
+      wr_cas_req[e] = wr_cas_s2[e] && wq_valid[e] && !wr_in_s3[e] && parity_ok &&
+                      !(pick_q[PICK_CAS].valid && wq_entry[e].req.bg == pick_q[PICK_CAS].bg);
+      wr_cas_fresh[e] = wr_cas_req[e] && !(cas_old_valid_q && wq_entry[e].req.bg == cas_old_bg_q);
+      wr_act_req[e] = wr_act_s2[e] && wq_valid[e] &&
+                      !(pick_q[PICK_ACT].valid && wq_entry[e].req.bg == pick_q[PICK_ACT].bg);
     end
   end
 
-  // Head fields
-  cmb_queue_entry_t                 head_entry;
-  logic                             head_ap;
-  logic                             head_cas;
-  logic                             head_act;
-  logic                             head_pre;
-  logic                             head_valid;
-  logic                             head_wr;
-  logic             [QueueIdxW-1:0] head_idx;
+  assign rq_oldest_req[0] = rd_cas_fresh != '0 ? rd_cas_fresh : rd_cas_req;
+  assign wq_oldest_req[0] = wr_cas_fresh != '0 ? wr_cas_fresh : wr_cas_req;
+  assign rq_oldest_req[1] = rd_act_req;
+  assign wq_oldest_req[1] = wr_act_req;
+
+  // Winners
+  cmb_queue_entry_t                 cas_entry;
+  cmb_queue_entry_t                 act_entry;
+  logic             [QueueIdxW-1:0] cas_idx;
+  logic                             cas_found;
+  logic                             act_found;
+  logic                             act_from_wr;
 
   always_comb begin
-    cmb_queue_entry_t rd_sel;
-    cmb_queue_entry_t wr_sel;
+    cmb_queue_entry_t rd_cas;
+    cmb_queue_entry_t wr_cas;
+    cmb_queue_entry_t rd_act;
+    cmb_queue_entry_t wr_act;
     logic [QueueIdxW-1:0] rd_idx;
     logic [QueueIdxW-1:0] wr_idx;
-    rd_sel = '0;
-    wr_sel = '0;
+    rd_cas = '0;
+    wr_cas = '0;
+    rd_act = '0;
+    wr_act = '0;
     rd_idx = '0;
     wr_idx = '0;
     for (int e = 0; e < Depth; e++) begin
-      if (rd_head[e]) begin
-        rd_sel |= rq_entry[e];
+      if (rq_oldest[0][e]) begin
+        rd_cas |= rq_entry[e];
         rd_idx |= QueueIdxW'(e);
       end
-      if (wr_head[e]) begin
-        wr_sel |= wq_entry[e];
+      if (wq_oldest[0][e]) begin
+        wr_cas |= wq_entry[e];
         wr_idx |= QueueIdxW'(e);
       end
+      if (rq_oldest[1][e]) rd_act |= rq_entry[e];
+      if (wq_oldest[1][e]) wr_act |= wq_entry[e];
     end
-    head_wr    = dir_wr_q;
-    head_entry = dir_wr_q ? wr_sel : rd_sel;
-    head_idx   = dir_wr_q ? wr_idx : rd_idx;
-    head_valid = dir_wr_q ? |wr_head : |rd_head;
-    head_ap    = dir_wr_q ? |(wr_head & wr_ap_s2) : |(rd_head & rd_ap_s2);
-    head_cas   = dir_wr_q ? |(wr_head & wr_cas_ok) : |(rd_head & rd_cas_ok);
-    head_act   = dir_wr_q ? |(wr_head & wr_act_ok) : |(rd_head & rd_act_ok);
-    head_pre   = dir_wr_q ? |(wr_head & wr_pre_ok) : |(rd_head & rd_pre_ok);
+
+    cas_entry = dir_wr_q ? wr_cas : rd_cas;
+    cas_idx   = dir_wr_q ? wr_idx : rd_idx;
+    cas_found = dir_wr_q ? wq_oldest[0] != '0 : rq_oldest[0] != '0;
+
+    // The current direction opens its banks first
+    if (dir_wr_q) act_from_wr = wq_oldest[1] != '0 || rq_oldest[1] == '0;
+    else act_from_wr = rq_oldest[1] == '0;
+    act_found = rq_oldest[1] != '0 || wq_oldest[1] != '0;
+    act_entry = act_from_wr ? wr_act : rd_act;
   end
 
-  // Picks
-  logic ref_pick;
+  // PRE to the lowest-numbered bank that wants closing and was not picked lately
+  logic [NumBanks-1:0] recent_banks;
+  logic [NumBanks-1:0] recent_row_banks;
+  logic [NumBanks-1:0] pre_cand;
+  logic                pre_found;
+  logic [   BankW-1:0] pre_bank;
+
+  always_comb begin
+    recent_banks     = '0;
+    recent_row_banks = '0;
+    for (int p = 0; p <= int'(PICK_PRE); p++) begin
+      if (pick_q[p].valid) recent_banks[{pick_q[p].bg, pick_q[p].ba}] = 1'b1;
+      if (pick_prev_q[p].valid) recent_banks[{pick_prev_q[p].bg, pick_prev_q[p].ba}] = 1'b1;
+    end
+    for (int p = 0; p <= int'(PICK_ACT); p++) begin
+      if (pick_q[p].valid) recent_row_banks[{pick_q[p].bg, pick_q[p].ba}] = 1'b1;
+      if (pick_prev_q[p].valid) recent_row_banks[{pick_prev_q[p].bg, pick_prev_q[p].ba}] = 1'b1;
+    end
+    pre_cand  = (dir_wr_q ? wr_pre_s2 : rd_pre_s2) & ~recent_banks;
+    pre_found = pre_cand != '0;
+    pre_bank  = '0;
+    for (int b = NumBanks - 1; b >= 0; b--) begin
+      if (pre_cand[b]) pre_bank = BankW'(b);
+    end
+  end
+
+  // Picks. A maintenance command waits until no CAS or ACT of the last two
+  // cycles falls in its banks, and until its last pick has reached the
+  // refresh manager.
+  logic maint_pick;
   logic init_pick;
   logic cas_pick;
 
-  assign ref_pick  = traffic_ok && ref_close_s2 && refab_ok_s2 && !recent_cas_act &&
-                     !maint_ref_q && ref_recent_q == '0;
+  assign maint_pick = traffic_ok && maint_s2.valid && !maint_ref_q && !maint_ref_prev_q &&
+                      (maint_banks_s2 & recent_row_banks) == '0;
   assign init_pick = init_sched_hold && init_sched_cmd.valid && !maint_init_q;
-  assign cas_pick  = traffic_ok && !ref_pick && head_cas && !cas_stop &&
-                     !(!head_wr && dp_sched_tag_full);
+  assign cas_pick = traffic_ok && cas_found && !(!dir_wr_q && dp_sched_tag_full);
 
   always_comb begin
     pick_d       = '0;
-    cas_wr_d     = head_wr;
-    cas_idx_d    = head_idx;
-    cas_merge_d  = head_entry.merge;
+    cas_wr_d     = dir_wr_q;
+    cas_idx_d    = cas_idx;
+    cas_merge_d  = cas_entry.merge;
     maint_init_d = 1'b0;
     maint_ref_d  = 1'b0;
 
     if (cas_pick) begin
       pick_d[PICK_CAS].valid      = 1'b1;
-      pick_d[PICK_CAS].cmd        = head_wr ? CMD_WR : CMD_RD;
-      pick_d[PICK_CAS].bg         = head_entry.req.bg;
-      pick_d[PICK_CAS].ba         = head_entry.req.ba;
-      pick_d[PICK_CAS].addr[10:4] = head_entry.req.col;
-      pick_d[PICK_CAS].ap         = head_ap;
+      pick_d[PICK_CAS].cmd        = dir_wr_q ? CMD_WR : CMD_RD;
+      pick_d[PICK_CAS].bg         = cas_entry.req.bg;
+      pick_d[PICK_CAS].ba         = cas_entry.req.ba;
+      pick_d[PICK_CAS].addr[10:4] = cas_entry.req.col;
     end
 
-    if (traffic_ok && !ref_pick && head_act) begin
+    if (traffic_ok && act_found) begin
       pick_d[PICK_ACT].valid = 1'b1;
       pick_d[PICK_ACT].cmd   = CMD_ACT;
-      pick_d[PICK_ACT].bg    = head_entry.req.bg;
-      pick_d[PICK_ACT].ba    = head_entry.req.ba;
-      pick_d[PICK_ACT].addr  = head_entry.req.row;
+      pick_d[PICK_ACT].bg    = act_entry.req.bg;
+      pick_d[PICK_ACT].ba    = act_entry.req.ba;
+      pick_d[PICK_ACT].addr  = act_entry.req.row;
     end
 
-    if (traffic_ok && !ref_pick) begin
-      if (head_pre) begin
-        pick_d[PICK_PRE].valid = 1'b1;
-        pick_d[PICK_PRE].cmd   = CMD_PRE;
-        pick_d[PICK_PRE].bg    = head_entry.req.bg;
-        pick_d[PICK_PRE].ba    = head_entry.req.ba;
-      end else if (pre_bank_valid_s2 && !bank_mask[pre_bank_s2]) begin
-        pick_d[PICK_PRE].valid = 1'b1;
-        pick_d[PICK_PRE].cmd   = CMD_PRE;
-        pick_d[PICK_PRE].bg    = pre_bank_s2[BankW-1:BaW];
-        pick_d[PICK_PRE].ba    = pre_bank_s2[BaW-1:0];
-      end
+    if (traffic_ok && pre_found) begin
+      pick_d[PICK_PRE].valid = 1'b1;
+      pick_d[PICK_PRE].cmd   = CMD_PRE;
+      pick_d[PICK_PRE].bg    = pre_bank[BankW-1:BaW];
+      pick_d[PICK_PRE].ba    = pre_bank[BaW-1:0];
     end
 
     if (init_pick) begin
       pick_d[PICK_MAINT] = init_sched_cmd;
       maint_init_d       = 1'b1;
-    end else if (ref_pick) begin
-      pick_d[PICK_MAINT].valid = 1'b1;
-      pick_d[PICK_MAINT].cmd   = CMD_REFAB;
-      maint_ref_d              = 1'b1;
+    end else if (maint_pick) begin
+      pick_d[PICK_MAINT] = maint_s2;
+      maint_ref_d        = 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_q       <= '0;
-      pick_prev_q  <= '0;
-      cas_wr_q     <= 1'b0;
-      cas_idx_q    <= '0;
-      cas_merge_q  <= 1'b0;
-      maint_init_q <= 1'b0;
-      maint_ref_q  <= 1'b0;
-      ref_recent_q <= '0;
+      pick_q           <= '0;
+      pick_prev_q      <= '0;
+      cas_wr_q         <= 1'b0;
+      cas_idx_q        <= '0;
+      cas_merge_q      <= 1'b0;
+      cas_late_q       <= 1'b0;
+      maint_init_q     <= 1'b0;
+      maint_ref_q      <= 1'b0;
+      maint_ref_prev_q <= 1'b0;
+      cas_old_valid_q  <= 1'b0;
+      cas_old_bg_q     <= '0;
     end else begin
-      pick_q       <= pick_d;
-      pick_prev_q  <= pick_q;
-      cas_wr_q     <= cas_wr_d;
-      cas_idx_q    <= cas_idx_d;
-      cas_merge_q  <= cas_merge_d;
-      maint_init_q <= maint_init_d;
-      maint_ref_q  <= maint_ref_d;
-      ref_recent_q <= {ref_recent_q[0], maint_ref_q};
+      pick_q           <= pick_d;
+      pick_prev_q      <= pick_q;
+      cas_wr_q         <= cas_wr_d;
+      cas_idx_q        <= cas_idx_d;
+      cas_merge_q      <= cas_merge_d;
+      cas_late_q       <= cas_entry.late;
+      maint_init_q     <= maint_init_d;
+      maint_ref_q      <= maint_ref_d;
+      maint_ref_prev_q <= maint_ref_q;
+      cas_old_valid_q  <= pick_prev_q[PICK_CAS].valid;
+      cas_old_bg_q     <= pick_prev_q[PICK_CAS].bg;
     end
   end
 
-  // Hit cap: count CAS to the bank where the head waits for a PRE
-  logic             head_miss_valid_d;
-  logic [BankW-1:0] head_miss_bank_d;
+  // ---------------------------------------------------------------------------
+  // Stage three: auto-precharge and late masks
+  // ---------------------------------------------------------------------------
 
-  assign head_miss_valid_d = head_valid && head_pre;
-  assign head_miss_bank_d  = {head_entry.req.bg, head_entry.req.ba};
+  // The CAS closes its row when no other ready entry hits it and either a
+  // ready miss waits on the bank or the page policy is close-page.
+  logic cas_other_hit;
+  logic cas_miss_waits;
+  logic cas_ap;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_miss_valid_q <= 1'b0;
-      head_miss_bank_q  <= '0;
-      hit_count_q       <= '0;
-    end else begin
-      head_miss_valid_q <= head_miss_valid_d;
-      head_miss_bank_q  <= head_miss_bank_d;
-      if (!head_miss_valid_d || head_miss_bank_d != head_miss_bank_q) begin
-        hit_count_q <= '0;
-      end else if (cas_placed && {pack_issue_s3[PICK_CAS].bg, pack_issue_s3[PICK_CAS].ba} == head_miss_bank_q &&
-                   hit_count_q != '1) begin
-        hit_count_q <= hit_count_q + 1'b1;
-      end
+  always_comb begin
+    cas_other_hit  = 1'b0;
+    cas_miss_waits = 1'b0;
+    for (int e = 0; e < Depth; e++) begin
+      logic rq_same;
+      logic wq_same;
+      rq_same = rq_entry[e].req.bg == pick_q[PICK_CAS].bg &&
+                rq_entry[e].req.ba == pick_q[PICK_CAS].ba;
+      wq_same = wq_entry[e].req.bg == pick_q[PICK_CAS].bg &&
+                wq_entry[e].req.ba == pick_q[PICK_CAS].ba;
+      cas_other_hit |= rq_same && rq_ready[e] && rq_entry[e].row_hit && !rd_in_s3[e];
+      cas_other_hit |= wq_same && wq_ready[e] && wq_entry[e].row_hit && !wr_in_s3[e];
+      cas_miss_waits |= rq_same && rq_ready[e] && !rq_entry[e].row_hit;
+      cas_miss_waits |= wq_same && wq_ready[e] && !wq_entry[e].row_hit;
     end
+    cas_ap = !cas_other_hit && (cfg.page_close || cas_miss_waits);
   end
 
-  // Picks to the packer. The tag FIFO and the command list can stop a pick
-  // that is already registered, and the entry then simply stays queued.
+  // The tag FIFO, the command list and activate blocking can stop a pick that
+  // is already registered, and the entry then simply stays queued.
   always_comb begin
     sched_pack_pick_s3 = pick_q;
+    sched_pack_pick_s3[PICK_CAS].ap = cas_ap;
     if (!traffic_ok) begin
       sched_pack_pick_s3[PICK_CAS].valid = 1'b0;
       sched_pack_pick_s3[PICK_ACT].valid = 1'b0;
@@ -791,9 +648,13 @@ module cmb_sched
       if (maint_ref_q) sched_pack_pick_s3[PICK_MAINT].valid = 1'b0;
     end
     if (dp_sched_tag_full && !cas_wr_q) sched_pack_pick_s3[PICK_CAS].valid = 1'b0;
+    if (ref_sched_req.act_block[{pick_q[PICK_ACT].bg, pick_q[PICK_ACT].ba}]) begin
+      sched_pack_pick_s3[PICK_ACT].valid = 1'b0;
+    end
   end
 
   assign sched_init_cmd_done = maint_init_q && pack_issue_s3[PICK_MAINT].valid;
+
 
   // ---------------------------------------------------------------------------
   // Read tag and write descriptor for the cycle the CAS is on the slots
@@ -842,7 +703,7 @@ module cmb_sched
 
   // Unused request fields
   logic unused;
-  assign unused = ^{cfg, ref_sched_req.same_bank, ref_sched_req.ba, mbuf_alloc_valid,
-                    rq_cas_entry, wq_cas_entry, head_entry, cas_idx_q, NumPorts[0]};
+  assign unused = ^{cfg, mbuf_alloc_valid, rq_cas_entry, wq_cas_entry, cas_entry, act_entry,
+                    read_protect_q, NumPorts[0]};
 
 endmodule

@@ -110,6 +110,11 @@ module cmb_txn_queue
         entry_d[e].valid = 1'b1;
       end
 
+      // A new row ends the wait of every late entry of the bank
+      if (!ins_hit[e] && sched_queue_act_valid && bank == sched_queue_act_bank) begin
+        entry_d[e].late = 1'b0;
+      end
+
       entry_en[e] = valid[e] || ins_hit[e];
     end
   end

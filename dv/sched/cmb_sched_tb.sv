@@ -179,6 +179,7 @@ module cmb_sched_tb;
     int dep;
     int partner;
     int mbuf;
+    int expected;
     bit done;
   } item_t;
 
@@ -189,6 +190,8 @@ module cmb_sched_tb;
   int          latest_write    [int];
   int          line_writes     [int] [$];
   int          line_merges     [int] [$];
+  int          line_version    [int];
+  int          line_newest     [int];
   int unsigned errors;
   int unsigned outstanding;
   int unsigned inserted;
@@ -227,14 +230,32 @@ module cmb_sched_tb;
     end
   end
 
-  // Refresh model
+  // Refresh model. In same-bank mode the debt counts whole rounds of four
+  // REFsb, one per bank index, and the next owed index is requested.
   int          ref_debt;
   int unsigned ref_count;
+  bit          ref_sb_mode;
+  bit  [3:0]   ref_sb_done;
+  int unsigned ref_sb_index;
+  bit          rfm_pending;
+  bit          rfm_same_bank;
+  int unsigned rfm_ba;
+  bit  [NumBanks-1:0] act_block;
 
   always_comb begin
-    ref_sched_req         = '0;
-    ref_sched_req.pending = ref_debt > 0;
-    ref_sched_req.urgent  = ref_debt >= int'(cfg.ref_postpone);
+    ref_sched_req               = '0;
+    ref_sched_req.pending       = ref_debt > 0;
+    ref_sched_req.urgent        = ref_debt >= int'(cfg.ref_postpone);
+    ref_sched_req.same_bank     = ref_sb_mode;
+    ref_sched_req.ba            = BaW'(ref_sb_index);
+    ref_sched_req.rfm_pending   = rfm_pending;
+    ref_sched_req.rfm_same_bank = rfm_same_bank;
+    ref_sched_req.rfm_ba        = BaW'(rfm_ba);
+    ref_sched_req.act_block     = act_block;
+    // A refresh that an RFM waits behind is urgent
+    if (ref_debt > 0 && rfm_pending && (!ref_sb_mode || !rfm_same_bank || ref_sb_index == rfm_ba)) begin
+      ref_sched_req.urgent = 1'b1;
+    end
   end
 
   // Command list model
@@ -258,8 +279,21 @@ module cmb_sched_tb;
     rd_slots = 0;
     wr_slots = 0;
     cas = '0;
+    phy_cas_bank = -1;
     for (int k = 0; k < SlotsPerCycle; k++) begin
       if (phy_slot[k].valid) begin
+        int b;
+        b = {phy_slot[k].bg, phy_slot[k].ba};
+        if (phy_slot[k].cmd == CMD_ACT && act_block[b]) error($sformatf("ACT to blocked bank %0d", b));
+        if (rfm_pending && cycle > rfm_seen_at + 5 && phy_slot[k].cmd inside {CMD_ACT, CMD_RD, CMD_WR} &&
+            (!rfm_same_bank || b % 4 == rfm_ba)) begin
+          error($sformatf("%s to bank %0d while an RFM waits on it", phy_slot[k].cmd.name(), b));
+        end
+        if (phy_slot[k].cmd inside {CMD_RD, CMD_WR}) begin
+          phy_cas_bank = b;
+          if (first_cas_cycle == 0) first_cas_cycle = cycle;
+          last_cas_cycle = cycle;
+        end
         if (phy_slot[k].cmd == CMD_RD) begin
           rd_slots++;
           cas = phy_slot[k];
@@ -305,7 +339,12 @@ module cmb_sched_tb;
       end
       id = rd_by_key[key];
       rd_by_key.delete(key);
+      rd_open_ids.delete(id);
       free_rd_keys.push_back(key);
+      if (hc_armed && !hc_closed && items[id].bank == hc_bank) begin
+        if (items[id].row == 9) hc_closed = 1;
+        else if (id > hc_miss_id) hc_hits++;
+      end
     end else if (sched_dp_rd_tag.dest == DEST_MERGE) begin
       int b;
       if (line_merges[line].size() == 0) begin
@@ -324,6 +363,17 @@ module cmb_sched_tb;
     end
 
     if (items[id].line != line) error("RD line differs from its request");
+
+    // Data model: a read sees the newest write inserted before it or a later
+    // one, and a merge read exactly the write its partial write follows.
+    begin
+      int version;
+      version = line_version.exists(line) ? line_version[line] : -1;
+      if (version < items[id].expected || (items[id].merge && version != items[id].expected)) begin
+        error($sformatf("read %0d of line %0h returns write %0d, expected write %0d%s", id, line,
+                        version, items[id].expected, items[id].merge ? "" : " or newer"));
+      end
+    end
     if (items[id].dep >= 0 && !items[items[id].dep].done) begin
       error($sformatf("read %0d placed before the WR of write %0d it follows", id, items[id].dep));
     end
@@ -379,6 +429,7 @@ module cmb_sched_tb;
     end
 
     if (latest_write.exists(line) && latest_write[line] == id) latest_write.delete(line);
+    line_version[line] = id;
     items[id].done = 1;
     outstanding--;
     cas_count++;
@@ -409,6 +460,7 @@ module cmb_sched_tb;
         dep: dep,
         partner: -1,
         mbuf: -1,
+        expected: line_newest.exists(line) ? line_newest[line] : -1,
         done: 1'b0
     };
     outstanding++;
@@ -420,6 +472,7 @@ module cmb_sched_tb;
       wr_by_key[key] = id;
       line_writes[line].push_back(id);
       latest_write[line] = id;
+      line_newest[line] = id;
       if (r.partial) begin
         int mid;
         mid = next_id++;
@@ -433,6 +486,13 @@ module cmb_sched_tb;
       end
     end else begin
       rd_by_key[r.port*ReturnSlots+r.rslot] = id;
+      rd_open_ids[id] = 1;
+    end
+    if (test_name == "hitcap" && !r.write && int'({r.bg, r.ba}) == hc_bank && r.row == 17'd9) begin
+      hc_armed   = 1;
+      hc_closed  = 0;
+      hc_hits    = 0;
+      hc_miss_id = id;
     end
   endtask
 
@@ -451,18 +511,69 @@ module cmb_sched_tb;
     force_full = ($urandom_range(99) < force_full_percent);
   endtask
 
+  int unsigned refsb_count;
+  int unsigned rfm_count;
+  int unsigned cas_in_refsb;
+  longint      refsb_busy_until [4];
+  longint      rfm_seen_at;
+  longint      ref_pending_since;
+  int          phy_cas_bank;
+  longint      first_cas_cycle;
+  longint      last_cas_cycle;
+
   task automatic refresh_step();
     static int unsigned interval_count = 0;
     for (int p = 0; p < NumPicks; p++) begin
-      if (pack_issue_s3[p].valid && pack_issue_s3[p].cmd == CMD_REFAB) begin
-        ref_debt--;
-        refab_count++;
+      if (pack_issue_s3[p].valid && !init_sched_hold) begin
+        case (pack_issue_s3[p].cmd)
+          CMD_REFAB: begin
+            if (ref_debt == 0 || ref_sb_mode) error("REFab placed without its request");
+            ref_debt--;
+            refab_count++;
+          end
+          CMD_REFSB: begin
+            if (ref_debt == 0 || !ref_sb_mode || int'(pack_issue_s3[p].ba) != ref_sb_index) begin
+              error($sformatf("REFsb to index %0d placed, index %0d requested", pack_issue_s3[p].ba,
+                              ref_sb_index));
+            end
+            refsb_count++;
+            refsb_busy_until[pack_issue_s3[p].ba] = cycle + longint'(cfg.tim.rfc_sb) / 8;
+            ref_sb_done[ref_sb_index] = 1'b1;
+            ref_sb_index = (ref_sb_index + 1) % 4;
+            if (ref_sb_done == 4'hf) begin
+              ref_sb_done = '0;
+              ref_debt--;
+            end
+          end
+          CMD_RFMAB, CMD_RFMSB: begin
+            if (!rfm_pending || (pack_issue_s3[p].cmd == CMD_RFMSB) != rfm_same_bank ||
+                (rfm_same_bank && int'(pack_issue_s3[p].ba) != rfm_ba)) begin
+              error("RFM placed without its request");
+            end
+            if (ref_debt > 0 && cycle - ref_pending_since > 3 &&
+                (!ref_sb_mode || !rfm_same_bank || ref_sb_index == rfm_ba)) begin
+              error("RFM placed before the refresh it waits behind");
+            end
+            rfm_pending = 0;
+            rfm_count++;
+          end
+          default: ;
+        endcase
       end
     end
+
+    // Traffic in the other banks while a same-bank refresh runs
+    if (phy_cas_bank >= 0) begin
+      for (int a = 0; a < 4; a++) begin
+        if (refsb_busy_until[a] >= cycle && phy_cas_bank % 4 != a) cas_in_refsb++;
+      end
+    end
+
     if (cfg.ref_enable) begin
       if (interval_count + 1 >= cfg.ref_interval) begin
         interval_count = 0;
         if (ref_debt >= int'(cfg.ref_postpone)) error("refresh debt passed its limit");
+        if (ref_debt == 0) ref_pending_since = cycle;
         ref_debt++;
       end else begin
         interval_count++;
@@ -605,13 +716,128 @@ module cmb_sched_tb;
     end
   end
 
+  // RFM requests and activate blocking for the rfm case
+  int unsigned rfm_raised;
+  longint      block_until;
+
+  task automatic maintenance_stimulus();
+    if (test_name != "rfm") return;
+    if (!rfm_pending && cycle % 250 == 0 && cycle > 500) begin
+      rfm_pending   = 1;
+      rfm_same_bank = $urandom_range(3) != 0;
+      rfm_ba        = $urandom_range(3);
+      rfm_seen_at   = cycle;
+      rfm_raised++;
+    end
+    if (cycle % 600 == 0 && cycle > 500) begin
+      act_block = '0;
+      for (int i = 0; i < 2; i++) act_block[bank_pool[$urandom_range(bank_pool.size()-1)]] = 1'b1;
+      block_until = cycle + 300;
+    end
+    if (cycle == block_until) act_block = '0;
+  endtask
+
+  // Batching model. A read counts as ready once queued with its write done.
+  // Runs are counted in placed CAS commands, as seen on the slots.
+  int          rd_open_ids     [int];
+  int unsigned rd_total;
+  int unsigned wr_total;
+  int unsigned run_count;
+  bit          run_wr;
+  bit          run_valid;
+  int unsigned wr_run_ready;
+  bit          wr_run_capped;
+  bit          rd_run_owed;
+  longint      last_drought;
+  longint      run_start;
+  int unsigned owed_runs;
+  int unsigned short_runs;
+
+  function automatic bit read_ready_now();
+    foreach (rd_open_ids[id]) begin
+      if (items[id].dep < 0 || items[items[id].dep].done) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int write_ready_count();
+    int n;
+    n = 0;
+    foreach (items[id]) begin
+      if (items[id].write && !items[id].done && (items[id].dep < 0 || items[items[id].dep].done)) n++;
+    end
+    return n;
+  endfunction
+
+  task automatic batch_step();
+    bit rd_cas;
+    bit wr_cas;
+    rd_cas = 0;
+    wr_cas = 0;
+    for (int k = 0; k < SlotsPerCycle; k++) begin
+      if (phy_slot[k].valid && phy_slot[k].cmd == CMD_RD) rd_cas = 1;
+      if (phy_slot[k].valid && phy_slot[k].cmd == CMD_WR) wr_cas = 1;
+    end
+    if (!read_ready_now()) last_drought = cycle;
+    if (!(rd_cas || wr_cas)) return;
+    if (rd_cas) rd_total++;
+    if (wr_cas) wr_total++;
+
+    if (run_valid && wr_cas == run_wr) begin
+      run_count++;
+    end else begin
+      // A write run ends: was it ended by its cap with reads ready throughout?
+      if (run_valid && run_wr) begin
+        rd_run_owed = cfg.starve_cap != 0 && last_drought < run_start - 3 &&
+                      run_count >= int'(cfg.starve_cap) &&
+                      test_name == "batch" && outstanding_writes() > int'(cfg.wq_low) + 4;
+        if (rd_run_owed) owed_runs++;
+      end
+      // A read run ends: it must have reached its cap unless reads ran dry
+      if (run_valid && !run_wr && rd_run_owed) begin
+        if (run_count < int'(cfg.starve_cap) && last_drought < run_start - 3) begin
+          short_runs++;
+          error($sformatf("read batch of %0d after a write batch ended at its cap", run_count));
+        end
+        rd_run_owed = 0;
+      end
+      run_valid = 1;
+      run_wr    = wr_cas;
+      run_count = 1;
+      run_start = cycle;
+    end
+
+    // While reads stay ready, a write batch ends at its cap
+    if (run_wr && cfg.starve_cap != 0 && last_drought < run_start - 3 &&
+        run_count > int'(cfg.starve_cap) + 4) begin
+      error($sformatf("write batch of %0d while reads were ready", run_count));
+      run_start = cycle + 4;
+    end
+  endtask
+
+  function automatic int outstanding_writes();
+    int n;
+    n = 0;
+    foreach (items[id]) if (items[id].write && !items[id].done) n++;
+    return n;
+  endfunction
+
+  // Hit cap case: hits to one row, then a miss to the same bank
+  int          hc_bank = -1;
+  bit          hc_armed;
+  bit          hc_closed;
+  int unsigned hc_hits;
+  int          hc_miss_id;
+
   always @(posedge clk) begin
     if (rst_n) begin
       data_path_step();
       check_slots();
       refresh_step();
       list_step();
+      batch_step();
       if (arb_sched_ins_valid_s2) record_insertion();
+      maintenance_stimulus();
       for (int p = 0; p < NumPicks; p++) begin
         if (sched_pack_pick_s3[p].valid && !pack_issue_s3[p].valid) withheld++;
       end
@@ -654,12 +880,38 @@ module cmb_sched_tb;
   // Test sequence
   // ---------------------------------------------------------------------------
 
+  // Scheduler state at a hang, for the log
+  task automatic dump_state();
+    $display("sched_tb: dir_wr %0d rd_avail %0d wr_avail %0d open %h act_ok %h pre_ok %h",
+             u_sched.dir_wr_q, u_sched.rd_avail_s2, u_sched.wr_avail_s2,
+             timing_sched_ready.open, timing_sched_ready.act_ok, timing_sched_ready.pre_ok);
+    $display("sched_tb: rq_ready %h wq_ready %h rd_cas %h wr_cas %h rd_act %h wr_act %h pre %h",
+             u_sched.rq_ready, u_sched.wq_ready, u_sched.rd_cas_s2, u_sched.wr_cas_s2,
+             u_sched.rd_act_s2, u_sched.wr_act_s2, u_sched.rd_pre_s2 | u_sched.wr_pre_s2);
+    for (int e = 0; e < QueueDepth; e++) begin
+      if (u_sched.wq_entry[e].valid)
+        $display("sched_tb: wq %0d bank %0d row %0d hit %0d dep %0d/%0d partial %0d mbuf %0d/%0d",
+                 e, {u_sched.wq_entry[e].req.bg, u_sched.wq_entry[e].req.ba},
+                 u_sched.wq_entry[e].req.row, u_sched.wq_entry[e].row_hit,
+                 u_sched.wq_entry[e].dep_valid, u_sched.wq_entry[e].dep_idx,
+                 u_sched.wq_entry[e].req.partial, u_sched.wq_entry[e].mbuf_valid,
+                 u_sched.wq_entry[e].mbuf);
+      if (u_sched.rq_entry[e].valid)
+        $display("sched_tb: rq %0d bank %0d row %0d hit %0d dep %0d/%0d merge %0d",
+                 e, {u_sched.rq_entry[e].req.bg, u_sched.rq_entry[e].req.ba},
+                 u_sched.rq_entry[e].req.row, u_sched.rq_entry[e].row_hit,
+                 u_sched.rq_entry[e].dep_valid, u_sched.rq_entry[e].dep_idx,
+                 u_sched.rq_entry[e].merge);
+    end
+  endtask
+
   task automatic run_until_drained(longint limit);
     while (cycle < limit && (inserted < num_items || directed.size() != 0 || outstanding != 0 ||
                              !sched_idle || init_sched_hold)) begin
       @(posedge clk);
       if (outstanding != 0 && cycle - last_progress > HangCycles) begin
         error($sformatf("no CAS for %0d cycles with %0d requests queued", HangCycles, outstanding));
+        dump_state();
         return;
       end
     end
@@ -726,6 +978,59 @@ module cmb_sched_tb;
         cfg.page_close = 1'b1;
         cfg.page_timeout = 16'd0;
       end
+      "raw": begin
+        // Few lines, so reads and writes meet on them all the time
+        num_items = 3000;
+        write_percent = 50;
+        partial_percent = 20;
+        num_rows = 2;
+        num_cols = 2;
+        bank_pool = '{};
+        for (int i = 0; i < 2; i++) bank_pool.push_back($urandom_range(NumBanks - 1));
+      end
+      "bgroup": begin
+        // Row hits in four bank groups, so a CAS can go every cycle
+        num_items = 3000;
+        ins_percent = 100;
+        write_percent = 0;
+        num_rows = 1;
+        num_cols = 128;
+        cfg.page_timeout = 16'd0;
+        bank_pool = '{};
+        for (int g = 0; g < 4; g++) bank_pool.push_back(g * 8 + $urandom_range(3));
+      end
+      "batch": begin
+        num_items = 4000;
+        ins_percent = 100;
+        write_percent = 60;
+        partial_percent = 0;
+        num_rows = 64;
+        num_cols = 64;
+        bank_pool = '{};
+        for (int b = 0; b < NumBanks; b++) bank_pool.push_back(b);
+      end
+      "hitcap": begin
+        num_items = 0;
+        cfg.page_timeout = 16'd0;
+      end
+      "refsb": begin
+        num_items = 4000;
+        ref_sb_mode = 1;
+        cfg.ref_enable = 1'b1;
+        cfg.ref_same_bank = 1'b1;
+        cfg.ref_interval = 16'd300;
+        num_rows = 8;
+        bank_pool = '{};
+        for (int b = 0; b < NumBanks; b++) bank_pool.push_back(b);
+      end
+      "rfm": begin
+        num_items = 4000;
+        ref_sb_mode = 1;
+        cfg.ref_enable = 1'b1;
+        cfg.ref_same_bank = 1'b1;
+        cfg.ref_interval = 16'd400;
+        num_rows = 4;
+      end
       default: begin
         $display("sched_tb: unknown test %s", test_name);
         $finish;
@@ -738,6 +1043,21 @@ module cmb_sched_tb;
     arb_sched_ins_valid_s2 = 1'b0;
     arb_sched_ins_req_s2 = '0;
     ref_debt = 0;
+    ref_sb_done = '0;
+    ref_sb_index = 0;
+    rfm_pending = 0;
+    rfm_same_bank = 0;
+    rfm_ba = 0;
+    act_block = '0;
+    block_until = -1;
+    rfm_seen_at = 0;
+    ref_pending_since = 0;
+    for (int a = 0; a < 4; a++) refsb_busy_until[a] = -1000;
+    last_drought = 0;
+    run_valid = 0;
+    rd_run_owed = 0;
+    first_cas_cycle = 0;
+    last_cas_cycle = 0;
     list_pos = 0;
     hold_prev = 0;
     cycle = 0;
@@ -796,19 +1116,94 @@ module cmb_sched_tb;
                 bank, reads + writes, round_act, round_cas, round_ap, round_ap_at));
         end
       end
+    end else if (test_name == "hitcap") begin
+      // A port polls one row while another waits on a second row of the bank:
+      // two hits, the miss, then a stream of hits that arrive after the miss.
+      rounds = 9;
+      run_until_drained(cycle + 20000);
+      for (int i = 0; i < rounds; i++) begin
+        cmb_line_req_t r;
+        int k;
+        cfg.hit_cap = CapW'((i % 3) * 3);
+        hc_bank = $urandom_range(NumBanks - 1);
+        hc_armed = 0;
+        row_hit_case(hc_bank, 5, 2, 0);
+        while (phy_cas_bank != hc_bank) @(posedge clk);
+        r = '0;
+        r.bg = hc_bank[BankW-1:BaW];
+        r.ba = hc_bank[BaW-1:0];
+        r.row = 17'd9;
+        r.col = 7'd100;
+        k = free_rd_keys.pop_front();
+        r.port = PortW'(k / ReturnSlots);
+        r.rslot = ReturnSlotW'(k % ReturnSlots);
+        directed.push_back(r);
+        for (int c = 0; c < 30; c++) begin
+          r.row = 17'd5;
+          r.col = ColLineW'(2 + c);
+          k = free_rd_keys.pop_front();
+          r.port = PortW'(k / ReturnSlots);
+          r.rslot = ReturnSlotW'(k % ReturnSlots);
+          directed.push_back(r);
+        end
+        run_until_drained(cycle + 20000);
+        if (!hc_closed) error("the miss of the hit cap case was never served");
+        if (hc_hits > int'(cfg.hit_cap) + 3) begin
+          error($sformatf("%0d hits served after a miss waited, cap %0d", hc_hits, cfg.hit_cap));
+        end
+        $display("sched_tb: hit cap %0d: %0d later hits served while the miss waited", cfg.hit_cap,
+                 hc_hits);
+      end
     end else begin
       run_until_drained(MaxCycles);
     end
+    // Open pages may still time out and close
     repeat (50) @(posedge clk);
+    for (int i = 0; i < 200 && !sched_idle; i++) @(posedge clk);
 
     // Final checks
     if (outstanding != 0) error($sformatf("%0d requests never got their CAS", outstanding));
-    if (!sched_idle) error("scheduler not idle after the traffic drained");
+    if (!sched_idle) begin
+      error("scheduler not idle after the traffic drained");
+      for (int p = 0; p < NumPicks; p++) begin
+        $display("sched_tb: pick %0d valid %0d cmd %s bank %0d placed %0d", p,
+                 sched_pack_pick_s3[p].valid, sched_pack_pick_s3[p].cmd.name(),
+                 {sched_pack_pick_s3[p].bg, sched_pack_pick_s3[p].ba}, pack_issue_s3[p].valid);
+      end
+    end
     if (init_done_count != list_cmd.size()) error("command list not completed");
     if (u_timing_mon.errors != 0) error($sformatf("%0d timing violations", u_timing_mon.errors));
     if (test_name == "withhold" && withheld == 0) error("no pick was withheld");
     if (test_name == "refresh" && refab_count < cycle / cfg.ref_interval - cfg.ref_postpone - 1) begin
       error($sformatf("only %0d REFab in %0d cycles", refab_count, cycle));
+    end
+    if (test_name == "refsb") begin
+      if (refsb_count < 4 * (cycle / cfg.ref_interval - cfg.ref_postpone - 1)) begin
+        error($sformatf("only %0d REFsb in %0d cycles", refsb_count, cycle));
+      end
+      if (cas_in_refsb == 0) error("no CAS to other banks while a same-bank refresh ran");
+      $display("sched_tb: %0d REFsb, %0d CAS to other banks during tRFCsb", refsb_count,
+               cas_in_refsb);
+    end
+    if (test_name == "rfm") begin
+      if (rfm_raised == 0 || rfm_count + 1 < rfm_raised) begin
+        error($sformatf("%0d RFM requested, %0d placed", rfm_raised, rfm_count));
+      end
+      $display("sched_tb: %0d RFM requested, %0d placed, %0d REFsb", rfm_raised, rfm_count,
+               refsb_count);
+    end
+    if (test_name == "batch") begin
+      if (owed_runs == 0) error("no write batch ended at its cap");
+      $display("sched_tb: read share %0d.%01d%% (%0d RD, %0d WR), %0d write batches ended at the cap",
+               rd_total * 100 / (rd_total + wr_total), rd_total * 1000 / (rd_total + wr_total) % 10,
+               rd_total, wr_total, owed_runs);
+    end
+    if (test_name == "bgroup") begin
+      // Four bank groups of ready hits keep one CAS per cycle going
+      if (cas_count * 10 < (last_cas_cycle - first_cas_cycle) * 9) begin
+        error($sformatf("%0d CAS in %0d cycles", cas_count, last_cas_cycle - first_cas_cycle));
+      end
+      $display("sched_tb: %0d CAS in %0d cycles", cas_count, last_cas_cycle - first_cas_cycle);
     end
     if (test_name == "merge2" && cas_count != 8 * 7)
       error($sformatf("merge case placed %0d CAS", cas_count));

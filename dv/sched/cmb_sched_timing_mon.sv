@@ -28,6 +28,7 @@ module cmb_sched_timing_mon
   longint      last_rd;
   longint      last_wr;
   longint      ref_at;
+  longint      ref_sb_at [    1<<BaW];
   longint      act_window[       4];
 
   function automatic longint tim(int unsigned v);
@@ -60,6 +61,7 @@ module cmb_sched_timing_mon
     last_rd = Never;
     last_wr = Never;
     ref_at  = Never;
+    for (int a = 0; a < (1 << BaW); a++) ref_sb_at[a] = Never;
   endtask
 
   task automatic precharge(int b, longint t);
@@ -87,6 +89,7 @@ module cmb_sched_timing_mon
         end
         need(t - act_window[3] >= tim(cfg.tim.faw), "fifth ACT inside tFAW", t);
         need(t - ref_at >= tim(cfg.tim.rfc_ab), "ACT before tRFC", t);
+        need(t - ref_sb_at[b%(1<<BaW)] >= tim(cfg.tim.rfc_sb), "ACT before tRFCsb", t);
         for (int i = 3; i > 0; i--) act_window[i] = act_window[i-1];
         act_window[0] = t;
         bank_open[b]  = 1;
@@ -130,13 +133,25 @@ module cmb_sched_timing_mon
       end
       CMD_PRE: precharge(b, t);
       CMD_PREA: for (int i = 0; i < NumBanks; i++) if (bank_open[i]) precharge(i, t);
-      CMD_REFAB: begin
+      CMD_REFAB, CMD_RFMAB: begin
         for (int i = 0; i < NumBanks; i++) begin
-          need(!bank_open[i], $sformatf("REFAB with bank %0d open", i), t);
-          need(t - close_at[i] >= tim(cfg.tim.rp), $sformatf("REFAB before tRP of bank %0d", i), t);
+          need(!bank_open[i], $sformatf("%s with bank %0d open", s.cmd.name(), i), t);
+          need(t - close_at[i] >= tim(cfg.tim.rp), $sformatf("%s before tRP of bank %0d", s.cmd.name(), i), t);
         end
-        need(t - ref_at >= tim(cfg.tim.rfc_ab), "REFAB before tRFC", t);
+        need(t - ref_at >= tim(cfg.tim.rfc_ab), "all-bank refresh before tRFC", t);
+        for (int a = 0; a < (1 << BaW); a++) need(t - ref_sb_at[a] >= tim(cfg.tim.rfc_sb), "all-bank refresh before tRFCsb", t);
         ref_at = t;
+      end
+      CMD_REFSB, CMD_RFMSB: begin
+        for (int i = 0; i < NumBanks; i++) begin
+          if (i % (1 << BaW) == int'(s.ba)) begin
+            need(!bank_open[i], $sformatf("%s with bank %0d open", s.cmd.name(), i), t);
+            need(t - close_at[i] >= tim(cfg.tim.rp), $sformatf("%s before tRP of bank %0d", s.cmd.name(), i), t);
+          end
+        end
+        need(t - ref_at >= tim(cfg.tim.rfc_ab), "same-bank refresh before tRFC", t);
+        need(t - ref_sb_at[s.ba] >= tim(cfg.tim.rfc_sb), "same-bank refresh before tRFCsb", t);
+        ref_sb_at[s.ba] = t;
       end
       CMD_MRW, CMD_MPC: ;
       default: fail($sformatf("unexpected command %s", s.cmd.name()), t);

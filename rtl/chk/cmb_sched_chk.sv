@@ -10,7 +10,11 @@ module cmb_sched_chk
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
+    input cmb_cfg_t                                    cfg,
     input logic                                        init_sched_hold,
+    input cmb_ref_req_t                                ref_sched_req,
+    input logic             [MergeBufs-1:0]            mbuf_busy_q,
+    input logic                                        read_protect_q,
     input logic                                        sched_init_cmd_done,
     input cmb_slot_t        [ NumPicks-1:0]            sched_pack_pick_s3,
     input cmb_issue_t       [ NumPicks-1:0]            pack_issue_s3,
@@ -75,7 +79,21 @@ module cmb_sched_chk
       merge_rd_placed
   ));
 
-  // Picks of one cycle fall in different banks, and a refresh goes alone
+  // Picks of one cycle fall in different banks, and a refresh or RFM shares
+  // no bank with them
+  logic maint_is_ref;
+  logic [NumBanks-1:0] maint_banks;
+
+  always_comb begin
+    cmb_slot_t maint;
+    maint = sched_pack_pick_s3[PICK_MAINT];
+    maint_is_ref = maint.valid && !init_sched_hold &&
+                   maint.cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB};
+    for (int b = 0; b < NumBanks; b++) begin
+      maint_banks[b] = maint.cmd inside {CMD_REFAB, CMD_RFMAB} || BaW'(b) == maint.ba;
+    end
+  end
+
   for (genvar i = 0; i < int'(PICK_MAINT); i++) begin : g_pick
     for (genvar j = i + 1; j < int'(PICK_MAINT); j++) begin : g_other
       a_bank_disjoint :
@@ -84,14 +102,29 @@ module cmb_sched_chk
           {sched_pack_pick_s3[i].bg, sched_pack_pick_s3[i].ba} !=
           {sched_pack_pick_s3[j].bg, sched_pack_pick_s3[j].ba});
     end
-    a_ref_alone :
+    a_maint_disjoint :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sched_pack_pick_s3[PICK_MAINT].valid && sched_pack_pick_s3[PICK_MAINT].cmd == CMD_REFAB &&
-        !init_sched_hold |-> !sched_pack_pick_s3[i].valid);
+        maint_is_ref && sched_pack_pick_s3[i].valid |->
+        !maint_banks[{
+      sched_pack_pick_s3[i].bg, sched_pack_pick_s3[i].ba
+    }]);
     a_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
         init_sched_hold |-> !sched_pack_pick_s3[i].valid);
   end
+
+  // No ACT to a bank whose activates are blocked
+  a_act_unblocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pack_issue_s3[PICK_ACT].valid |->
+      !ref_sched_req.act_block[{
+    pack_issue_s3[PICK_ACT].bg, pack_issue_s3[PICK_ACT].ba
+  }]);
+
+  // A placed CAS releases its entry in the same cycle, so it is served once
+  a_cas_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cas_placed |-> (cas_wr_q ? wq_done[cas_idx_q[DepthW-1:0]] : rq_free[cas_idx_q[DepthW-1:0]]));
 
   a_done_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -206,6 +239,62 @@ module cmb_sched_chk
   a_wr_dep_older_write :
   assert property (@(posedge clk) disable iff (!rst_n) wr_dep_ok);
 
+  // Batching. A read is ready when it waits for no write and, for a merge read,
+  // a merge buffer is free. We count the commands of each run from the slots.
+  logic            rd_ready_now;
+  logic            rd_ready_q;
+  logic [CapW+1:0] wr_run_q;
+  logic [CapW+1:0] rd_protected_q;
+  logic            protect_live_q;
+  logic            wr_picked;
+
+  always_comb begin
+    rd_ready_now = 1'b0;
+    for (int e = 0; e < Depth; e++) begin
+      rd_ready_now |= rq_entry[e].valid && !rq_entry[e].dep_valid &&
+                      (!rq_entry[e].merge || !(&mbuf_busy_q));
+    end
+  end
+
+  assign wr_picked = sched_pack_pick_s3[PICK_CAS].valid && sched_pack_pick_s3[PICK_CAS].cmd == CMD_WR;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_ready_q     <= 1'b0;
+      wr_run_q       <= '0;
+      rd_protected_q <= '0;
+      protect_live_q <= 1'b0;
+    end else begin
+      rd_ready_q <= rd_ready_now;
+
+      // WRs placed in a row while reads stayed ready
+      if (rd_placed || !rd_ready_q) wr_run_q <= '0;
+      else if (wr_placed && wr_run_q != '1) wr_run_q <= wr_run_q + 1'b1;
+
+      // RDs placed since a write batch ended at its cap
+      if (read_protect_q && !protect_live_q) begin
+        protect_live_q <= 1'b1;
+        rd_protected_q <= '0;
+      end else if (protect_live_q && (wr_picked || !rd_ready_q)) begin
+        protect_live_q <= 1'b0;
+      end else if (rd_placed && rd_protected_q != '1) begin
+        rd_protected_q <= rd_protected_q + 1'b1;
+      end
+    end
+  end
+
+  // While reads are ready a write batch ends at its cap, with two WRs already
+  // picked when the turn is taken
+  a_write_batch_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg.starve_cap != '0 |-> wr_run_q <= (CapW + 2)'(cfg.starve_cap) + 2);
+
+  // After that, reads run to their own cap or until none is ready
+  a_read_batch_after_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      protect_live_q && wr_picked && rd_ready_q |->
+      rd_protected_q >= (CapW + 2)'(cfg.starve_cap));
+
 endmodule
 
 bind cmb_sched cmb_sched_chk #(
@@ -213,7 +302,11 @@ bind cmb_sched cmb_sched_chk #(
 ) u_sched_chk (
     .clk                (clk),
     .rst_n              (rst_n),
+    .cfg                (cfg),
     .init_sched_hold    (init_sched_hold),
+    .ref_sched_req      (ref_sched_req),
+    .mbuf_busy_q        (mbuf_busy_q),
+    .read_protect_q     (read_protect_q),
     .sched_init_cmd_done(sched_init_cmd_done),
     .sched_pack_pick_s3 (sched_pack_pick_s3),
     .pack_issue_s3      (pack_issue_s3),

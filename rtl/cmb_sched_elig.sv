@@ -1,0 +1,360 @@
+// Stage one of the scheduler: registered per-entry candidate vectors. We first
+// fold the timing engine's bank state, refresh and RFM requests, hit caps, page
+// timeouts and the picks already in stage three into a few per-bank vectors, so
+// each entry looks up only one bit for its CAS and one for its ACT. PRE and the
+// maintenance command are chosen per bank and never per entry.
+module cmb_sched_elig
+  import cmb_pkg::*;
+#(
+    parameter int unsigned Depth = 32
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input cmb_cfg_t cfg,
+
+    // Queue state
+    input cmb_queue_entry_t [    Depth-1:0] rq_entry,
+    input cmb_queue_entry_t [    Depth-1:0] wq_entry,
+    input logic             [MergeBufs-1:0] mbuf_busy,
+    input logic             [MergeBufs-1:0] dp_sched_mbuf_ready,
+    input logic                             dir_wr,
+
+    // Bank state, refresh and what stage three holds and placed
+    input cmb_bank_ready_t                timing_sched_ready,
+    input cmb_ref_req_t                   ref_sched_req,
+    input cmb_slot_t       [NumPicks-1:0] pick_q,
+    input cmb_issue_t      [NumPicks-1:0] pack_issue_s3,
+    input logic                           cas_late_s3,
+
+    // Entries free of dependency and buffer waits
+    output logic [Depth-1:0] elig_rq_ready,
+    output logic [Depth-1:0] elig_wq_ready,
+
+    // Stage two inputs
+    output logic      [   Depth-1:0] elig_rd_cas_s2,
+    output logic      [   Depth-1:0] elig_wr_cas_s2,
+    output logic      [   Depth-1:0] elig_rd_act_s2,
+    output logic      [   Depth-1:0] elig_wr_act_s2,
+    output logic      [NumBanks-1:0] elig_rd_pre_s2,
+    output logic      [NumBanks-1:0] elig_wr_pre_s2,
+    output logic                     elig_rd_avail_s2,
+    output logic                     elig_wr_avail_s2,
+    output logic      [NumBanks-1:0] elig_miss_wait_q,
+    output cmb_slot_t                elig_maint_s2,
+    output logic      [NumBanks-1:0] elig_maint_banks_s2
+);
+
+  localparam int unsigned IdleW = 4;
+  localparam logic [IdleW-1:0] IdleLimit = IdleW'(8);
+
+  typedef logic [NumBanks-1:0] bank_vec_t;
+
+  function automatic bank_vec_t bank_onehot(logic [BgW-1:0] bg, logic [BaW-1:0] ba);
+    bank_vec_t vec;
+    vec = '0;
+    vec[{bg, ba}] = 1'b1;
+    return vec;
+  endfunction
+
+  function automatic bank_vec_t group_banks(logic [BgW-1:0] bg);
+    bank_vec_t vec;
+    vec = '0;
+    for (int a = 0; a < (1 << BaW); a++) vec[{bg, BaW'(a)}] = 1'b1;
+    return vec;
+  endfunction
+
+  function automatic bank_vec_t index_banks(logic all_banks, logic [BaW-1:0] ba);
+    bank_vec_t vec;
+    for (int b = 0; b < NumBanks; b++) vec[b] = all_banks || (BaW'(b) == ba);
+    return vec;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Ready entries
+  // ---------------------------------------------------------------------------
+
+  logic mbuf_free_any;
+
+  assign mbuf_free_any = !(&mbuf_busy);
+
+  always_comb begin
+    for (int e = 0; e < Depth; e++) begin
+      elig_rq_ready[e] = rq_entry[e].valid && !rq_entry[e].dep_valid &&
+                         (!rq_entry[e].merge || mbuf_free_any);
+      elig_wq_ready[e] = wq_entry[e].valid && !wq_entry[e].dep_valid &&
+                         (!wq_entry[e].req.partial ||
+                          (wq_entry[e].mbuf_valid && dp_sched_mbuf_ready[wq_entry[e].mbuf]));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-bank summaries of ready entries
+  // ---------------------------------------------------------------------------
+
+  bank_vec_t [Depth-1:0] rq_bank;
+  bank_vec_t [Depth-1:0] wq_bank;
+  bank_vec_t             rd_hit_any;
+  bank_vec_t             wr_hit_any;
+  bank_vec_t             rd_miss_any;
+  bank_vec_t             wr_miss_any;
+  bank_vec_t             early_hit_any;
+  bank_vec_t             hit_any;
+  bank_vec_t             miss_any;
+
+  always_comb begin
+    for (int e = 0; e < Depth; e++) begin
+      rq_bank[e] = bank_onehot(rq_entry[e].req.bg, rq_entry[e].req.ba);
+      wq_bank[e] = bank_onehot(wq_entry[e].req.bg, wq_entry[e].req.ba);
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      rd_hit_any[b] = 1'b0;
+      wr_hit_any[b] = 1'b0;
+      rd_miss_any[b] = 1'b0;
+      wr_miss_any[b] = 1'b0;
+      early_hit_any[b] = 1'b0;
+      for (int e = 0; e < Depth; e++) begin
+        rd_hit_any[b] |= rq_bank[e][b] && elig_rq_ready[e] && rq_entry[e].row_hit;
+        wr_hit_any[b] |= wq_bank[e][b] && elig_wq_ready[e] && wq_entry[e].row_hit;
+        early_hit_any[b] |= rq_bank[e][b] && elig_rq_ready[e] && rq_entry[e].row_hit &&
+                            !rq_entry[e].late;
+        early_hit_any[b] |= wq_bank[e][b] && elig_wq_ready[e] && wq_entry[e].row_hit &&
+                            !wq_entry[e].late;
+        rd_miss_any[b] |= rq_bank[e][b] && elig_rq_ready[e] && !rq_entry[e].row_hit;
+        wr_miss_any[b] |= wq_bank[e][b] && elig_wq_ready[e] && !wq_entry[e].row_hit;
+      end
+    end
+    hit_any  = rd_hit_any | wr_hit_any;
+    miss_any = rd_miss_any | wr_miss_any;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Refresh and refresh management
+  // ---------------------------------------------------------------------------
+
+  bank_vec_t open;
+  bank_vec_t ref_banks;
+  bank_vec_t rfm_banks;
+  bank_vec_t ref_stop;
+  bank_vec_t rfm_stop;
+  bank_vec_t maint_close;
+  bank_vec_t no_hits;
+  logic      ref_idle;
+  logic      ref_active;
+  logic      ref_go;
+  logic      rfm_go;
+
+  assign open = timing_sched_ready.open;
+  assign ref_banks = index_banks(!ref_sched_req.same_bank, ref_sched_req.ba);
+  assign rfm_banks = index_banks(!ref_sched_req.rfm_same_bank, ref_sched_req.rfm_ba);
+
+  // A refresh below its limit waits for its banks to have no ready request
+  assign ref_idle = ((hit_any | miss_any) & ref_banks) == '0;
+  assign ref_active = ref_sched_req.pending && (ref_sched_req.urgent || ref_idle);
+  assign ref_stop = (ref_sched_req.pending && ref_sched_req.urgent) ? ref_banks : '0;
+  assign rfm_stop = ref_sched_req.rfm_pending ? rfm_banks : '0;
+  assign maint_close = (ref_active ? ref_banks : '0) | rfm_stop;
+  assign no_hits = ref_stop | rfm_stop;
+
+  // An RFM behind a refresh on a common bank waits for that refresh
+  assign ref_go = ref_active && (open & ref_banks) == '0 &&
+                  (ref_sched_req.same_bank || timing_sched_ready.refab_ok);
+  assign rfm_go = ref_sched_req.rfm_pending && (open & rfm_banks) == '0 &&
+                  !(ref_sched_req.pending && (ref_banks & rfm_banks) != '0);
+
+  cmb_slot_t maint_d;
+  bank_vec_t maint_banks_d;
+
+  always_comb begin
+    maint_d       = '0;
+    maint_banks_d = '0;
+    if (ref_go) begin
+      maint_d.valid = 1'b1;
+      maint_d.cmd   = ref_sched_req.same_bank ? CMD_REFSB : CMD_REFAB;
+      maint_d.ba    = ref_sched_req.same_bank ? ref_sched_req.ba : '0;
+      maint_banks_d = ref_banks;
+    end else if (rfm_go) begin
+      maint_d.valid = 1'b1;
+      maint_d.cmd   = ref_sched_req.rfm_same_bank ? CMD_RFMSB : CMD_RFMAB;
+      maint_d.ba    = ref_sched_req.rfm_same_bank ? ref_sched_req.rfm_ba : '0;
+      maint_banks_d = rfm_banks;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Hit cap and page timeout
+  // ---------------------------------------------------------------------------
+
+  bank_vec_t                    miss_wait;
+  bank_vec_t                    capped;
+  bank_vec_t                    timeout;
+  bank_vec_t                    cas_placed;
+  bank_vec_t                    act_placed;
+  logic      [        CapW-1:0] hit_count_q  [NumBanks];
+  logic      [       IdleW-1:0] idle_q       [NumBanks];
+  logic      [PageTimeoutW-1:0] tick_count_q;
+  logic      [PageTimeoutW-1:0] tick_period;
+  logic                         tick;
+
+  assign miss_wait = miss_any & open;
+
+  always_comb begin
+    cas_placed = '0;
+    act_placed = '0;
+    if (pack_issue_s3[PICK_CAS].valid) begin
+      cas_placed = bank_onehot(pack_issue_s3[PICK_CAS].bg, pack_issue_s3[PICK_CAS].ba);
+    end
+    if (pack_issue_s3[PICK_ACT].valid) begin
+      act_placed = bank_onehot(pack_issue_s3[PICK_ACT].bg, pack_issue_s3[PICK_ACT].ba);
+    end
+  end
+
+  // Hits that arrived after a miss and were served while it waits. Hits older
+  // than the miss are served first and never capped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NumBanks; b++) hit_count_q[b] <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (!miss_wait[b] || act_placed[b]) hit_count_q[b] <= '0;
+        else if (cas_placed[b] && cas_late_s3 && hit_count_q[b] != '1) begin
+          hit_count_q[b] <= hit_count_q[b] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // The idle time of a bank is kept in eighths of the page timeout, so one
+  // prescaler serves every bank and a bank closes between 7/8 and all of it.
+  assign tick_period = (cfg.page_timeout >> 3) == '0 ? PageTimeoutW'(1) : cfg.page_timeout >> 3;
+  assign tick = tick_count_q + 1'b1 >= tick_period;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tick_count_q <= '0;
+    else if (tick) tick_count_q <= '0;
+    else tick_count_q <= tick_count_q + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NumBanks; b++) idle_q[b] <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (!open[b] || hit_any[b] || cas_placed[b] || act_placed[b]) idle_q[b] <= '0;
+        else if (tick && idle_q[b] != IdleLimit) idle_q[b] <= idle_q[b] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      capped[b]  = miss_wait[b] && hit_count_q[b] >= cfg.hit_cap;
+      timeout[b] = cfg.page_timeout != '0 && idle_q[b] == IdleLimit;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-bank command conditions
+  // ---------------------------------------------------------------------------
+
+  // Picks now in stage three, which the timing state does not show yet
+  bank_vec_t pick_banks;
+  bank_vec_t cas_group;
+  bank_vec_t act_group;
+
+  always_comb begin
+    pick_banks = '0;
+    cas_group  = '0;
+    act_group  = '0;
+    for (int p = 0; p <= int'(PICK_PRE); p++) begin
+      if (pick_q[p].valid) pick_banks |= bank_onehot(pick_q[p].bg, pick_q[p].ba);
+    end
+    if (pick_q[PICK_CAS].valid) cas_group = group_banks(pick_q[PICK_CAS].bg);
+    if (pick_q[PICK_ACT].valid) act_group = group_banks(pick_q[PICK_ACT].bg);
+  end
+
+  bank_vec_t rd_cas_bank;
+  bank_vec_t wr_cas_bank;
+  bank_vec_t rd_cas_late_bank;
+  bank_vec_t wr_cas_late_bank;
+  bank_vec_t act_bank;
+  bank_vec_t pre_bank;
+  bank_vec_t rd_pre_bank;
+  bank_vec_t wr_pre_bank;
+  bank_vec_t rd_act_bank;
+  bank_vec_t wr_act_bank;
+
+  assign rd_cas_bank = timing_sched_ready.rd_ok & ~no_hits & ~pick_banks & ~cas_group;
+  assign wr_cas_bank = timing_sched_ready.wr_ok & ~no_hits & ~pick_banks & ~cas_group;
+  assign rd_cas_late_bank = rd_cas_bank & ~capped;
+  assign wr_cas_late_bank = wr_cas_bank & ~capped;
+  assign act_bank = timing_sched_ready.act_ok & ~open & ~ref_sched_req.act_block & ~maint_close &
+                    ~pick_banks & ~act_group;
+  // A miss closes its bank once the hits of the current direction are served.
+  // Hits of the other direction do not hold it, because that direction may not
+  // turn while this one still has ready work.
+  assign pre_bank = open & timing_sched_ready.pre_ok &
+                    (maint_close | (capped & ~early_hit_any) | (timeout & ~hit_any));
+  // The other direction may open banks that the current one does not want
+  assign rd_act_bank = act_bank & (dir_wr ? ~wr_miss_any : '1);
+  assign wr_act_bank = act_bank & (dir_wr ? '1 : ~rd_miss_any);
+
+  assign rd_pre_bank = pre_bank | (open & timing_sched_ready.pre_ok & miss_wait & ~rd_hit_any);
+  assign wr_pre_bank = pre_bank | (open & timing_sched_ready.pre_ok & miss_wait & ~wr_hit_any);
+
+  // ---------------------------------------------------------------------------
+  // Entry candidates
+  // ---------------------------------------------------------------------------
+
+  logic [Depth-1:0] rd_cas_d;
+  logic [Depth-1:0] wr_cas_d;
+  logic [Depth-1:0] rd_act_d;
+  logic [Depth-1:0] wr_act_d;
+
+  always_comb begin
+    for (int e = 0; e < Depth; e++) begin
+      logic [BankW-1:0] rbank;
+      logic [BankW-1:0] wbank;
+      rbank = {rq_entry[e].req.bg, rq_entry[e].req.ba};
+      wbank = {wq_entry[e].req.bg, wq_entry[e].req.ba};
+      rd_cas_d[e] = elig_rq_ready[e] && rq_entry[e].row_hit &&
+                    (rq_entry[e].late ? rd_cas_late_bank[rbank] : rd_cas_bank[rbank]);
+      wr_cas_d[e] = elig_wq_ready[e] && wq_entry[e].row_hit &&
+                    (wq_entry[e].late ? wr_cas_late_bank[wbank] : wr_cas_bank[wbank]);
+      rd_act_d[e] = elig_rq_ready[e] && !rq_entry[e].row_hit && rd_act_bank[rbank];
+      wr_act_d[e] = elig_wq_ready[e] && !wq_entry[e].row_hit && wr_act_bank[wbank];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      elig_rd_cas_s2      <= '0;
+      elig_wr_cas_s2      <= '0;
+      elig_rd_act_s2      <= '0;
+      elig_wr_act_s2      <= '0;
+      elig_rd_pre_s2      <= '0;
+      elig_wr_pre_s2      <= '0;
+      elig_rd_avail_s2    <= 1'b0;
+      elig_wr_avail_s2    <= 1'b0;
+      elig_maint_s2       <= '0;
+      elig_maint_banks_s2 <= '0;
+      elig_miss_wait_q    <= '0;
+    end else begin
+      elig_rd_cas_s2      <= rd_cas_d;
+      elig_wr_cas_s2      <= wr_cas_d;
+      elig_rd_act_s2      <= rd_act_d;
+      elig_wr_act_s2      <= wr_act_d;
+      elig_rd_pre_s2      <= rd_pre_bank;
+      elig_wr_pre_s2      <= wr_pre_bank;
+      elig_rd_avail_s2    <= |elig_rq_ready;
+      elig_wr_avail_s2    <= |elig_wq_ready;
+      elig_maint_s2       <= maint_d;
+      elig_maint_banks_s2 <= maint_banks_d;
+      elig_miss_wait_q    <= miss_wait;
+    end
+  end
+
+  // Fields read elsewhere
+  logic unused;
+  assign unused = ^{cfg, pack_issue_s3};
+
+endmodule
