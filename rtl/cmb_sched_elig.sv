@@ -97,7 +97,8 @@ module cmb_sched_elig
   bank_vec_t             wr_hit_any;
   bank_vec_t             rd_miss_any;
   bank_vec_t             wr_miss_any;
-  bank_vec_t             early_hit_any;
+  bank_vec_t             rd_early_hit;
+  bank_vec_t             wr_early_hit;
   bank_vec_t             hit_any;
   bank_vec_t             miss_any;
 
@@ -107,18 +108,19 @@ module cmb_sched_elig
       wq_bank[e] = bank_onehot(wq_entry[e].req.bg, wq_entry[e].req.ba);
     end
     for (int b = 0; b < NumBanks; b++) begin
-      rd_hit_any[b] = 1'b0;
-      wr_hit_any[b] = 1'b0;
-      rd_miss_any[b] = 1'b0;
-      wr_miss_any[b] = 1'b0;
-      early_hit_any[b] = 1'b0;
+      rd_hit_any[b]   = 1'b0;
+      wr_hit_any[b]   = 1'b0;
+      rd_miss_any[b]  = 1'b0;
+      wr_miss_any[b]  = 1'b0;
+      rd_early_hit[b] = 1'b0;
+      wr_early_hit[b] = 1'b0;
       for (int e = 0; e < Depth; e++) begin
         rd_hit_any[b] |= rq_bank[e][b] && elig_rq_ready[e] && rq_entry[e].row_hit;
         wr_hit_any[b] |= wq_bank[e][b] && elig_wq_ready[e] && wq_entry[e].row_hit;
-        early_hit_any[b] |= rq_bank[e][b] && elig_rq_ready[e] && rq_entry[e].row_hit &&
-                            !rq_entry[e].late;
-        early_hit_any[b] |= wq_bank[e][b] && elig_wq_ready[e] && wq_entry[e].row_hit &&
-                            !wq_entry[e].late;
+        rd_early_hit[b] |= rq_bank[e][b] && elig_rq_ready[e] && rq_entry[e].row_hit &&
+                           !rq_entry[e].late;
+        wr_early_hit[b] |= wq_bank[e][b] && elig_wq_ready[e] && wq_entry[e].row_hit &&
+                           !wq_entry[e].late;
         rd_miss_any[b] |= rq_bank[e][b] && elig_rq_ready[e] && !rq_entry[e].row_hit;
         wr_miss_any[b] |= wq_bank[e][b] && elig_wq_ready[e] && !wq_entry[e].row_hit;
       end
@@ -289,17 +291,20 @@ module cmb_sched_elig
   assign wr_cas_late_bank = wr_cas_bank & ~capped;
   assign act_bank = timing_sched_ready.act_ok & ~open & ~ref_sched_req.act_block & ~maint_close &
                     ~pick_banks & ~act_group;
-  // A miss closes its bank once the hits of the current direction are served.
-  // Hits of the other direction do not hold it, because that direction may not
-  // turn while this one still has ready work.
-  assign pre_bank = open & timing_sched_ready.pre_ok &
-                    (maint_close | (capped & ~early_hit_any) | (timeout & ~hit_any));
+  assign pre_bank = open & timing_sched_ready.pre_ok & (maint_close | (timeout & ~hit_any));
+
   // The other direction may open banks that the current one does not want
   assign rd_act_bank = act_bank & (dir_wr ? ~wr_miss_any : '1);
   assign wr_act_bank = act_bank & (dir_wr ? '1 : ~rd_miss_any);
 
-  assign rd_pre_bank = pre_bank | (open & timing_sched_ready.pre_ok & miss_wait & ~rd_hit_any);
-  assign wr_pre_bank = pre_bank | (open & timing_sched_ready.pre_ok & miss_wait & ~wr_hit_any);
+  // A miss closes its bank once the hits of the current direction are served,
+  // or once its cap is reached and only later hits are left. Hits of the other
+  // direction do not hold the bank, because that direction may not turn while
+  // this one still has ready work.
+  assign rd_pre_bank = pre_bank | (open & timing_sched_ready.pre_ok &
+                                   ((miss_wait & ~rd_hit_any) | (capped & ~rd_early_hit)));
+  assign wr_pre_bank = pre_bank | (open & timing_sched_ready.pre_ok &
+                                   ((miss_wait & ~wr_hit_any) | (capped & ~wr_early_hit)));
 
   // ---------------------------------------------------------------------------
   // Entry candidates

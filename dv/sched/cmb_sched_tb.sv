@@ -284,7 +284,9 @@ module cmb_sched_tb;
       if (phy_slot[k].valid) begin
         int b;
         b = {phy_slot[k].bg, phy_slot[k].ba};
-        if (phy_slot[k].cmd == CMD_ACT && act_block[b]) error($sformatf("ACT to blocked bank %0d", b));
+        if (phy_slot[k].cmd == CMD_ACT && act_block_prev[b]) begin
+          error($sformatf("ACT to blocked bank %0d", b));
+        end
         if (rfm_pending && cycle > rfm_seen_at + 5 && phy_slot[k].cmd inside {CMD_ACT, CMD_RD, CMD_WR} &&
             (!rfm_same_bank || b % 4 == rfm_ba)) begin
           error($sformatf("%s to bank %0d while an RFM waits on it", phy_slot[k].cmd.name(), b));
@@ -720,7 +722,12 @@ module cmb_sched_tb;
   int unsigned rfm_raised;
   longint      block_until;
 
+  // The slots checked in a cycle were placed two edges back, under the
+  // blocking of that time
+  bit [NumBanks-1:0] act_block_prev;
+
   task automatic maintenance_stimulus();
+    act_block_prev = act_block;
     if (test_name != "rfm") return;
     if (!rfm_pending && cycle % 250 == 0 && cycle > 500) begin
       rfm_pending   = 1;
