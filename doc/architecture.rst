@@ -71,7 +71,9 @@ hash is the parity of the line address under one 30-bit mask. The port builds
 that mask once, one row bit per cycle, after traffic is enabled, and keeps its
 ready signals low for those 17 cycles. After that the hash is an AND and an XOR
 tree per side instead of 18 bit multiplexers. This is exact because the map
-registers may change only while traffic is off. For example, with the server
+registers may change only while traffic is off and the block is idle. A port
+that still holds work when traffic is disabled keeps its mask, so the bursts it
+has accepted finish with the hash they started with. For example, with the server
 reset selects (``MAP_SEL0.SC`` = 0, ``ROW0`` = 13) and ``XOR_SC`` = 1, the
 mask has bits 0 and 13 set, so line 0x0001 goes to subchannel 1 and line
 0x2001 to subchannel 0.

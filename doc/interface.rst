@@ -74,9 +74,16 @@ IDs. AR and AW are accepted independently. The ready signals ``awready``,
 ``wready`` and ``arready`` are low during reset and stay low until traffic is
 enabled (``CTRL.TRAFFIC_EN``), so no port accepts a transfer while the logic
 behind it is held. Each port then derives its subchannel hash from the map
-registers, so its ready signals stay low for the first 17 cycles in which
-traffic is enabled. Clearing ``CTRL.TRAFFIC_EN`` closes the ports again, and
-read lines of bursts already accepted wait until traffic is enabled again.
+registers, so ``arready`` and ``awready`` stay low for the first 17 cycles in
+which traffic is enabled.
+
+Clearing ``CTRL.TRAFFIC_EN`` stops only new AR and AW handshakes. Bursts
+already accepted run to completion: their read lines are returned, ``wready``
+stays open for the W beats of every accepted AW, and their B responses are
+sent. Once the master has delivered those W beats, ``STATUS.IDLE`` is therefore
+reached with traffic disabled. The map registers may change only while traffic
+is disabled and ``STATUS.IDLE`` is set, because a port keeps the hash of
+bursts it is still splitting and derives a new one only when it is idle.
 
 Bursts
 ~~~~~~

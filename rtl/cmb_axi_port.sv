@@ -93,6 +93,7 @@ module cmb_axi_port
   cmb_sc_mask u_sc_mask (
       .clk          (clk),
       .rst_n        (rst_n),
+      .port_idle    (port_idle),
       .cfg          (cfg),
       .sc_mask      (sc_mask),
       .traffic_ready(traffic_ready)

@@ -221,7 +221,8 @@ module cmb_axi_port_rd
       .index (alloc_idx)
   );
 
-  assign alloc_fire = traffic_ready && split_run_valid && !(&slot_busy_q) &&
+  // Lines of accepted bursts keep going while traffic is off
+  assign alloc_fire = split_run_valid && !(&slot_busy_q) &&
       (run_out_of_range || !fifo_full[run_sc]);
 
   assign alloc_meta.id = split_run_id;

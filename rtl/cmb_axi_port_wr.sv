@@ -192,7 +192,9 @@ module cmb_axi_port_wr
   // W accept and merge. The W channel stops while a finished line waits, so
   // the merged line is also the write data of the buffer, whether the line
   // is written at its last beat or later from the register.
-  assign s_axi_wready = traffic_ready && split_run_valid && !asm_full_q;
+  // W of an accepted AW is taken even while traffic is off, so the burst can
+  // finish and the port can go idle.
+  assign s_axi_wready = split_run_valid && !asm_full_q;
   assign w_fire = s_axi_wvalid && s_axi_wready;
 
   always_comb begin

@@ -1,14 +1,16 @@
 // Subchannel mask of one port. The subchannel bit of a line is the parity of
 // the line address bits under this mask, which folds the selected bit and the
 // row bits of the XOR hash into one vector. The mask is built one row bit per
-// cycle after traffic is enabled, and the port holds its ready signals and its
-// line requests until it is complete. The map may change only while traffic
-// is off, so the mask stays exact for as long as traffic runs.
+// cycle after traffic is enabled, and the port holds AR and AW until it is
+// complete. The map may change only while traffic is off and the block is
+// idle, so the mask is rebuilt only then and stays exact for the lines of
+// bursts that finish after traffic was disabled.
 module cmb_sc_mask
   import cmb_pkg::*;
 (
     input logic     clk,
     input logic     rst_n,
+    input logic     port_idle,
     // Only the subchannel fields of the map and the traffic enable are read
     /* verilator lint_off UNUSEDSIGNAL */
     input cmb_cfg_t cfg,
@@ -36,18 +38,19 @@ module cmb_sc_mask
 
   assign step_sel = cfg.traffic_enable ? cfg.map.row_sel[step_q] : cfg.map.sc_sel;
 
-  // Traffic off: restart from the selected bit. Traffic on: fold one row bit
-  // into the mask per cycle until every row bit has been seen.
+  // Traffic off and port idle: restart from the selected bit. Traffic on:
+  // fold one row bit into the mask per cycle until every row bit has been
+  // seen. Traffic off with work still held keeps the finished mask.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_q  <= '0;
       mask_q  <= '0;
       ready_q <= 1'b0;
-    end else if (!cfg.traffic_enable) begin
+    end else if (!cfg.traffic_enable && port_idle) begin
       step_q  <= '0;
       mask_q  <= line_bit(step_sel);
       ready_q <= 1'b0;
-    end else if (!ready_q) begin
+    end else if (cfg.traffic_enable && !ready_q) begin
       if (cfg.map.sc_xor[step_q]) begin
         mask_q <= mask_q ^ line_bit(step_sel);
       end
@@ -60,6 +63,6 @@ module cmb_sc_mask
   end
 
   assign sc_mask = mask_q;
-  assign traffic_ready = ready_q;
+  assign traffic_ready = ready_q && cfg.traffic_enable;
 
 endmodule

@@ -110,13 +110,14 @@ module cmb_axi_port_chk
         dp_port_fetch_req[s].valid |-> wbuf_busy[dp_port_fetch_req[s].wbuf]);
   end
 
-  // Ready low in reset and while traffic is off
+  // Ready low in reset. With traffic off no new burst is taken, but W beats
+  // of accepted bursts still are.
   a_ready_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axi_arready && !s_axi_awready && !s_axi_wready);
 
   a_ready_disabled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !traffic_enable |-> !s_axi_arready && !s_axi_awready && !s_axi_wready);
+      !traffic_enable |-> !s_axi_arready && !s_axi_awready);
 
   // The bus is 256 bits wide
   a_arsize :
