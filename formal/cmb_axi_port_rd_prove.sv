@@ -184,6 +184,7 @@ module cmb_axi_port_rd_prove
       assert (!(rvalid && (rresp == 2'(RESP_EXOKAY) || rresp == 2'(RESP_SLVERR))) ||
                             rid == AxiIdW'(id_a_q));
       a_one_head : assert (&id_heads_ok);
+      a_meta_one_read : assert (!(u_rd.pick_fire && u_rd.bypass_fire));
     end
   end
 

@@ -10,7 +10,9 @@ module cmb_axi_port_chk
     input logic                s_axi_awvalid,
     input logic                s_axi_awready,
     input logic [         2:0] s_axi_awsize,
+    input logic                s_axi_wvalid,
     input logic                s_axi_wready,
+    input logic                s_axi_wlast,
     input logic                s_axi_bvalid,
     input logic                s_axi_bready,
     input logic [  AxiIdW-1:0] s_axi_bid,
@@ -46,6 +48,7 @@ module cmb_axi_port_chk
     input logic [ReturnSlotW-1:0]             alloc_idx,
     input logic [     AxiIdW-1:0]             alloc_id,
     input logic                               leave_valid,
+    input logic                               pick_fire,
     input logic [ReturnSlotW-1:0]             leave_idx,
 
     // Internal FIFOs and write buffer
@@ -140,6 +143,10 @@ module cmb_axi_port_chk
   a_out_one_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(bypass_fire && load_pick));
 
+  // One read of the slot register file per cycle
+  a_meta_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pick_fire && bypass_fire));
+
   // W waits while a finished line holds the assembly register
   a_w_held :
   assert property (@(posedge clk) disable iff (!rst_n) asm_full |-> !s_axi_wready);
@@ -147,6 +154,24 @@ module cmb_axi_port_chk
   // The subchannel mask is only used with traffic enabled
   a_mask_traffic :
   assert property (@(posedge clk) disable iff (!rst_n) traffic_ready |-> traffic_enable);
+
+  // B only after the WLAST of its burst. Both channels run in AW order, so
+  // every B must find one more WLAST handshake than B handshakes before it.
+  logic [SeqW-1:0] wlast_count_q;
+  logic [SeqW-1:0] b_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wlast_count_q <= '0;
+      b_count_q     <= '0;
+    end else begin
+      wlast_count_q <= wlast_count_q + SeqW'(s_axi_wvalid && s_axi_wready && s_axi_wlast);
+      b_count_q     <= b_count_q + SeqW'(s_axi_bvalid && s_axi_bready);
+    end
+  end
+
+  a_b_after_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid |-> wlast_count_q != b_count_q);
 
   // Slot conservation
   logic [SeqW-1:0] alloc_count_q;
@@ -282,7 +307,9 @@ bind cmb_axi_port cmb_axi_port_chk u_chk (
     .s_axi_awvalid    (s_axi_awvalid),
     .s_axi_awready    (s_axi_awready),
     .s_axi_awsize     (s_axi_awsize),
+    .s_axi_wvalid     (s_axi_wvalid),
     .s_axi_wready     (s_axi_wready),
+    .s_axi_wlast      (s_axi_wlast),
     .s_axi_bvalid     (s_axi_bvalid),
     .s_axi_bready     (s_axi_bready),
     .s_axi_bid        (s_axi_bid),
@@ -314,6 +341,7 @@ bind cmb_axi_port cmb_axi_port_chk u_chk (
     .alloc_idx        (u_rd.alloc_idx),
     .alloc_id         (u_rd.split_run_id),
     .leave_valid      (u_rd.leave_valid),
+    .pick_fire        (u_rd.pick_fire),
     .leave_idx        (u_rd.leave_idx),
     .rd_fifo_push     (u_rd.fifo_push),
     .rd_fifo_full     (u_rd.fifo_full),
