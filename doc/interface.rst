@@ -344,8 +344,10 @@ Registers
 The register block is an APB4 slave with 12-bit byte addresses and 32-bit
 registers. PREADY and PSLVERR work from the first cycle after reset. An access
 to an unmapped address completes with PSLVERR, writes nothing and reads 0.
-PSTRB is honoured and PPROT is ignored. Timing and map registers may be changed
-only while traffic is disabled. The software header is
+PSTRB is honoured and PPROT is ignored. Timing registers may be changed only
+while traffic is disabled. A write to a map register or to ``CAPACITY`` is
+accepted only while ``CTRL.TRAFFIC_EN`` is 0 and ``STATUS.IDLE`` is set, and
+otherwise completes with PSLVERR and writes nothing. The software header is
 ``include/cmb_ddrc_regs.h``.
 
 The full map with every field, reset value and access is in the register

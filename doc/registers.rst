@@ -7,9 +7,10 @@ data delays, the address map, the scheduler, refresh, row-hammer, arbiter,
 scrub and power settings, the error log and counters, the interrupt
 registers, and a window onto the command list. The units read the
 configuration as one struct, so a new value takes effect in the cycle after
-the write. Timing, map and delay registers must only be changed while traffic
+the write. Timing and delay registers must only be changed while traffic
 is disabled, while the command list holds the schedulers or while the DRAM is
-in self-refresh (STATUS.POWER 2, with no traffic queued). Software sees the same
+in self-refresh (STATUS.POWER 2, with no traffic queued). The block enforces
+its own rule for the address map and CAPACITY, given below. Software sees the same
 map in ``include/cmb_ddrc_regs.h``.
 
 Bus behaviour
@@ -33,9 +34,12 @@ error. PSTRB selects the bytes written in every read-write register and in
 the list window. PPROT is ignored.
 
 Two command writes can be refused by the power sequencer: a write to
-POWER_CMD and a start written to LIST_CTRL. A refused write completes with
-PSLVERR and has no effect. The cases are listed with each register below and
-in the power section of the specification.
+POWER_CMD and a start written to LIST_CTRL. The cases are listed with each
+register below and in the power section of the specification. A write to a map
+register (MAP_SEL0 to XOR_BA1, 0x100 to 0x144) or to CAPACITY is accepted only
+while CTRL.TRAFFIC_EN is 0 and STATUS.IDLE is set, because the ports map every
+request with the live registers and a request in flight must keep its
+subchannel. Every refused write completes with PSLVERR and has no effect.
 
 Register map
 ------------

@@ -297,6 +297,14 @@ module cmb_regs
   // ---------------------------------------------------------------------------
 
   cmb_reg_table_t rw_q;
+  logic           map_locked;
+  logic           map_refused;
+  logic           traffic_en_q;
+
+  // The ports map with the live registers, so the map and the capacity only
+  // change while traffic is off and nothing is left in flight.
+  assign map_locked  = traffic_en_q || !idle;
+  assign map_refused = apb_write && map_locked && (|rw_hit[RwCapacity:RwMapSel0]);
 
   // Flops only for the defined field bits, the rest read as zero
   for (genvar i = 0; i < NumRw; i++) begin : g_rw
@@ -309,7 +317,7 @@ module cmb_regs
         always_ff @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             bit_q <= RwReset[i][b];
-          end else if (apb_write && rw_hit[i] && apb_bit_strobe[b]) begin
+          end else if (apb_write && rw_hit[i] && apb_bit_strobe[b] && !map_refused) begin
             bit_q <= pwdata[b];
           end
         end
@@ -322,8 +330,6 @@ module cmb_regs
   end
 
   // Traffic enable, also set by the command list
-  logic traffic_en_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       traffic_en_q <= 1'b0;
@@ -638,8 +644,8 @@ module cmb_regs
   end
 
   assign prdata  = (list_window && list_step_q) ? init_regs_list_rdata : prdata_q;
-  // A power command or list start refused by the sequencer ends in an error
-  assign pslverr = apb_access && (pslverr_q || (apb_write && init_regs_refused));
+  // A refused power command, list start or map write ends in an error
+  assign pslverr = apb_access && (pslverr_q || (apb_write && init_regs_refused) || map_refused);
 
   // ---------------------------------------------------------------------------
   // Command list window and start

@@ -153,6 +153,13 @@ static void wr_err(unsigned addr, unsigned data, const char *what) {
   op->expect_err = 1;
 }
 
+/* Either outcome is legal, the checks that matter are the assertions */
+static void wr_any(unsigned addr, unsigned data, const char *what) {
+  fw_op_t *op = add(OP_WRITE, addr, what);
+  op->data = data;
+  op->expect_err = -1;
+}
+
 static void idle_cycles(unsigned cycles) { add(OP_IDLE, 0, "idle")->arg = cycles; }
 
 static void drive(unsigned which, unsigned value) { add(OP_DRIVE, which, "drive")->data = value; }
@@ -333,6 +340,38 @@ static void check_read_write(void) {
     wr(r->addr, r->reset, what);
     rd(r->addr, r->reset, 0xFFFFFFFFu, what);
   }
+}
+
+/* Map and capacity writes need traffic off and an idle block */
+static void check_map_lock(int edge) {
+  unsigned capacity = 0x00123456u;
+  unsigned sel0 = 0x00010203u;
+
+  rd(CMB_REG_STATUS, CMB_STATUS_IDLE_MASK, CMB_STATUS_IDLE_MASK | CMB_STATUS_TRAFFIC_EN_MASK,
+     "map lock starts idle with traffic off");
+  wr(CMB_REG_CAPACITY, capacity, "capacity written with traffic off");
+  wr(CMB_REG_MAP_SEL0, sel0, "map written with traffic off");
+  wr(CMB_REG_CTRL, CMB_CTRL_TRAFFIC_EN_MASK, "map lock traffic on");
+  wr_err(CMB_REG_CAPACITY, 0x00000010u, "capacity refused with traffic on");
+  wr_err(CMB_REG_MAP_SEL0, 0, "map select refused with traffic on");
+  wr_err(CMB_REG_MAP_ROW(4), 0, "last map row word refused with traffic on");
+  wr_err(CMB_REG_XOR_SC, 1, "map XOR refused with traffic on");
+  rd(CMB_REG_CAPACITY, capacity, 0xFFFFFFFFu, "capacity kept after refusal");
+  rd(CMB_REG_MAP_SEL0, sel0, 0x001F1F1Fu, "map kept after refusal");
+  wr(CMB_REG_SR_IDLE, 0, "other registers written with traffic on");
+  wr(CMB_REG_CTRL, 0, "map lock traffic off");
+  if (!tb_whole_top) {
+    drive(DRV_SCHED_IDLE, 0);
+    wr_err(CMB_REG_CAPACITY, 0x00000010u, "capacity refused with work in a subchannel");
+    drive(DRV_SCHED_IDLE, 1);
+    drive(DRV_PORT_IDLE, 0);
+    wr_err(CMB_REG_MAP_COL0, 0, "map refused with work in a port");
+    drive(DRV_PORT_IDLE, 1);
+    rd(CMB_REG_CAPACITY, capacity, 0xFFFFFFFFu, "capacity kept while busy");
+  }
+  wr(CMB_REG_CAPACITY, edge ? CMB_CAPACITY_RESET_EDGE : CMB_CAPACITY_RESET_SERVER,
+     "capacity restored");
+  wr(CMB_REG_MAP_SEL0, edge ? CMB_MAP_SEL0_RESET_EDGE : CMB_MAP_SEL0_RESET_SERVER, "map restored");
 }
 
 static void check_unmapped(void) {
@@ -963,6 +1002,32 @@ static void check_power(void) {
   drive(DRV_DEBT1, TB_DEBT1);
 }
 
+/* A list start and the self-refresh timer in the same cycle. The sweep moves
+   the timer across the start, so one step has both in one cycle. The start
+   must win, or be refused when the request came first, and the checker's
+   assertions see that no request is pending and no power command goes while
+   the list runs. */
+static void check_timer_against_start(void) {
+  unsigned k;
+
+  list_entry(0, CMB_LIST_WORD0(CMB_LIST_OP_NOP, 0, 0, 0, 0, 0, 30), 0);
+  list_entry(1, CMB_LIST_WORD0(CMB_LIST_OP_END, 0, 0, 0, 0, 0, 0), 0);
+  for (k = 1; k <= 10; k++) {
+    wr(CMB_REG_CTRL, 0, "sweep traffic off");
+    wr(CMB_REG_SR_IDLE, k, "sweep SR_IDLE");
+    wr(CMB_REG_CTRL, CMB_CTRL_TRAFFIC_EN_MASK, "sweep traffic on");
+    wr_any(CMB_REG_LIST_CTRL, CMB_LIST_CTRL_START_MASK, "sweep list start");
+    idle_cycles(80);
+    wr(CMB_REG_SR_IDLE, 0, "sweep SR_IDLE off");
+    idle_cycles(20);
+    wr_any(CMB_REG_POWER_CMD, CMB_POWER_CMD_SR_EXIT_MASK, "sweep SR_EXIT");
+    idle_cycles(TXS_CYCLES + 12u);
+    rd(CMB_REG_STATUS, power_state(CMB_POWER_ACTIVE, 0),
+       CMB_STATUS_POWER_MASK | CMB_STATUS_SR_PENDING_MASK | CMB_STATUS_LIST_BUSY_MASK,
+       "sweep back to active");
+  }
+}
+
 /* The whole controller, idle, with refresh off */
 static void check_power_top(void) {
   unsigned sre = CMB_POWER_CMD_SR_ENTER_MASK;
@@ -1017,6 +1082,7 @@ void fw_init(int edge, int whole_top) {
   check_reset_values("power-on");
   check_read_write();
   if (!tb_whole_top) check_config_fields(edge);
+  check_map_lock(edge);
   check_unmapped();
   check_list_window();
   check_list_run();
@@ -1027,6 +1093,7 @@ void fw_init(int edge, int whole_top) {
   } else {
     check_power();
   }
+  check_timer_against_start();
 
   /* A second reset brings every register back */
   add(OP_RESET, CMB_REG_ID, "first access after second reset")->expect =
@@ -1066,7 +1133,8 @@ void fw_result(int rdata, int slverr, int waits) {
   unsigned got = (unsigned)rdata;
   switch (op->kind) {
     case OP_WRITE:
-      check((slverr == op->expect_err) && ((op->expect_waits < 0) || (waits == op->expect_waits)),
+      check(((op->expect_err < 0) || (slverr == op->expect_err)) &&
+                ((op->expect_waits < 0) || (waits == op->expect_waits)),
             op, got);
       break;
     case OP_READ:
