@@ -493,9 +493,16 @@ every other command until tXP after PDX or tXS after SRX, measured in tCK from
 the slot of the exit.
 
 A self-refresh entry is checked once more in the cycle after its PREA has been
-placed on both subchannels. If the
-block is no longer idle, or a subchannel's debt has reached ``POSTPONE`` in the
-meantime, no SRE is sent, the hold is released and ``POWER`` returns to 0. A
+placed on both subchannels, with the same conditions as the entry itself. If the
+block is no longer idle, a subchannel's debt has reached ``POSTPONE``, or a
+same-bank round has been opened in the meantime, no SRE is sent, the hold is
+released and ``POWER`` returns to 0. The second check catches a refresh picked
+just before the hold. A refresh already in the scheduler pipeline when the hold
+starts is dropped there, so the last one that can go out is placed in the
+decision cycle, and the refresh state shows it two cycles before the PREA can
+be placed at the earliest. For example, a pulled-in REFsb placed in cycle 101
+against a decision in cycle 101 opens a round, PREA goes out in cycle 104 and
+the check in cycle 105 sends no SRE. A
 request made by SR_ENTER then stays pending, and one made by the timer is
 dropped, because the work that arrived also restarted the idle count. A
 request made by the timer is also dropped when work arrives while it waits.
