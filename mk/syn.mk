@@ -11,6 +11,8 @@ synth-server synth-edge: synth-%:
 	@mkdir -p $(BUILD)/syn/$*
 	$(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(TOP)/syn/config.mk \
 	  CMB_BUILD=$* CMB_TOP=$(TOP) WORK_HOME=$(BUILD)/syn/$* synth
+	$(PYTHON) syn/unit_cells.py $(BUILD)/syn/$*/reports/asap7/cmb_ddrc_$*/base/synth_stat.txt \
+	  > $(BUILD)/syn/$*/unit_cells.txt
 	$(PYTHON) syn/cell_count.py $* $(BUILD)/syn/$*/reports/asap7/cmb_ddrc_$*/base/synth_stat.txt
 
 # One unit alone through the flow's own synthesis script, with the parameters of its
