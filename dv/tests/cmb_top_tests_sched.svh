@@ -95,20 +95,25 @@ function bit covers(bit all_bank, int unsigned index, int unsigned bank);
   return all_bank || (bank % 4 == index);
 endfunction
 
-// An RFM must have a covered bank at RFM_THRESH, go to the lowest such index in same-bank
-// form, and wait behind an owed refresh that covers such a bank
+// An RFM must have a covered bank at RFM_THRESH, go to the lowest such index that an owed
+// refresh does not hold back in same-bank form, and wait behind an owed refresh that covers
+// such a bank. The lowest index is not judged while the debt has just changed.
 function void check_rfm(int s, cmb_slot_t slot);
   bit all_bank;
   bit needed;
+  bit owed;
   int lowest;
   all_bank = (slot.cmd == CMD_RFMAB);
+  owed = debt_owed_since[s] >= 0;
   needed = 1'b0;
   lowest = 4;
   for (int b = 0; b < NumBanks; b++) begin
     if (rh_rfm_thresh == 0 || slot_count[s][b] < rh_rfm_thresh) continue;
     if (covers(all_bank, 32'(slot.ba), b)) needed = 1'b1;
+    if (owed && covers(!ref_same_bank_mode, 32'(refsb_next[s]), b)) continue;
     if (b % 4 < lowest) lowest = b % 4;
   end
+  if (owed && cycle - debt_owed_since[s] <= RfmGrace) lowest = int'(slot.ba);
   if (!needed)
     slot_error($sformatf("sc%0d %s ba%0d in cycle %0d with no covered bank at RFM_THRESH %0d", s,
                          all_bank ? "RFMAB" : "RFMSB", slot.ba, cycle, rh_rfm_thresh));
@@ -255,10 +260,14 @@ function void mirror_row_hammer_reset();
   dimm_param("RH_RFM_DEC", 0);
 endfunction
 
+// The fields may change only while traffic is disabled, so callers leave the block idle first
 task automatic program_row_hammer(int unsigned rfm_thresh, int unsigned block_thresh,
                                   int unsigned ref_dec, int unsigned rfm_dec, bit rfm_same_bank);
+  apb.write(RegCtrl, 0);
+  apb.wait_idle();
   apb.write(RegRowHammer0, (rfm_thresh & 511) | ((block_thresh & 511) << 16) | (rfm_same_bank << 31));
   apb.write(RegRowHammer1, (ref_dec & 511) | ((rfm_dec & 511) << 16));
+  apb.write(RegCtrl, 1);
   rh_rfm_thresh = rfm_thresh;
   rh_block_thresh = block_thresh;
   rh_ref_dec = ref_dec;
