@@ -901,6 +901,8 @@ task automatic perf_setup();
   int unsigned rdata;
   bit scrub_missing;
   bit same_bank_missing;
+  string mode;
+  string scrub;
   cfg.ref_enable = 1'b0;
   bring_up();
   apb.access(1'b0, RegScrubCtrl, 0, 4'h0, rdata, scrub_missing);
@@ -915,9 +917,9 @@ task automatic perf_setup();
     mon_addr_check = 1'b0;
     apb.write(RegScrubCtrl, 1 | (PerfScrubInterval << 16));
   end
-  $display("perf conditions: %s refresh every %0d cycles, patrol scrub %s",
-           same_bank_missing ? "all-bank" : "same-bank", cfg.ref_interval,
-           scrub_missing ? "off (no SCRUB_CTRL register)" : $sformatf("on, interval %0d", PerfScrubInterval));
+  mode = same_bank_missing ? "all-bank" : "same-bank";
+  scrub = scrub_missing ? "off (no SCRUB_CTRL register)" : $sformatf("on, interval %0d", PerfScrubInterval);
+  $display("perf conditions: %s refresh every %0d cycles, patrol scrub %s", mode, cfg.ref_interval, scrub);
   apb.write(RegPage, 32'h0000_FFFF, 4'b0011);
   backpressure(0, 100);
   sb.max_reports = 10;

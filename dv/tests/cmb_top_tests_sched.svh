@@ -613,6 +613,7 @@ task automatic rh_corner_trial(int unsigned bank, int offset, longint due, ref i
   int latency;
   longint rfm_before;
   longint ref_before;
+  string result;
   row_base = 17'h200 + 8 * (offset + 32);
 
   // Three activations with page hits between them, the third one timed to find the latency
@@ -639,8 +640,9 @@ task automatic rh_corner_trial(int unsigned bank, int offset, longint due, ref i
   while (refab_seen[0] == ref_before) @(posedge clk);
   wait_cycles(20);
   outcome = (rfm_seen[0] > rfm_before) ? 1 : 0;
+  result = outcome ? "RFM sent" : "no RFM";
   $display("corner trial: crossing ACT at due + (%0d) (aimed %0d), refresh at due + (%0d), %s",
-           act_at - due, offset, last_refresh_time[0] - due, outcome ? "RFM sent" : "no RFM");
+           act_at - due, offset, last_refresh_time[0] - due, result);
 endtask
 
 task automatic test_ref_rh_corner();
