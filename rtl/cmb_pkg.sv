@@ -26,7 +26,6 @@ package cmb_pkg;
   localparam int unsigned ReturnSlotW = 5;
   localparam int unsigned WriteBufLines = 32;
   localparam int unsigned WriteBufW = 5;
-  localparam int unsigned StrobeEntries = 4;
   localparam int unsigned StrobeIdxW = 2;
 
   // DRAM organisation

@@ -159,8 +159,11 @@ module cmb_sched_elig
 
   // An RFM behind a refresh on a common bank waits for that refresh
   assign ref_go = ref_active && (open & ref_banks) == '0 &&
-                  (ref_sched_req.same_bank || timing_sched_ready.refab_ok);
+                  (ref_sched_req.same_bank ? timing_sched_ready.refsb_ok[ref_sched_req.ba] :
+                                             timing_sched_ready.refab_ok);
   assign rfm_go = ref_sched_req.rfm_pending && (open & rfm_banks) == '0 &&
+                  (ref_sched_req.rfm_same_bank ? timing_sched_ready.refsb_ok[ref_sched_req.rfm_ba] :
+                                                 timing_sched_ready.refab_ok) &&
                   !(ref_sched_req.pending && (ref_banks & rfm_banks) != '0);
 
   cmb_slot_t maint_d;
