@@ -321,18 +321,20 @@ task automatic test_regs();
   apb.read_expect(RegListBase + 8 * 5, 32'hA5A5_7EC3, '1);
   apb.read_expect(RegListBase + 8 * 5 + 4, 32'h0001_2345, 32'h1FFFF);
 
-  // Byte strobes
-  apb.write(RegTimBase, 32'h0000_0555, 4'b0001);
-  apb.read_expect(RegTimBase, (43 & 32'h700) | 32'h55, 32'h7FF);
-  apb.write(RegTimBase, 32'h0000_0100, 4'b0010);
-  apb.read_expect(RegTimBase, 32'h155, 32'h7FF);
-  apb.write(RegTimBase, 43);
+  // Byte strobes, on tRFC all-bank, the widest timing field (11 bits)
+  apb.write(RegTimBase + 4 * 13, 32'h0000_0555, 4'b0001);
+  apb.read_expect(RegTimBase + 4 * 13, (787 & 32'h700) | 32'h55, 32'h7FF);
+  apb.write(RegTimBase + 4 * 13, 32'h0000_0100, 4'b0010);
+  apb.read_expect(RegTimBase + 4 * 13, 32'h155, 32'h7FF);
+  apb.write(RegTimBase + 4 * 13, 787);
 
-  // Read back of every timing field
+  // Read back of every timing field, each at its own width
   for (int i = 0; i < NumTimingRegs; i++) begin
-    v = $urandom() & 32'h7FF;
-    apb.write(RegTimBase + 4 * i, v);
-    apb.read_expect(RegTimBase + 4 * i, v, 32'h7FF);
+    int unsigned width_mask;
+    width_mask = (1 << timing_width(i)) - 1;
+    v = $urandom() & width_mask;
+    apb.write(RegTimBase + 4 * i, $urandom() & ~width_mask | v);
+    apb.read_expect(RegTimBase + 4 * i, v, '1);
     apb.write(RegTimBase + 4 * i, cmb_tb_cfg::tim_reset[i]);
   end
 
