@@ -139,7 +139,12 @@ module cmb_ddrc
   cmb_power_state_e                                init_regs_power;
   logic                                            init_regs_sr_pending;
 
-  // Patrol scrub status, until the scrubber is built
+  // Patrol scrub status, until the scrubber is built. The scrubber takes the
+  // pause of the power states once it is built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                            init_scrub_pause;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign scrub_regs_addr = '0;
   assign scrub_regs_pass = '0;
 
@@ -303,6 +308,7 @@ module cmb_ddrc
       .init_ref_freeze     (init_ref_freeze),
       .ref_init_due        (ref_init_due),
       .ref_init_sr_ok      (ref_init_sr_ok),
+      .init_scrub_pause    (init_scrub_pause),
       .dram_reset_n        (dram_reset_n)
   );
 

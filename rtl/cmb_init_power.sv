@@ -44,6 +44,7 @@ module cmb_init_power
     input  logic [NumSc-1:0] ref_init_due,
     input  logic [NumSc-1:0] ref_init_sr_ok,
 
+    output logic init_scrub_pause,
     output logic dram_reset_n
 );
 
@@ -208,21 +209,21 @@ module cmb_init_power
   // Power state machine
   // ---------------------------------------------------------------------------
 
-  logic pwr_cmds_done;
-  logic sr_entry_go;
-  logic sr_timer_request;
-  logic sr_request_drop;
-  logic [ExitWaitW-1:0] xp_cycles;
-  logic [ExitWaitW-1:0] xs_cycles;
+  logic                 pwr_cmds_done;
+  logic                 sr_entry_go;
+  logic                 sr_timer_request;
+  logic                 sr_request_drop;
+  logic [     TckW-1:0] exit_tck;
+  logic [ExitWaitW-1:0] exit_cycles;
 
   // Transitions wait for the registered done, which keeps the packer's
   // placement out of the state machine's paths.
   assign pwr_pending_d = pwr_pending_q & ~sched_init_cmd_done;
   assign pwr_cmds_done = (pwr_pending_q == '0);
 
-  // tCK to controller cycles, rounded up
-  assign xp_cycles = ExitWaitW'((TckW + 1)'(cfg.tim.xp) + (TckW + 1)'(7) >> 3);
-  assign xs_cycles = ExitWaitW'((TckW + 1)'(cfg.tim.xs) + (TckW + 1)'(7) >> 3);
+  // tXS after SRX or tXP after PDX, in controller cycles rounded up
+  assign exit_tck = (pwr_state_q == PwrSrExit) ? cfg.tim.xs : cfg.tim.xp;
+  assign exit_cycles = ExitWaitW'((TckW + 1)'(exit_tck) + (TckW + 1)'(7) >> 3);
 
   assign sr_timer_request = sr_due && !sr_request_q && !busy_q && !regs_init_list_start &&
       ((pwr_state_q == PwrActive) || (pwr_state_q == PwrPowerDown));
@@ -308,7 +309,7 @@ module cmb_init_power
       exit_wait_q    <= '0;
       exit_from_sr_q <= 1'b0;
     end else if (pwr_state_d == PwrExitWait && pwr_state_q != PwrExitWait) begin
-      exit_wait_q    <= (pwr_state_q == PwrSrExit) ? xs_cycles : xp_cycles;
+      exit_wait_q    <= exit_cycles;
       exit_from_sr_q <= (pwr_state_q == PwrSrExit);
     end else if ((pwr_state_q == PwrExitWait) && (exit_wait_q != '0)) begin
       exit_wait_q <= exit_wait_q - 1'b1;
@@ -526,6 +527,9 @@ module cmb_init_power
   // expire while tXS still holds every command.
   assign init_ref_freeze = (pwr_state_q == PwrSelfRefresh) || (pwr_state_q == PwrSrExit) ||
       ((pwr_state_q == PwrExitWait) && exit_from_sr_q);
+
+  // Patrol scrub waits out the power states, so it never wakes the DRAM
+  assign init_scrub_pause = pwr_hold;
 
   assign init_sched_hold = busy_q || pwr_hold;
   assign init_regs_busy = busy_q;

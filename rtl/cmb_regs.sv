@@ -309,6 +309,11 @@ module cmb_regs
   // Flops only for the defined field bits, the rest read as zero
   for (genvar i = 0; i < NumRw; i++) begin : g_rw
     localparam cmb_reg_word_t Mask = rw_mask(i);
+    localparam bit MapReg = (i >= RwMapSel0) && (i <= RwCapacity);
+
+    logic word_write;
+
+    assign word_write = apb_write && rw_hit[i] && !(MapReg && map_locked);
 
     for (genvar b = 0; b < ApbDataW; b++) begin : g_bit
       if (Mask[b]) begin : g_flop
@@ -317,7 +322,7 @@ module cmb_regs
         always_ff @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             bit_q <= RwReset[i][b];
-          end else if (apb_write && rw_hit[i] && apb_bit_strobe[b] && !map_refused) begin
+          end else if (word_write && apb_bit_strobe[b]) begin
             bit_q <= pwdata[b];
           end
         end

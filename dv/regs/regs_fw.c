@@ -28,6 +28,7 @@ enum {
   OBS_IRQ = 7,
   OBS_LAST_CMD = 8, /* + subchannel */
   OBS_HOLD = 10,
+  OBS_SCRUB_PAUSE = 11,
   OBS_PREV_CMD = 12, /* + subchannel */
   OBS_CMD_FIELDS = 16, /* + 8 * subchannel + n */
   OBS_CMD_ADDR = 48,   /* + 8 * subchannel + n */
@@ -809,12 +810,14 @@ static void check_power(void) {
   power_is(CMB_POWER_POWER_DOWN, 0, "power-down after idle time");
   last_cmds(0, CMB_CMD_PDE, "PDE to both subchannels");
   observe(OBS_HOLD, 1, "schedulers held in power-down");
+  observe(OBS_SCRUB_PAUSE, 1, "scrub paused in power-down");
   observe(OBS_FREEZE, 0, "refresh runs in power-down");
   drive(DRV_PORT_IDLE, 0);
   idle_cycles(12);
   power_is(CMB_POWER_ACTIVE, 0, "work wakes power-down");
   last_cmds(CMB_CMD_PDE, CMB_CMD_PDX, "PDX to both subchannels");
   observe(OBS_HOLD, 0, "schedulers free after tXP");
+  observe(OBS_SCRUB_PAUSE, 0, "scrub runs after tXP");
   drive(DRV_PORT_IDLE, 1);
   idle_cycles(10);
   power_is(CMB_POWER_ACTIVE, 0, "port work restarted the count");
@@ -867,6 +870,7 @@ static void check_power(void) {
   last_cmds(CMB_CMD_PREA, CMB_CMD_SRE, "PREA then SRE");
   observe(OBS_FREEZE, 1, "refresh frozen in self-refresh");
   observe(OBS_HOLD, 1, "schedulers held in self-refresh");
+  observe(OBS_SCRUB_PAUSE, 1, "scrub paused in self-refresh");
   wr_err(CMB_REG_LIST_CTRL, CMB_LIST_CTRL_START_MASK, "list start refused in self-refresh");
   wr(CMB_REG_POWER_CMD, sre, "SR_ENTER in self-refresh has no effect");
   idle_cycles(50);
@@ -884,6 +888,7 @@ static void check_power(void) {
   last_cmds(CMB_CMD_SRE, CMB_CMD_SRX, "SRX to both subchannels");
   observe(OBS_FREEZE, 0, "refresh runs after tXS");
   observe(OBS_HOLD, 0, "schedulers free after tXS");
+  observe(OBS_SCRUB_PAUSE, 0, "scrub runs after tXS");
 
   /* SR_ENTER in power-down leaves it first */
   wr(CMB_REG_PD_IDLE, 20, "PD_IDLE 20 before SR_ENTER");

@@ -28,6 +28,7 @@ module regs_tb
   localparam int ObsIrq = 7;
   localparam int ObsLastCmd = 8;
   localparam int ObsHold = 10;
+  localparam int ObsScrubPause = 11;
   localparam int ObsPrevCmd = 12;
   localparam int ObsCmdFields = 16;
   localparam int ObsCmdAddr = 48;
@@ -75,6 +76,7 @@ module regs_tb
   // Observed inside the block
   logic                           init_sched_hold;
   logic                           init_ref_freeze;
+  logic                           init_scrub_pause;
   cmb_cfg_t                       regs_cfg;
   logic                           dram_reset_n;
   logic                           irq;
@@ -149,10 +151,11 @@ module regs_tb
       .irq             (irq)
   );
 
-  assign init_sched_hold = u_ddrc.init_sched_hold;
-  assign init_ref_freeze = u_ddrc.init_ref_freeze;
-  assign regs_cfg        = u_ddrc.regs_cfg;
-  assign rst_sync_n      = u_ddrc.rst_sync_n;
+  assign init_sched_hold  = u_ddrc.init_sched_hold;
+  assign init_ref_freeze  = u_ddrc.init_ref_freeze;
+  assign init_scrub_pause = u_ddrc.init_scrub_pause;
+  assign regs_cfg         = u_ddrc.regs_cfg;
+  assign rst_sync_n       = u_ddrc.rst_sync_n;
 
   // The whole top has no stand-ins to drive
   task automatic drive(input int which, input int value);
@@ -290,6 +293,7 @@ module regs_tb
       .init_ref_freeze     (init_ref_freeze),
       .ref_init_due        (ref_init_due),
       .ref_init_sr_ok      (ref_init_sr_ok),
+      .init_scrub_pause    (init_scrub_pause),
       .dram_reset_n        (dram_reset_n)
   );
 
@@ -456,6 +460,7 @@ module regs_tb
     if (which == ObsFreeze) return int'(init_ref_freeze);
     if (which == ObsIrq) return int'(irq);
     if (which == ObsHold) return int'(init_sched_hold);
+    if (which == ObsScrubPause) return int'(init_scrub_pause);
     if ((which >= ObsLastCmd) && (which < ObsLastCmd + NumSc)) begin
       return int'(last_cmd[which-ObsLastCmd]);
     end

@@ -67,7 +67,7 @@ ECC and register units (`make mutants-unit UNIT=ecc` and `UNIT=regs`).
 | ECC testbench against galois vectors | 2,122 passed, 0 failed | `make test-ecc` |
 | ECC vectors regenerated and compared | identical | `make ecc-vectors-check` |
 | Scheduler testbench (queues, scheduler, timing engine, packer; both builds) | 14 passed, 0 failed | `make test-sched` |
-| Register test through the C header (DPI-C), both builds, including interrupts and power states | 1,472 passed, 0 failed each | `make test-regs` |
+| Register test through the C header (DPI-C), both builds, including interrupts and power states | 1,567 passed, 0 failed each | `make test-regs` |
 | DIMM model self-test | 79 passed, 0 failed | `make test-dimm` |
 | SymbiYosys proofs (queues, scheduler dependencies, per-bank and group timing unbounded; port same-ID order bounded at 12 cycles) | 5 passed, 0 failed | `make formal` |
 | Murphi models (port 5,863 states, pipeline 109,599, starvation 215,853) | no error, no deadlock | `make model` |
@@ -75,7 +75,7 @@ ECC and register units (`make mutants-unit UNIT=ecc` and `UNIT=regs`).
 | Mutants of the register units (two rows left the table when the sequencer was rewritten and their lines were gone) | 2 of 2 killed | `make mutants-unit UNIT=regs` |
 | Mutants of the scheduler testbench's units | 7 of 8 killed, 1 proven equivalent (see known issues) | `make mutants-unit UNIT=sched` |
 | Coverage of `rtl/*.sv` over every bench and top-level test, both builds (two exclusions, each with its reason) | 97.2% of lines, 95.0% of branches, 32 of 32 cover points | `make coverage` |
-| Registers with error log and interrupts, and the init and power sequencer, alone (budget 8,000 together; the list macro excluded) | server 6,942 + 1,049 = 7,991, edge 6,812 + 1,049 = 7,861 | `make synth-unit UNIT=cmb_regs` and `UNIT=cmb_init_power`, each also with `BUILD_KIND=edge` |
+| Registers with error log and interrupts, and the init and power sequencer, alone (budget 8,000 together; the list macro excluded) | server 6,927 + 1,025 = 7,952, edge 6,811 + 1,025 = 7,836 | `make synth-unit UNIT=cmb_regs` and `UNIT=cmb_init_power`, each also with `BUILD_KIND=edge` |
 | Server build cells, SRAM macros excluded (see known issues) | 518,506 (limit 250,000) | `make synth-server` with `ABC_AREA=1` |
 | Edge build cells, SRAM macros excluded (see known issues) | 329,713 (limit 130,000) | `make synth-edge` |
 
