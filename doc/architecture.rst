@@ -214,8 +214,10 @@ The power states reuse the list's command path. A second state machine in
 both subchannels, and the packer places them like list commands, in a cycle of
 their own. One idle count serves both timers. It restarts whenever a port holds
 work, because every new request shows up in a port first, and it only pauses
-while a subchannel alone is busy, so the refreshes that wake power-down do not
-keep the block out of self-refresh. A refresh falling due wakes power-down, and
+while a subchannel alone is busy, so the refreshes that wake power-down and the
+patrol scrub requests do not keep the block out of self-refresh. The scrubber's
+interval stands still outside the active state (``init_scrub_pause``), so scrub
+never wakes the DRAM by itself. A refresh falling due wakes power-down, and
 the count, which kept its value, sends the DRAM back as soon as the refresh is
 done.
 
@@ -248,7 +250,7 @@ Interrupts
 The register block turns error reports, the refresh debt and the end of the
 command list into six sticky status bits, cleared by writing 1. A status bit
 that is set in the cycle of its clearing write stays set, so no event is lost.
-The corrected-error source compares the 32-bit counter with its threshold one
+The corrected-error source compares the 16-bit counter with its threshold one
 cycle after the count, to keep the add and the compare in separate cycles.
 ``irq`` is a flop, the OR of the enabled status bits.
 
@@ -297,7 +299,6 @@ Bank and timing engines                        20,000        20,000
 Packers                                        4,000         4,000
 Refresh and row hammer                         8,000         8,000
 Data paths with ECC, merge and scrub           28,000        28,000
-Init and power                                 6,000         6,000
-Registers, error log and interrupt             10,000        8,000
-Total                                          188,000       125,000
+Init, power, registers, error log, interrupt   8,000         8,000
+Total                                          180,000       119,000
 =============================================  ============  ==========

@@ -432,9 +432,18 @@ port and no subchannel holds work). It restarts at zero in every cycle in which
 any port holds work, which is from an AR or AW handshake until the last R beat
 or the B response of that burst has left and its lines have left the port,
 while traffic is disabled (``CTRL.TRAFFIC_EN`` clear), while ``dram_reset_n``
-is low, while the command list runs, and when self-refresh is left. In a cycle in which only a subchannel has
-work, such as a refresh, it neither counts nor restarts, so periodic refreshes
-do not keep the block out of self-refresh. The count stops at 2^24 - 1.
+is low, while the command list runs, and when self-refresh is left. In a cycle
+in which only a subchannel has work, such as a refresh or a patrol scrub
+request, it neither counts nor restarts, so periodic refreshes and scrubs do
+not keep the block out of self-refresh. The count stops at 2^24 - 1.
+
+The scrub interval does not run while ``POWER`` is not 0, so the scrubber
+presents no new request in power-down, in self-refresh or while either is
+entered or left. A request presented before the pause is subchannel work once
+the arbiter accepts it, so it ends the power state and is served. For example,
+with the daily-pass ``INTERVAL`` of about 53,600 and ``SR_IDLE`` of 333,333,
+the count pauses briefly for each scrub, reaches ``SR_IDLE`` after about six
+intervals, and the DRAM then stays in self-refresh until a port brings work.
 
 Transitions
 ~~~~~~~~~~~
@@ -578,9 +587,10 @@ cycle after the synchronized release. The AXI ready signals stay low until
 firmware enables traffic, either by writing ``CTRL.TRAFFIC_EN`` or by list op
 26.
 
-The DIMM is not reset by ``rst_n`` and keeps its contents. Writes that had not
-reached the DRAM are lost, even if their B was sent, and a line whose write
-burst the reset cut short is undefined (old data, new data or a mix). For
+``rst_n`` does not reach the DIMM, which keeps its contents (but see
+``dram_reset_n`` below). Writes that had not reached the DRAM are lost, even if
+their B was sent, and a line whose write burst the reset cut short is
+undefined (old data, new data or a mix). For
 checking, the testbench treats as undefined every byte written by a write whose
 AW handshake came after the last cycle in which it read ``STATUS.IDLE`` as set.
 
@@ -588,41 +598,51 @@ The power sequencer is reset to active with no request pending, but the DIMM
 stays in whatever power state it was in. The recovery list below deals with
 that.
 
+Note that ``dram_reset_n`` is a flop of the controller, so every ``rst_n``
+drives it low until the list drives it high again, and a DIMM that sees the
+pulse loses its mode registers and its refresh state. Recovery without a
+DRAM reset therefore holds only where the board keeps ``dram_reset_n`` high
+through a controller reset, which the block itself does not do.
+
 Recovery after a reset that the DIMM did not see
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A reset can find the DIMM awake, in power-down or in self-refresh, and with
 banks open. After the reset ``STATUS.POWER`` reads 0 whatever the device's
-state, so firmware recovers with a list that is safe in every case. Its DRAM
-commands begin with the two exits, SRX and PDX, which an awake device treats as
-NOPs, and the list waits tXS before it closes any bank. ``dram_reset_n`` resets
-low, so the list first drives it high and must not pulse it. The recovery list
-is:
+state, so firmware recovers with a list that is safe in every case. It first
+waits out every timing that a command sent just before the reset can still be
+owed. The longest are tXS after an SRX and tRFC_ab after a REFAB, and tXS is
+the longer one (tRFC_ab + 10 ns). Its DRAM commands then begin with the two
+exits, SRX and PDX, which an awake device treats as NOPs, and the list waits
+tXS before it closes any bank. ``dram_reset_n`` resets low, so the list drives
+it high in its first entry and must not pulse it. The recovery list is:
 
-1. Drive ``dram_reset_n`` high (op 25).
+1. Drive ``dram_reset_n`` high (op 25) and wait ceil(max(tXS, tRFC_ab) / 8) + 1
+   cycles before the first command.
 2. Send SRX and then PDX to both subchannels, and wait tXS.
-3. Wait out the longest timing that commands before the reset could still be
-   owed (tRFC_ab is the longest).
-4. Send PREA to both subchannels.
-5. Send ``POSTPONE`` REFAB commands, tRFC_ab apart.
-6. Enable traffic (op 26) and end.
+3. Send PREA to both subchannels.
+4. Send ``POSTPONE`` REFAB commands, tRFC_ab apart.
+5. Enable traffic (op 26) and end.
 
 With the reference timing set and ``POSTPONE`` = 2 the list is as follows. The
 waits are in controller cycles, ceil(tXS / 8) + 1 = 103 and ceil(tRFC_ab / 8) +
 1 = 100, and the extra cycle covers the slot of the command within its cycle.
+For example, an SRX placed in cycle 1000 and a reset in cycle 1001 would let
+the list's own SRX out about 11 cycles later, well inside the 814 tCK of tXS,
+without the first wait.
 
 =====  ==================  =======  =====  ===========================================
 Entry  OP                  SC_MASK  WAIT   Purpose
 =====  ==================  =======  =====  ===========================================
-0      25 DRAM_RESET_HIGH  0        0      Release the DRAM reset
+0      25 DRAM_RESET_HIGH  0        103    Release the DRAM reset, then wait out
+                                           commands owed from before the reset
 1      14 SRX              3        0      Leave self-refresh, a NOP when awake
 2      16 PDX              3        103    Leave power-down, then wait tXS
-3      0 NOP               0        100    Commands owed from before the reset
-4      5 PREA              3        0      Close every bank
-5      7 REFAB             3        100    First owed refresh
-6      7 REFAB             3        100    Second owed refresh
-7      26 TRAFFIC_ON       0        0      Enable traffic
-8      31 END              0        0
+3      5 PREA              3        0      Close every bank
+4      7 REFAB             3        100    First owed refresh
+5      7 REFAB             3        100    Second owed refresh
+6      26 TRAFFIC_ON       0        0      Enable traffic
+7      31 END              0        0
 =====  ==================  =======  =====  ===========================================
 
 The reset keeps DRAM contents when the time from reset assertion to the first

@@ -612,8 +612,10 @@ Arbiter
 ~~~~~~~
 
 Each subchannel's arbiter grants the request of highest AXI QoS. A request
-that has waited AGE_LIMIT cycles at the head of its port's FIFO is granted as
-if its QoS were 15. The bandwidth caps are a budget of lines per port, shared
+that has waited AGE_LIMIT cycles at the head of its port's FIFO is aged, and an
+aged head wins over every head that is not aged, whatever their QoS. The
+specification gives the full order (section Port arbitration). The bandwidth
+caps are a budget of lines per port, shared
 by both subchannels. Every CAP_WINDOW cycles each port's budget is reloaded
 from its CAP_LINES field, every line granted to the port uses one, and a port
 with an empty budget is not granted until the next reload. As an example,
@@ -634,7 +636,8 @@ a CAP_LINES field of zero leaves its port uncapped.
      - 9:0
      - AGE_LIMIT
      - 0
-     - Cycles of waiting before a request is granted as QoS 15, 0 for never
+     - Cycles of waiting before a head is aged and wins over unaged heads,
+       0 for never
    * - CAP_WINDOW
      - 11:0
      - WINDOW
@@ -650,12 +653,12 @@ a CAP_LINES field of zero leaves its port uncapped.
 Patrol scrub
 ~~~~~~~~~~~~
 
-When EN is set, each subchannel's scrubber reads one of its lines every
-INTERVAL cycles, in line order over the whole CAPACITY, and writes back a line
-whose read was corrected. SCRUB_ADDR and SCRUB_PASS report its progress. With
-the server capacity of 2^28 lines per subchannel, INTERVAL 32768 gives a full
-pass in about 7.3 hours. Changing INTERVAL takes effect at the next scrub
-read.
+When EN is set, one scrubber walks the line indices from 0 to CAPACITY - 1,
+hands each line to the subchannel that the address map gives it, and writes
+back a line whose read was corrected. SCRUB_ADDR and SCRUB_PASS report its
+progress. The walk, the spacing of its requests and its pause in the power
+states are described in the specification (section Patrol scrub). Changing
+INTERVAL takes effect at the next scrub request.
 
 .. list-table::
    :header-rows: 1
@@ -675,7 +678,7 @@ read.
      - 31:16
      - INTERVAL
      - 0
-     - Cycles between two scrub reads of one subchannel
+     - Cycles between two scrub requests
    * - SCRUB_ADDR
      - 29:0
      - LINE
