@@ -8,6 +8,7 @@ module cmb_scrub
     input logic     clk,
     input logic     rst_n,
     input cmb_cfg_t cfg,
+    input logic     init_scrub_pause,
 
     // Requests to the arbiters of both subchannels
     output cmb_port_req_t [NumSc-1:0] scrub_arb_req,
@@ -93,8 +94,9 @@ module cmb_scrub
   end
 
   // Offer
-  assign offer = cfg.scrub_enable && cfg.traffic_enable && mask_fresh_q && in_range && mapped_q &&
-      (gap_q == '0);
+  // The power states stop the walk, so a scrub never wakes the DRAM
+  assign offer = cfg.scrub_enable && cfg.traffic_enable && !init_scrub_pause && mask_fresh_q &&
+      in_range && mapped_q && (gap_q == '0);
 
   always_comb begin
     for (int s = 0; s < NumSc; s++) begin
@@ -129,7 +131,7 @@ module cmb_scrub
       gap_q <= '0;
     end else if (accept) begin
       gap_q <= (cfg.scrub_interval == '0) ? '0 : cfg.scrub_interval - 1'b1;
-    end else if (gap_q != '0) begin
+    end else if ((gap_q != '0) && !init_scrub_pause) begin
       gap_q <= gap_q - 1'b1;
     end
   end
