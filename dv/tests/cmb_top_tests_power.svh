@@ -159,6 +159,7 @@ task automatic same_bank_refresh(int unsigned postpone);
   dimm_param("REFI", 650);
   dimm_param("POSTPONE", postpone);
   dimm_param("REF_SAME_BANK", 1);
+  ref_same_bank_mode = 1'b1;
   apb.write(RegRefInterval, 650);
   apb.write(RegRefresh, 32'h2 | (postpone << 4) | (2 << 8));
   apb.write(RegRefresh, 32'h3 | (postpone << 4) | (2 << 8));
