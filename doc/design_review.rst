@@ -224,3 +224,88 @@ reviewer's estimates from reading.
        cap or until no read is ready.
      - ``top:sched_watermark_share``, scheduler checker
 
+Review of this round's changes
+------------------------------
+
+One reviewer who had no part in this round read the requirements and the
+changed design documents and worked cases through them. Nothing was run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A controller reset drives ``dram_reset_n`` low, which resets a real DRAM and loses its mode registers and refresh state, so the recovery list cannot keep contents.
+     - high
+     - Not fixed. The specification states the behaviour, and a separate power-on reset for that flop is planned (README known issues).
+     - None. The DIMM model ignores the pulse.
+   * - 2
+     - Clearing ``TRAFFIC_EN`` with bursts in flight held their read lines and W beats, so ``STATUS.IDLE`` never came and the timing-change procedure hung.
+     - high
+     - Clearing traffic closes only new AR and AW handshakes, and the subchannel mask is rebuilt only while the port is idle.
+     - Port checker assertion on AR and AW ready. No top-level test clears traffic in mid-burst yet.
+   * - 3
+     - The scheduler as described was in order and could not reach the random-read target.
+     - high
+     - First-ready oldest-first selection with bank-group preference, batches and the bounds of the Scheduling section.
+     - ``sched:*``, ``top:sched_reorder``, ``top:perf_random``
+   * - 4
+     - A pulled-in REFsb placed just before the PREA of a self-refresh entry leaves a round half done.
+     - medium
+     - The check after PREA repeats the whole entry condition, round flags included. The RTL already did, and the specification now says so.
+     - ``top:power_sr_debt`` (see the known issues), ``make test-regs``
+   * - 5
+     - The self-refresh timer fires in the cycle a list start is accepted, and SRE goes out while the list runs.
+     - medium
+     - None needed in the RTL, which drops the timer request on an accepted start.
+     - ``make test-regs`` (a sweep of SR_IDLE across the start)
+   * - 6
+     - Patrol scrub restarted the idle count and woke the DRAM, so the timer never entered self-refresh.
+     - medium
+     - Scrub counts as subchannel work, and the scrub walk stops in the power states.
+     - ``make test-regs`` (the pause output)
+   * - 7
+     - Map registers changed with traffic enabled leave the ports on the old subchannel mask, so two lines meet on one DRAM location.
+     - medium
+     - Map and ``CAPACITY`` writes are refused with PSLVERR unless traffic is disabled and the block is idle.
+     - ``make test-regs``, ``make test-regs-top``
+   * - 8
+     - Two lines leaving their return slots in one cycle would read the one-port beat-field register file twice.
+     - medium
+     - None needed. One departure per cycle was already the rule, now asserted.
+     - Port checker and the port proof
+   * - 9
+     - The chipkill line check makes two independent correctable errors in different codewords an uncorrectable line.
+     - medium
+     - No change. The rule is the specification's, and the trade is listed in the README.
+     - ``make test-ecc``
+   * - 10
+     - An SRX placed just before a controller reset is followed by the recovery list's SRX within tXS.
+     - medium
+     - The recovery list starts with a wait of 103 cycles.
+     - Specification only. The testbench's recovery list has not been updated.
+   * - 11
+     - The batching rule of the third review, case 18, was missing from the documents.
+     - medium
+     - Restored in the Scheduling section with a stated bound, and asserted.
+     - ``sched:batch``, ``top:sched_watermark_share``
+   * - 12
+     - B could leave before the last W beat of a burst whose lines had all left the FIFOs.
+     - low
+     - None needed. A burst is done only when its last line is emitted.
+     - Port checker assertion (no B before its WLAST)
+   * - 13
+     - The register reference contradicted the specification on aging, the scrubber, counter widths and a field name.
+     - low
+     - The register reference and architecture follow the specification.
+     - Document review
+   * - 14
+     - Findings 14 to 18 were missing from this table.
+     - low
+     - Added above.
+     - This document
