@@ -654,7 +654,7 @@ A REFAB or RFMAB covers all 32 banks, and a REFSB or RFMSB with index i covers
 bank i of every bank group. Self-refresh leaves the counts as they are.
 
 A bank whose count is at or above ``ROW_HAMMER0.RFM_THRESH`` requests refresh
-management. With ``ROW_HAMMER0.RFM_SB`` set the controller sends RFMSB to the
+management. With ``ROW_HAMMER0.RFM_SAME_BANK`` set the controller sends RFMSB to the
 lowest bank index that has such a bank and is not held back (see below), and
 otherwise RFMAB. The RFM is served
 like an urgent refresh: no new ACT and no further row hit to the covered banks,
