@@ -89,7 +89,13 @@ where a row says otherwise. The top-level runs used the testbench built with
 | Mutants checked by top-level tests (server build, run on a branch before integration) | 10 of 12 killed, m06 and m30 survive | `make mutants-unit UNIT=top` |
 | Coverage (last run before this round) | 97.2% of lines, 95.0% of branches, 32 of 32 cover points | `make coverage` |
 
-Top-level results: TOP_RESULTS
+Top-level results: 41 tests per build, 82 runs, on the integrated RTL before
+the last power-sequencer and register fixes, with the testbench built with
+`TB_OPT=-O0` on a heavily loaded machine. 63 passed and 15 failed as listed
+in the known issues. The edge build's `perf_stream`, `perf_random`, `perf_mix`
+and `arb_cap` hit the 540 s limit in that run and were run again alone: the
+three performance tests pass and `arb_cap` fails (listed). The tests that
+cover the last fixes (`regs`, `power_sr_debt`) were not run again.
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
 same-bank refresh at the fine-granularity interval (650 cycles) and patrol scrub
@@ -97,9 +103,9 @@ on (interval 32,768 cycles), from `make test-top` (tests `perf_*`):
 
 | measure | target (server) | server | edge (of its two-port ceiling) |
 |---|---|---|---|
-| streaming reads, all ports | 90% of peak | 90.9% | EDGE_STREAM |
-| uniformly random 64-byte reads | 65% | 73.2% | EDGE_RANDOM |
-| random 2:1 read-write mix | 55% | 54.2% | EDGE_MIX |
+| streaming reads, all ports | 90% of peak | 90.9% | 48.7% (97.4%) |
+| uniformly random 64-byte reads | 65% | 73.2% | 48.1% (96.3%) |
+| random 2:1 read-write mix | 55% | 54.2% | 41.7% (83.4%) |
 | idle page-hit read, AR to first R beat minus RD_LAT | at most 10 cycles | 9 | 9 |
 | reads under a write stream (`watermark_qos`), read and write bursts per 1,000 cycles | none stated | 159.2 and 378.0 | 120.2 and 355.8 |
 
@@ -175,11 +181,14 @@ Failing tests, each listed in `dv/tests/known_failures.txt`.
 - `arb_qos`, `arb_aging`: the tests measure AR-to-R waits end to end,
   while the specification orders grants at the arbiter only and the scheduler
   does not order by QoS. The expectation is not settled.
-- `irq` (server): the refresh-debt interrupt is not raised when a command list
+- `irq`: the refresh-debt interrupt is not raised when a command list
   holds refresh past its limit, and the DIMM flags that debt. The refresh
   manager holds urgency back while the list runs.
-- `power_sr_debt` (server): the slot monitor was not told about same-bank mode
+- `power_sr_debt`: the slot monitor was not told about same-bank mode
   by this test and flagged every REFSB. Fixed in the test, not rerun.
+- `arb_cap` (edge): with port 0 capped, the other port took 5,906 lines
+  against 9,589 uncapped, below the test's expectation that the other ports
+  take the rest. Whether that holds with one other port is not settled.
 - `scrub` (server): three uncorrectable reads are counted where the test
   expects two. The specification does not say whether a scrub's own read of an
   uncorrectable line is counted.
