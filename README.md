@@ -65,8 +65,7 @@ make coverage  # line, branch and cover-point coverage (outside CI)
 
 CI runs `.ci/run`, which installs the Python package `galois` and runs
 `make lint`, `make elab`, `make test`, `make formal` and the mutants of the
-ECC, register and scheduler units (`make mutants-unit UNIT=ecc`, `UNIT=regs`
-and `UNIT=sched`). Top-level tests listed in `dv/tests/known_failures.txt`
+ECC and register units (`make mutants-unit UNIT=ecc` and `UNIT=regs`). Top-level tests listed in `dv/tests/known_failures.txt`
 are reported as known failures and do not fail `make test`.
 
 ## Measured results
@@ -85,7 +84,7 @@ where a row says otherwise. The top-level runs used the testbench built with
 | Top-level tests, 41 per build | see below | `make test-top` |
 | SymbiYosys proofs | see below | `make formal` |
 | Murphi models (port 5,863 states, pipeline 109,599, starvation 215,853; last run before this round) | no error, no deadlock | `make model` |
-| Mutants of the scheduler testbench's units | 7 of 8 killed, m19 proven equivalent by eqy (run on its branch before integration) | `make mutants-unit UNIT=sched` |
+| Mutants of the scheduler testbench's units | 7 of 8 killed, m19 proven equivalent by eqy (run before the scheduler, timing engine and packer were rewritten; not rerun) | `make mutants-unit UNIT=sched` |
 | Mutants checked by top-level tests (server build, run on a branch before integration) | 10 of 12 killed, m06 and m30 survive | `make mutants-unit UNIT=top` |
 | Coverage (last run before this round) | 97.2% of lines, 95.0% of branches, 32 of 32 cover points | `make coverage` |
 
@@ -221,7 +220,10 @@ Open checks and weaknesses.
   the top-level tests and need a test or a proof. Rows whose lines were
   rewritten this round (m04, m05, m08, m09, m13, m17, m20) leave the table, and
   a new draw is needed to return to 30 rows. The top-level share is not in CI
-  because each row compiles the whole testbench.
+  because each row compiles the whole testbench. The scheduler share (m03,
+  m07, m11, m14, m19) has not been run on the rewritten scheduler, timing
+  engine and packer, so it stays out of CI, and the eqy proof of m19 was made
+  against the earlier packer.
 - `make coverage` and `make model` were not rerun this round, and `make pnr`
   is not written yet.
 - `cmb_sched.sv` is 709 lines, past the 600-line guide.
