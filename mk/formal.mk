@@ -4,7 +4,10 @@ TOP          ?= $(CURDIR)
 BUILD        ?= $(TOP)/build
 SBY          ?= sby
 FORMAL_BUILD ?= $(BUILD)/formal
-FORMAL_LIMIT ?= 300
+# Wall-clock limit per proof. The per-bank timing proof takes several minutes on
+# a busy two-core machine, so the limit leaves room for that; a time-out still
+# fails the proof.
+FORMAL_LIMIT ?= 900
 
 FORMAL_PROOFS := txn_queue sched timing_bank timing_group axi_port_rd refresh_rh_debt refresh_rh_count
 
