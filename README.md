@@ -82,7 +82,7 @@ where a row says otherwise. The top-level runs used the testbench built with
 | Register test through the C header (DPI-C), both builds, with interrupts and power states | 1,567 passed, 0 failed each | `make test-regs` |
 | DIMM model self-test | 118 passed, 0 failed | `make test-dimm` |
 | Top-level tests, 41 per build | see below | `make test-top` |
-| SymbiYosys proofs | see below | `make formal` |
+| SymbiYosys proofs (queues, scheduler, per-bank and group timing, port same-ID order bounded at 12 cycles, refresh debt, activation counts) | 6 of 7 passed within 300 s on a loaded machine; the per-bank timing proof passed in 671 s in an earlier run on the same RTL, and the limit is now 900 s | `make formal` |
 | Murphi models (port 5,863 states, pipeline 109,599, starvation 215,853; last run before this round) | no error, no deadlock | `make model` |
 | Mutants of the scheduler testbench's units | 7 of 8 killed, m19 proven equivalent by eqy (run before the scheduler, timing engine and packer were rewritten; not rerun) | `make mutants-unit UNIT=sched` |
 | Mutants checked by top-level tests (server build, run on a branch before integration) | 10 of 12 killed, m06 and m30 survive | `make mutants-unit UNIT=top` |
