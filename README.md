@@ -85,7 +85,7 @@ where a row says otherwise. The top-level runs used the testbench built with
 | SymbiYosys proofs (queues, scheduler, per-bank and group timing, port same-ID order bounded at 12 cycles, refresh debt, activation counts) | 6 of 7 passed within 300 s on a loaded machine; the per-bank timing proof passed in 671 s in an earlier run on the same RTL, and the limit is now 900 s | `make formal` |
 | Murphi models (port 5,863 states, pipeline 109,599, starvation 215,853; last run before this round) | no error, no deadlock | `make model` |
 | Mutants of the scheduler testbench's units | 7 of 8 killed, m19 proven equivalent by eqy (run before the scheduler, timing engine and packer were rewritten; not rerun) | `make mutants-unit UNIT=sched` |
-| Mutants checked by top-level tests (server build, run on a branch before integration) | 10 of 12 killed, m06 and m30 survive | `make mutants-unit UNIT=top` |
+| Mutants checked by top-level tests (server build, run before integration) | 10 of 12 killed, m06 and m30 survive | `make mutants-unit UNIT=top` |
 | Coverage (last run before this round) | 97.2% of lines, 95.0% of branches, 32 of 32 cover points | `make coverage` |
 
 Top-level results: 41 tests per build, 82 runs, on the integrated RTL before
@@ -118,7 +118,7 @@ Cells, SRAM and register-file macros excluded. Budgets are per instance.
 | port arbiter without its mapper | 2,500 / 1,500 | 2,123 | 1,043 | `make synth-unit UNIT=cmb_port_arb` |
 | bandwidth caps (one) | none | 699 | | `make synth-unit UNIT=cmb_bw_cap` |
 | queues and scheduler | 36,000 / 16,000 | 47,056 (own Yosys script, see known issues) | about 36,000 | `make synth-edge` |
-| timing engine | 8,000 | 10,668 | 10,856 | `make synth-server` (timing branch), `make synth-edge` |
+| timing engine | 8,000 | 10,668 | 10,856 | `make synth-server` (earlier copy), `make synth-edge` |
 | slot packer | 2,500 | 2,141 | 2,205 | as above |
 | refresh and row hammer | 4,000 | 4,584 | 4,492 | `make synth-unit UNIT=cmb_refresh_rh`, `make synth-edge` |
 | data path with ECC and merge buffers | 14,000 / 13,000 | 11,040 | 9,527 | flow synthesis of the unit, `make synth-edge` |
