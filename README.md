@@ -93,8 +93,9 @@ the last power-sequencer and register fixes, with the testbench built with
 `TB_OPT=-O0` on a heavily loaded machine. 63 passed and 15 failed as listed
 in the known issues. The edge build's `perf_stream`, `perf_random`, `perf_mix`
 and `arb_cap` hit the 540 s limit in that run and were run again alone: the
-three performance tests pass and `arb_cap` fails (listed). The tests that
-cover the last fixes (`regs`, `power_sr_debt`) were not run again.
+three performance tests pass and `arb_cap` fails (listed). On the final RTL
+the server build's `smoke`, `regs`, `power_idle` and `power_sr_debt` were run
+again and pass. The edge build was not run again.
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
 same-bank refresh at the fine-granularity interval (650 cycles) and patrol scrub
@@ -167,9 +168,10 @@ Failing tests, each listed in `dv/tests/known_failures.txt`.
 - `ecc` (server): the test still expects single errors at eight different
   positions of one line to be corrected, which the line check of the server
   build now reports as uncorrectable, as the specification says.
-- `regs`: the test checked every timing register at 11 bits, and the timing
-  registers now have their own widths. The check was changed to each
-  register's width and has not been rerun.
+- `regs` (edge): the test checked every timing register at 11 bits, and the
+  timing registers now have their own widths. The check now follows each
+  register's width and passes on the server build, and the edge build has not
+  been run again.
 - `reset_traffic` (server seed 1, and edge): a line read after the recovery
   list returns SLVERR where the reference model expects OKAY. This test passed
   before this release, and the cause (design, or the reference model's view of
@@ -183,8 +185,9 @@ Failing tests, each listed in `dv/tests/known_failures.txt`.
 - `irq`: the refresh-debt interrupt is not raised when a command list
   holds refresh past its limit, and the DIMM flags that debt. The refresh
   manager holds urgency back while the list runs.
-- `power_sr_debt`: the slot monitor was not told about same-bank mode
-  by this test and flagged every REFSB. Fixed in the test, not rerun.
+- `power_sr_debt` (edge): the slot monitor was not told about same-bank mode
+  by this test and flagged every REFSB. The fixed test passes on the server
+  build, and the edge build has not been run again.
 - `arb_cap` (edge): with port 0 capped, the other port took 5,906 lines
   against 9,589 uncapped, below the test's expectation that the other ports
   take the rest. Whether that holds with one other port is not settled.
