@@ -200,9 +200,9 @@ Open checks and weaknesses.
 - The PHY-side monitor of the testbench does not yet check scrub reads and
   writes against the specification's scrub rule, and the DIMM model restarts
   refresh debt counting at SRX where the specification holds it until tXS
-  after it. The `ecc`, `regs` and `power_sr_debt` fixes above, these two and
-  performance runs with one QoS on every port were being made when this
-  release was cut.
+  after it. These two, the `ecc` test fix and performance runs with one QoS on
+  every port were written but not yet run when this release was cut, so they
+  are not in it.
 - Design review of this round (fourth table in `doc/design_review.rst`):
   the chipkill line check reports a line uncorrectable when its corrections
   name two devices, as the specification requires, which also turns two
