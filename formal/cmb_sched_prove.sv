@@ -178,6 +178,15 @@ module cmb_sched_prove
     end
   end
 
+  // Lines as inserted, because the read queue keeps no column
+  cmb_line_req_t [Depth-1:0] rq_line_q;
+  cmb_line_req_t [Depth-1:0] wq_line_q;
+
+  always_ff @(posedge clk) begin
+    if (rq_ins) rq_line_q[rq_slot] <= ins_req;
+    if (wq_ins) wq_line_q[wq_slot] <= ins_req;
+  end
+
   // Dependencies and releases
   logic rd_dep_ok;
   logic wr_dep_ok;
@@ -196,11 +205,11 @@ module cmb_sched_prove
       wdep = wq_entry[e].dep_idx[IdxW-1:0];
       if (rq_valid[e] && rq_entry[e].dep_valid) begin
         if (!wq_valid[rdep] || !ref_wr_before_rd_q[e][rdep]) rd_dep_ok = 1'b0;
-        if (!same_line(rq_entry[e].req, wq_entry[rdep].req)) rd_dep_ok = 1'b0;
+        if (!same_line(rq_line_q[e], wq_line_q[rdep])) rd_dep_ok = 1'b0;
       end
       if (wq_valid[e] && wq_entry[e].dep_valid) begin
         if (!wq_valid[wdep] || !ref_wr_before_wr_q[e][wdep]) wr_dep_ok = 1'b0;
-        if (!same_line(wq_entry[e].req, wq_entry[wdep].req)) wr_dep_ok = 1'b0;
+        if (!same_line(wq_line_q[e], wq_line_q[wdep])) wr_dep_ok = 1'b0;
       end
     end
   end

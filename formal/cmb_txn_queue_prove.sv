@@ -6,19 +6,20 @@ module cmb_txn_queue_prove
 ) (
     input logic clk,
 
-    input logic                                        ins_valid,
-    input cmb_queue_entry_t                            ins_entry,
-    input logic             [    Depth-1:0]            free,
-    input logic             [    Depth-1:0]            dep_done,
-    input logic             [    Depth-1:0]            latest_clear,
-    input logic                                        act_valid,
-    input logic             [    BankW-1:0]            act_bank,
-    input logic             [     RowW-1:0]            act_row,
-    input logic             [ NumBanks-1:0]            close,
-    input logic                                        mbuf_set,
-    input logic             [QueueIdxW-1:0]            mbuf_idx,
-    input logic             [MergeBufW-1:0]            mbuf_buf,
-    input logic             [          1:0][Depth-1:0] oldest_req
+    input logic                                            ins_valid,
+    input cmb_queue_entry_t                                ins_entry,
+    input logic             [    Depth-1:0]                free,
+    input logic             [          1:0]                done_valid,
+    input logic             [          1:0][QueueIdxW-1:0] done_idx,
+    input logic             [    Depth-1:0]                latest_clear,
+    input logic                                            act_valid,
+    input logic             [    BankW-1:0]                act_bank,
+    input logic             [     RowW-1:0]                act_row,
+    input logic             [ NumBanks-1:0]                close,
+    input logic                                            mbuf_set,
+    input logic             [QueueIdxW-1:0]                mbuf_idx,
+    input logic             [MergeBufW-1:0]                mbuf_buf,
+    input logic             [          1:0][    Depth-1:0] oldest_req
 );
 
   localparam int unsigned IdxW = $clog2(Depth);
@@ -36,7 +37,8 @@ module cmb_txn_queue_prove
 
   cmb_txn_queue #(
       .Depth (Depth),
-      .NumReq(2)
+      .NumReq(2),
+      .Write (1'b1)
   ) u_queue (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -44,7 +46,8 @@ module cmb_txn_queue_prove
       .sched_queue_ins_entry   (ins_entry),
       .queue_sched_ins_idx     (ins_idx),
       .sched_queue_free        (free),
-      .sched_queue_dep_done    (dep_done),
+      .sched_queue_done_valid  (done_valid),
+      .sched_queue_done_idx    (done_idx),
       .sched_queue_latest_clear(latest_clear),
       .sched_queue_act_valid   (act_valid),
       .sched_queue_act_bank    (act_bank),
@@ -69,10 +72,10 @@ module cmb_txn_queue_prove
   end
 
   // Reference occupancy, contents and insertion order
-  logic          [Depth-1:0]            ref_valid_q;
-  cmb_line_req_t [Depth-1:0]            ref_req_q;
-  logic          [Depth-1:0][Depth-1:0] ref_before_q;
-  logic          [ IdxW-1:0]            slot;
+  logic             [Depth-1:0]            ref_valid_q;
+  cmb_queue_entry_t [Depth-1:0]            ref_req_q;
+  logic             [Depth-1:0][Depth-1:0] ref_before_q;
+  logic             [ IdxW-1:0]            slot;
 
   assign slot = ins_idx[IdxW-1:0];
 
@@ -84,7 +87,7 @@ module cmb_txn_queue_prove
       ref_valid_q <= ref_valid_q & ~free;
       if (ins_valid) begin
         ref_valid_q[slot] <= 1'b1;
-        ref_req_q[slot]   <= ins_entry.req;
+        ref_req_q[slot]   <= ins_entry;
         for (int i = 0; i < Depth; i++) begin
           ref_before_q[i][slot] <= ref_valid_q[i] && !free[i] && (i != int'(slot));
           ref_before_q[slot][i] <= 1'b0;
@@ -107,7 +110,10 @@ module cmb_txn_queue_prove
 
     contents_ok = 1'b1;
     for (int e = 0; e < Depth; e++) begin
-      if (valid[e] && entry[e].req != ref_req_q[e]) contents_ok = 1'b0;
+      if (valid[e] && {entry[e].bg, entry[e].ba, entry[e].row, entry[e].col} !=
+          {ref_req_q[e].bg, ref_req_q[e].ba, ref_req_q[e].row, ref_req_q[e].col}) begin
+        contents_ok = 1'b0;
+      end
     end
 
     order_total      = 1'b1;

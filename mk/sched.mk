@@ -4,9 +4,11 @@ SCHED_BUILD ?= build/sched
 SCHED_VERILATOR ?= verilator
 
 SCHED_RTL := rtl/cmb_pkg.sv \
+             rtl/cmb_ram_rf.sv \
              rtl/cmb_txn_queue.sv \
              rtl/cmb_sched_elig.sv \
              rtl/cmb_sched_turn.sv \
+             rtl/cmb_sched_issue.sv \
              rtl/cmb_sched.sv \
              rtl/cmb_bank_timing.sv \
              rtl/cmb_slot_packer.sv \

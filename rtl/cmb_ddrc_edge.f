@@ -9,6 +9,7 @@ rtl/cmb_bw_cap.sv
 rtl/cmb_txn_queue.sv
 rtl/cmb_sched_elig.sv
 rtl/cmb_sched_turn.sv
+rtl/cmb_sched_issue.sv
 rtl/cmb_sched.sv
 rtl/cmb_bank_timing.sv
 rtl/cmb_slot_packer.sv

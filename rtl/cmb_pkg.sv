@@ -250,20 +250,40 @@ package cmb_pkg;
     logic [NumBanks-1:0] act_block;
   } cmb_ref_req_t;
 
-  // Queue entry (owned by the scheduler designer; fields may be extended)
+  // Queue entry as selection reads it. The read queue leaves the write fields
+  // at zero and the write queue the merge flag, and the queue stores none of them.
   typedef struct packed {
-    logic                  valid;
-    cmb_line_req_t         req;
-    logic                  row_hit;
-    logic                  late;
-    logic                  dep_valid;
-    logic [QueueIdxW-1:0]  dep_idx;
-    logic                  latest;
-    logic                  merge;
-    logic                  mbuf_valid;
-    logic [MergeBufW-1:0]  mbuf;
-    logic [QueueIdxW-1:0]  partner;
+    logic                 valid;
+    logic [BgW-1:0]       bg;
+    logic [BaW-1:0]       ba;
+    logic [RowW-1:0]      row;
+    logic [ColLineW-1:0]  col;
+    logic                 row_hit;
+    logic                 late;
+    logic                 dep_valid;
+    logic [QueueIdxW-1:0] dep_idx;
+    logic                 latest;
+    logic                 merge;
+    logic                 partial;
+    logic                 scrub;
+    logic                 port_odd;
+    logic                 mbuf_valid;
+    logic [MergeBufW-1:0] mbuf;
   } cmb_queue_entry_t;
+
+  // What only the issued entry reads, kept in a register file beside its queue
+  typedef struct packed {
+    logic [PortW-1:0]       port;
+    logic [ReturnSlotW-1:0] rslot;
+    logic [WriteBufW-1:0]   wbuf;
+    logic [StrobeIdxW-1:0]  strobe_idx;
+    logic                   partial;
+    logic                   scrub;
+    logic                   merge;
+    logic [RowW-1:0]        row;
+    logic [ColLineW-1:0]    col;
+    logic [QueueIdxW-1:0]   partner;
+  } cmb_queue_payload_t;
 
   // ---------------------------------------------------------------------------
   // Data path

@@ -4,7 +4,8 @@
 // in the current direction, preferring a fresh bank group, ACT in either) plus a
 // PRE and a maintenance command per bank, and stage three is the packer. The
 // packer's report frees entries, clears dependants, moves row-hit bits and
-// allocates merge buffers, and we add auto-precharge to the CAS on its way there.
+// allocates merge buffers. What only the issued entry needs sits in register
+// files read at the pick, and cmb_sched_issue builds stage three from them.
 module cmb_sched
   import cmb_pkg::*;
 #(
@@ -58,64 +59,74 @@ module cmb_sched
   // Queues
   // ---------------------------------------------------------------------------
 
-  logic                                        rq_ins_valid;
-  cmb_queue_entry_t                            rq_ins_entry;
-  logic             [QueueIdxW-1:0]            rq_ins_idx;
-  entry_vec_t                                  rq_free;
-  logic             [          1:0][Depth-1:0] rq_oldest_req;
-  logic             [          1:0][Depth-1:0] rq_oldest;
-  cmb_queue_entry_t [    Depth-1:0]            rq_entry;
-  entry_vec_t                                  rq_valid;
-  logic             [  QueueIdxW:0]            rq_count;
+  logic                                            rq_ins_valid;
+  cmb_queue_entry_t                                rq_ins_entry;
+  logic             [QueueIdxW-1:0]                rq_ins_idx;
+  entry_vec_t                                      rq_free;
+  logic             [          1:0][    Depth-1:0] rq_oldest_req;
+  logic             [          1:0][    Depth-1:0] rq_oldest;
+  cmb_queue_entry_t [    Depth-1:0]                rq_entry;
+  entry_vec_t                                      rq_valid;
+  logic             [  QueueIdxW:0]                rq_count;
 
-  logic                                        wq_ins_valid;
-  cmb_queue_entry_t                            wq_ins_entry;
-  logic             [QueueIdxW-1:0]            wq_ins_idx;
-  entry_vec_t                                  wq_done;
-  entry_vec_t                                  wq_latest_clear;
-  logic             [          1:0][Depth-1:0] wq_oldest_req;
-  logic             [          1:0][Depth-1:0] wq_oldest;
-  cmb_queue_entry_t [    Depth-1:0]            wq_entry;
-  entry_vec_t                                  wq_valid;
-  logic             [  QueueIdxW:0]            wq_count;
+  logic                                            wq_ins_valid;
+  cmb_queue_entry_t                                wq_ins_entry;
+  logic             [QueueIdxW-1:0]                wq_ins_idx;
+  entry_vec_t                                      wq_done;
+  entry_vec_t                                      wq_latest_clear;
+  entry_vec_t                                      wq_drop;
+  logic             [          1:0]                wq_done_valid;
+  logic             [          1:0][QueueIdxW-1:0] wq_done_idx;
+  logic             [          1:0][    Depth-1:0] wq_oldest_req;
+  logic             [          1:0][    Depth-1:0] wq_oldest;
+  cmb_queue_entry_t [    Depth-1:0]                wq_entry;
+  entry_vec_t                                      wq_valid;
+  logic             [  QueueIdxW:0]                wq_count;
 
   // Bank events from the packer report
-  logic                                        issue_act_valid;
-  logic             [    BankW-1:0]            issue_act_bank;
-  logic             [     RowW-1:0]            issue_act_row;
-  logic             [ NumBanks-1:0]            issue_close;
+  logic                                            issue_act_valid;
+  logic             [    BankW-1:0]                issue_act_bank;
+  logic             [     RowW-1:0]                issue_act_row;
+  logic             [ NumBanks-1:0]                issue_close;
 
   // Merge buffers
-  logic             [MergeBufs-1:0]            mbuf_busy_q;
-  logic             [MergeBufs-1:0]            mbuf_busy_d;
-  logic             [MergeBufW-1:0]            mbuf_alloc;
-  logic                                        mbuf_alloc_valid;
-  logic                                        merge_rd_placed;
+  logic             [MergeBufs-1:0]                mbuf_busy_q;
+  logic             [MergeBufs-1:0]                mbuf_busy_d;
+  logic             [MergeBufW-1:0]                mbuf_alloc;
+  logic                                            mbuf_alloc_valid;
+  logic                                            merge_rd_placed;
 
   // Stage three state (the registered picks)
-  cmb_slot_t        [ NumPicks-1:0]            pick_q;
-  cmb_slot_t        [ NumPicks-1:0]            pick_d;
-  cmb_slot_t        [ NumPicks-1:0]            pick_prev_q;
-  logic                                        cas_wr_q;
-  logic                                        cas_wr_d;
-  logic             [QueueIdxW-1:0]            cas_idx_q;
-  logic             [QueueIdxW-1:0]            cas_idx_d;
-  logic                                        cas_merge_q;
-  logic                                        cas_merge_d;
-  logic                                        cas_late_q;
-  logic                                        maint_init_q;
-  logic                                        maint_init_d;
-  logic                                        maint_ref_q;
-  logic                                        maint_ref_d;
-  logic                                        maint_ref_prev_q;
-  logic                                        cas_old_valid_q;
-  logic             [      BgW-1:0]            cas_old_bg_q;
-  logic                                        cas_placed;
-  logic                                        rd_placed;
-  logic                                        wr_placed;
+  cmb_slot_t        [ NumPicks-1:0]                pick_q;
+  cmb_slot_t        [ NumPicks-1:0]                pick_d;
+  cmb_slot_t        [ NumPicks-1:0]                pick_prev_q;
+  logic                                            cas_wr_q;
+  logic             [QueueIdxW-1:0]                cas_idx_q;
+  logic                                            cas_merge_q;
+  logic                                            cas_late_q;
+  logic                                            maint_init_q;
+  logic                                            maint_init_d;
+  logic                                            maint_ref_q;
+  logic                                            maint_ref_d;
+  logic                                            maint_ref_prev_q;
+  logic                                            cas_old_valid_q;
+  logic             [      BgW-1:0]                cas_old_bg_q;
+  logic                                            cas_placed;
+  logic                                            rd_placed;
+  logic                                            wr_placed;
 
-  cmb_queue_entry_t                            rq_cas_entry;
-  cmb_queue_entry_t                            wq_cas_entry;
+  // Stage two winners and the merge partner of the read in stage three
+  logic             [QueueIdxW-1:0]                rd_cas_idx;
+  logic             [QueueIdxW-1:0]                wr_cas_idx;
+  logic             [   DepthW-1:0]                rd_act_idx;
+  logic             [   DepthW-1:0]                wr_act_idx;
+  logic                                            rd_cas_found;
+  logic                                            wr_cas_found;
+  logic                                            rd_act_found;
+  logic                                            wr_act_found;
+  logic             [QueueIdxW-1:0]                rd_partner;
+  logic                                            act_wr_q;
+  logic                                            act_wr_d;
 
   // ---------------------------------------------------------------------------
   // Packer report
@@ -155,12 +166,6 @@ module cmb_sched
     end
   end
 
-  // Entry of the CAS in stage three
-  always_comb begin
-    rq_cas_entry = rq_entry[cas_idx_q[DepthW-1:0]];
-    wq_cas_entry = wq_entry[cas_idx_q[DepthW-1:0]];
-  end
-
   // Read entries leave at their RD
   always_comb begin
     rq_free = '0;
@@ -169,14 +174,17 @@ module cmb_sched
 
   // Write entries leave at their WR or when their scrub is dropped
   always_comb begin
-    wq_done = '0;
-    wq_done[cas_idx_q[DepthW-1:0]] = wr_placed;
+    wq_done_idx[1] = '0;
     for (int e = 0; e < Depth; e++) begin
-      if (dp_sched_scrub_drop && wq_entry[e].valid && wq_entry[e].req.scrub &&
-          wq_entry[e].mbuf_valid && wq_entry[e].mbuf == dp_sched_scrub_drop_mbuf) begin
-        wq_done[e] = 1'b1;
-      end
+      wq_drop[e] = dp_sched_scrub_drop && wq_entry[e].valid && wq_entry[e].scrub &&
+                   wq_entry[e].mbuf_valid && wq_entry[e].mbuf == dp_sched_scrub_drop_mbuf;
+      if (wq_drop[e]) wq_done_idx[1] |= QueueIdxW'(e);
     end
+    wq_done = wq_drop;
+    wq_done[cas_idx_q[DepthW-1:0]] |= wr_placed;
+    wq_done_valid[0] = wr_placed;
+    wq_done_valid[1] = wq_drop != '0;
+    wq_done_idx[0]   = cas_idx_q;
   end
 
   // Merge buffer allocation at the merge RD
@@ -222,8 +230,8 @@ module cmb_sched
     ins_dep_idx = '0;
     for (int e = 0; e < Depth; e++) begin
       ins_match[e] = wq_entry[e].valid && wq_entry[e].latest && !wq_done[e] &&
-                     wq_entry[e].req.bg == ins.bg && wq_entry[e].req.ba == ins.ba &&
-                     wq_entry[e].req.row == ins.row && wq_entry[e].req.col == ins.col;
+                     wq_entry[e].bg == ins.bg && wq_entry[e].ba == ins.ba &&
+                     wq_entry[e].row == ins.row && wq_entry[e].col == ins.col;
       if (ins_match[e]) ins_dep_idx |= QueueIdxW'(e);
     end
     ins_dep_valid = |ins_match;
@@ -250,30 +258,30 @@ module cmb_sched
   always_comb begin
     rq_ins_entry           = '0;
     rq_ins_entry.valid     = 1'b1;
-    rq_ins_entry.req       = ins;
+    rq_ins_entry.bg        = ins.bg;
+    rq_ins_entry.ba        = ins.ba;
+    rq_ins_entry.row       = ins.row;
     rq_ins_entry.row_hit   = ins_row_hit;
     rq_ins_entry.late      = ins_late;
     rq_ins_entry.dep_valid = ins_dep_valid;
     rq_ins_entry.dep_idx   = ins_dep_idx;
     rq_ins_entry.merge     = ins.write;
-    rq_ins_entry.partner   = wq_ins_idx;
 
-    wq_ins_entry           = '0;
-    wq_ins_entry.valid     = 1'b1;
-    wq_ins_entry.req       = ins;
-    wq_ins_entry.row_hit   = ins_row_hit;
-    wq_ins_entry.late      = ins_late;
-    wq_ins_entry.dep_valid = ins_dep_valid;
-    wq_ins_entry.dep_idx   = ins_dep_idx;
+    wq_ins_entry           = rq_ins_entry;
+    wq_ins_entry.merge     = 1'b0;
+    wq_ins_entry.col       = ins.col;
     wq_ins_entry.latest    = 1'b1;
-    wq_ins_entry.partner   = rq_ins_idx;
+    wq_ins_entry.partial   = ins.partial;
+    wq_ins_entry.scrub     = ins.scrub;
+    wq_ins_entry.port_odd  = ins.port[0];
   end
 
   assign wq_latest_clear = wq_ins_valid ? ins_match : '0;
 
   cmb_txn_queue #(
       .Depth (Depth),
-      .NumReq(2)
+      .NumReq(2),
+      .Write (1'b0)
   ) u_rd_queue (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -281,7 +289,8 @@ module cmb_sched
       .sched_queue_ins_entry   (rq_ins_entry),
       .queue_sched_ins_idx     (rq_ins_idx),
       .sched_queue_free        (rq_free),
-      .sched_queue_dep_done    (wq_done),
+      .sched_queue_done_valid  (wq_done_valid),
+      .sched_queue_done_idx    (wq_done_idx),
       .sched_queue_latest_clear('0),
       .sched_queue_act_valid   (issue_act_valid),
       .sched_queue_act_bank    (issue_act_bank),
@@ -299,7 +308,8 @@ module cmb_sched
 
   cmb_txn_queue #(
       .Depth (Depth),
-      .NumReq(2)
+      .NumReq(2),
+      .Write (1'b1)
   ) u_wr_queue (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -307,14 +317,15 @@ module cmb_sched
       .sched_queue_ins_entry   (wq_ins_entry),
       .queue_sched_ins_idx     (wq_ins_idx),
       .sched_queue_free        (wq_done),
-      .sched_queue_dep_done    (wq_done),
+      .sched_queue_done_valid  (wq_done_valid),
+      .sched_queue_done_idx    (wq_done_idx),
       .sched_queue_latest_clear(wq_latest_clear),
       .sched_queue_act_valid   (issue_act_valid),
       .sched_queue_act_bank    (issue_act_bank),
       .sched_queue_act_row     (issue_act_row),
       .sched_queue_close       (issue_close),
       .sched_queue_mbuf_set    (merge_rd_placed),
-      .sched_queue_mbuf_idx    (rq_cas_entry.partner),
+      .sched_queue_mbuf_idx    (rd_partner),
       .sched_queue_mbuf_buf    (mbuf_alloc),
       .sched_queue_oldest_req  (wq_oldest_req),
       .queue_sched_oldest      (wq_oldest),
@@ -435,20 +446,20 @@ module cmb_sched
     for (int e = 0; e < Depth; e++) begin
       logic parity_ok;
       rd_cas_req[e] = rd_cas_s2[e] && rq_valid[e] && !rd_in_s3[e] &&
-                      !(pick_q[PICK_CAS].valid && rq_entry[e].req.bg == pick_q[PICK_CAS].bg) &&
+                      !(pick_q[PICK_CAS].valid && rq_entry[e].bg == pick_q[PICK_CAS].bg) &&
                       (!rq_entry[e].merge || merge_ok);
-      rd_cas_fresh[e] = rd_cas_req[e] && !(cas_old_valid_q && rq_entry[e].req.bg == cas_old_bg_q);
+      rd_cas_fresh[e] = rd_cas_req[e] && !(cas_old_valid_q && rq_entry[e].bg == cas_old_bg_q);
       rd_act_req[e] = rd_act_s2[e] && rq_valid[e] &&
-                      !(pick_q[PICK_ACT].valid && rq_entry[e].req.bg == pick_q[PICK_ACT].bg);
+                      !(pick_q[PICK_ACT].valid && rq_entry[e].bg == pick_q[PICK_ACT].bg);
 
       // Fetch parity of the WR's data cycle, checked one cycle ahead
-      parity_ok = wq_entry[e].req.scrub ||
-                  !(cycle_parity ^ cfg.wr_dly[0] ^ wq_entry[e].req.port[0] ^ ScIndex[0]);
+      parity_ok = wq_entry[e].scrub ||
+                  !(cycle_parity ^ cfg.wr_dly[0] ^ wq_entry[e].port_odd ^ ScIndex[0]);
       wr_cas_req[e] = wr_cas_s2[e] && wq_valid[e] && !wr_in_s3[e] && parity_ok &&
-                      !(pick_q[PICK_CAS].valid && wq_entry[e].req.bg == pick_q[PICK_CAS].bg);
-      wr_cas_fresh[e] = wr_cas_req[e] && !(cas_old_valid_q && wq_entry[e].req.bg == cas_old_bg_q);
+                      !(pick_q[PICK_CAS].valid && wq_entry[e].bg == pick_q[PICK_CAS].bg);
+      wr_cas_fresh[e] = wr_cas_req[e] && !(cas_old_valid_q && wq_entry[e].bg == cas_old_bg_q);
       wr_act_req[e] = wr_act_s2[e] && wq_valid[e] &&
-                      !(pick_q[PICK_ACT].valid && wq_entry[e].req.bg == pick_q[PICK_ACT].bg);
+                      !(pick_q[PICK_ACT].valid && wq_entry[e].bg == pick_q[PICK_ACT].bg);
     end
   end
 
@@ -457,49 +468,66 @@ module cmb_sched
   assign rq_oldest_req[1] = rd_act_req;
   assign wq_oldest_req[1] = wr_act_req;
 
-  // Winners
-  cmb_queue_entry_t                 cas_entry;
-  cmb_queue_entry_t                 act_entry;
-  logic             [QueueIdxW-1:0] cas_idx;
-  logic                             cas_found;
-  logic                             act_found;
-  logic                             act_from_wr;
+  // Winners. Only the bank and the flags that stage three needs are taken from
+  // the flops, the rest of each pick comes from the register files.
+  logic [BankW-1:0] rd_cas_bank;
+  logic [BankW-1:0] wr_cas_bank;
+  logic [BankW-1:0] rd_act_bank;
+  logic [BankW-1:0] wr_act_bank;
+  logic             rd_cas_merge;
+  logic             rd_cas_late;
+  logic             wr_cas_late;
+  logic [BankW-1:0] cas_bank;
+  logic [BankW-1:0] act_bank;
+  logic             cas_found;
+  logic             act_found;
 
   always_comb begin
-    cmb_queue_entry_t rd_cas;
-    cmb_queue_entry_t wr_cas;
-    cmb_queue_entry_t rd_act;
-    cmb_queue_entry_t wr_act;
-    logic [QueueIdxW-1:0] rd_idx;
-    logic [QueueIdxW-1:0] wr_idx;
-    rd_cas = '0;
-    wr_cas = '0;
-    rd_act = '0;
-    wr_act = '0;
-    rd_idx = '0;
-    wr_idx = '0;
+    rd_cas_bank  = '0;
+    wr_cas_bank  = '0;
+    rd_act_bank  = '0;
+    wr_act_bank  = '0;
+    rd_cas_idx   = '0;
+    wr_cas_idx   = '0;
+    rd_act_idx   = '0;
+    wr_act_idx   = '0;
+    rd_cas_merge = 1'b0;
+    rd_cas_late  = 1'b0;
+    wr_cas_late  = 1'b0;
     for (int e = 0; e < Depth; e++) begin
       if (rq_oldest[0][e]) begin
-        rd_cas |= rq_entry[e];
-        rd_idx |= QueueIdxW'(e);
+        rd_cas_bank |= {rq_entry[e].bg, rq_entry[e].ba};
+        rd_cas_idx |= QueueIdxW'(e);
+        rd_cas_merge |= rq_entry[e].merge;
+        rd_cas_late |= rq_entry[e].late;
       end
       if (wq_oldest[0][e]) begin
-        wr_cas |= wq_entry[e];
-        wr_idx |= QueueIdxW'(e);
+        wr_cas_bank |= {wq_entry[e].bg, wq_entry[e].ba};
+        wr_cas_idx |= QueueIdxW'(e);
+        wr_cas_late |= wq_entry[e].late;
       end
-      if (rq_oldest[1][e]) rd_act |= rq_entry[e];
-      if (wq_oldest[1][e]) wr_act |= wq_entry[e];
+      if (rq_oldest[1][e]) begin
+        rd_act_bank |= {rq_entry[e].bg, rq_entry[e].ba};
+        rd_act_idx |= DepthW'(e);
+      end
+      if (wq_oldest[1][e]) begin
+        wr_act_bank |= {wq_entry[e].bg, wq_entry[e].ba};
+        wr_act_idx |= DepthW'(e);
+      end
     end
+    rd_cas_found = rq_oldest[0] != '0;
+    wr_cas_found = wq_oldest[0] != '0;
+    rd_act_found = rq_oldest[1] != '0;
+    wr_act_found = wq_oldest[1] != '0;
 
-    cas_entry = dir_wr_q ? wr_cas : rd_cas;
-    cas_idx   = dir_wr_q ? wr_idx : rd_idx;
-    cas_found = dir_wr_q ? wq_oldest[0] != '0 : rq_oldest[0] != '0;
+    cas_bank = dir_wr_q ? wr_cas_bank : rd_cas_bank;
+    cas_found = dir_wr_q ? wr_cas_found : rd_cas_found;
 
     // The current direction opens its banks first
-    if (dir_wr_q) act_from_wr = wq_oldest[1] != '0 || rq_oldest[1] == '0;
-    else act_from_wr = rq_oldest[1] == '0;
-    act_found = rq_oldest[1] != '0 || wq_oldest[1] != '0;
-    act_entry = act_from_wr ? wr_act : rd_act;
+    if (dir_wr_q) act_wr_d = wr_act_found || !rd_act_found;
+    else act_wr_d = !rd_act_found;
+    act_found = rd_act_found || wr_act_found;
+    act_bank  = act_wr_d ? wr_act_bank : rd_act_bank;
   end
 
   // PRE to the lowest-numbered bank that wants closing and was not picked lately
@@ -542,26 +570,21 @@ module cmb_sched
 
   always_comb begin
     pick_d       = '0;
-    cas_wr_d     = dir_wr_q;
-    cas_idx_d    = cas_idx;
-    cas_merge_d  = cas_entry.merge;
     maint_init_d = 1'b0;
     maint_ref_d  = 1'b0;
 
     if (cas_pick) begin
-      pick_d[PICK_CAS].valid      = 1'b1;
-      pick_d[PICK_CAS].cmd        = dir_wr_q ? CMD_WR : CMD_RD;
-      pick_d[PICK_CAS].bg         = cas_entry.req.bg;
-      pick_d[PICK_CAS].ba         = cas_entry.req.ba;
-      pick_d[PICK_CAS].addr[10:4] = cas_entry.req.col;
+      pick_d[PICK_CAS].valid = 1'b1;
+      pick_d[PICK_CAS].cmd   = dir_wr_q ? CMD_WR : CMD_RD;
+      pick_d[PICK_CAS].bg    = cas_bank[BankW-1:BaW];
+      pick_d[PICK_CAS].ba    = cas_bank[BaW-1:0];
     end
 
     if (traffic_ok && act_found) begin
       pick_d[PICK_ACT].valid = 1'b1;
       pick_d[PICK_ACT].cmd   = CMD_ACT;
-      pick_d[PICK_ACT].bg    = act_entry.req.bg;
-      pick_d[PICK_ACT].ba    = act_entry.req.ba;
-      pick_d[PICK_ACT].addr  = act_entry.req.row;
+      pick_d[PICK_ACT].bg    = act_bank[BankW-1:BaW];
+      pick_d[PICK_ACT].ba    = act_bank[BaW-1:0];
     end
 
     if (traffic_ok && pre_found) begin
@@ -588,6 +611,7 @@ module cmb_sched
       cas_idx_q        <= '0;
       cas_merge_q      <= 1'b0;
       cas_late_q       <= 1'b0;
+      act_wr_q         <= 1'b0;
       maint_init_q     <= 1'b0;
       maint_ref_q      <= 1'b0;
       maint_ref_prev_q <= 1'b0;
@@ -596,10 +620,11 @@ module cmb_sched
     end else begin
       pick_q           <= pick_d;
       pick_prev_q      <= pick_q;
-      cas_wr_q         <= cas_wr_d;
-      cas_idx_q        <= cas_idx_d;
-      cas_merge_q      <= cas_merge_d;
-      cas_late_q       <= cas_entry.late;
+      cas_wr_q         <= dir_wr_q;
+      cas_idx_q        <= dir_wr_q ? wr_cas_idx : rd_cas_idx;
+      cas_merge_q      <= !dir_wr_q && rd_cas_merge;
+      cas_late_q       <= dir_wr_q ? wr_cas_late : rd_cas_late;
+      act_wr_q         <= act_wr_d;
       maint_init_q     <= maint_init_d;
       maint_ref_q      <= maint_ref_d;
       maint_ref_prev_q <= maint_ref_q;
@@ -609,92 +634,52 @@ module cmb_sched
   end
 
   // ---------------------------------------------------------------------------
-  // Stage three: auto-precharge and late masks
+  // Stage three
   // ---------------------------------------------------------------------------
 
-  // The CAS closes its row when no other ready entry hits it and either a
-  // ready miss waits on the bank or the page policy is close-page.
-  logic cas_other_hit;
-  logic cas_miss_waits;
-  logic cas_ap;
-
-  always_comb begin
-    cas_other_hit  = 1'b0;
-    cas_miss_waits = 1'b0;
-    for (int e = 0; e < Depth; e++) begin
-      logic rq_same;
-      logic wq_same;
-      rq_same = rq_entry[e].req.bg == pick_q[PICK_CAS].bg &&
-                rq_entry[e].req.ba == pick_q[PICK_CAS].ba;
-      wq_same = wq_entry[e].req.bg == pick_q[PICK_CAS].bg &&
-                wq_entry[e].req.ba == pick_q[PICK_CAS].ba;
-      cas_other_hit |= rq_same && rq_ready[e] && rq_entry[e].row_hit && !rd_in_s3[e];
-      cas_other_hit |= wq_same && wq_ready[e] && wq_entry[e].row_hit && !wr_in_s3[e];
-      cas_miss_waits |= rq_same && rq_ready[e] && !rq_entry[e].row_hit;
-      cas_miss_waits |= wq_same && wq_ready[e] && !wq_entry[e].row_hit;
-    end
-    cas_ap = !cas_other_hit && (cfg.page_close || cas_miss_waits);
-  end
-
-  // The tag FIFO, the command list and activate blocking can stop a pick that
-  // is already registered, and the entry then simply stays queued.
-  always_comb begin
-    sched_pack_pick_s3 = pick_q;
-    sched_pack_pick_s3[PICK_CAS].ap = cas_ap;
-    if (!traffic_ok) begin
-      sched_pack_pick_s3[PICK_CAS].valid = 1'b0;
-      sched_pack_pick_s3[PICK_ACT].valid = 1'b0;
-      sched_pack_pick_s3[PICK_PRE].valid = 1'b0;
-      if (maint_ref_q) sched_pack_pick_s3[PICK_MAINT].valid = 1'b0;
-    end
-    if (dp_sched_tag_full && !cas_wr_q) sched_pack_pick_s3[PICK_CAS].valid = 1'b0;
-    if (ref_sched_req.act_block[{pick_q[PICK_ACT].bg, pick_q[PICK_ACT].ba}]) begin
-      sched_pack_pick_s3[PICK_ACT].valid = 1'b0;
-    end
-  end
+  cmb_sched_issue #(
+      .Depth(Depth)
+  ) u_issue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .rq_entry          (rq_entry),
+      .wq_entry          (wq_entry),
+      .rq_ready          (rq_ready),
+      .wq_ready          (wq_ready),
+      .rd_in_s3          (rd_in_s3),
+      .wr_in_s3          (wr_in_s3),
+      .pick_q            (pick_q),
+      .cas_wr_q          (cas_wr_q),
+      .cas_idx_q         (cas_idx_q[DepthW-1:0]),
+      .act_wr_q          (act_wr_q),
+      .maint_ref_q       (maint_ref_q),
+      .ins               (ins),
+      .rq_ins_valid      (rq_ins_valid),
+      .wq_ins_valid      (wq_ins_valid),
+      .rq_ins_idx        (rq_ins_idx[DepthW-1:0]),
+      .wq_ins_idx        (wq_ins_idx[DepthW-1:0]),
+      .rd_cas_found      (rd_cas_found),
+      .wr_cas_found      (wr_cas_found),
+      .rd_act_found      (rd_act_found),
+      .wr_act_found      (wr_act_found),
+      .rd_cas_idx        (rd_cas_idx[DepthW-1:0]),
+      .wr_cas_idx        (wr_cas_idx[DepthW-1:0]),
+      .rd_act_idx        (rd_act_idx),
+      .wr_act_idx        (wr_act_idx),
+      .rd_partner        (rd_partner),
+      .traffic_ok        (traffic_ok),
+      .rd_placed         (rd_placed),
+      .wr_placed         (wr_placed),
+      .mbuf_alloc        (mbuf_alloc),
+      .ref_act_block     (ref_sched_req.act_block),
+      .dp_sched_tag_full (dp_sched_tag_full),
+      .sched_pack_pick_s3(sched_pack_pick_s3),
+      .sched_dp_rd_tag   (sched_dp_rd_tag),
+      .sched_dp_wr_issue (sched_dp_wr_issue)
+  );
 
   assign sched_init_cmd_done = maint_init_q && pack_issue_s3[PICK_MAINT].valid;
-
-
-  // ---------------------------------------------------------------------------
-  // Read tag and write descriptor for the cycle the CAS is on the slots
-  // ---------------------------------------------------------------------------
-
-  cmb_rd_tag_t   rd_tag_d;
-  cmb_wr_issue_t wr_issue_d;
-
-  always_comb begin
-    rd_tag_d       = '0;
-    rd_tag_d.valid = rd_placed;
-    if (rq_cas_entry.merge) rd_tag_d.dest = rq_cas_entry.req.scrub ? DEST_SCRUB : DEST_MERGE;
-    else rd_tag_d.dest = DEST_PORT;
-    rd_tag_d.port         = rq_cas_entry.req.port;
-    rd_tag_d.rslot        = rq_cas_entry.req.rslot;
-    rd_tag_d.mbuf         = mbuf_alloc;
-    rd_tag_d.bg           = rq_cas_entry.req.bg;
-    rd_tag_d.ba           = rq_cas_entry.req.ba;
-    rd_tag_d.row          = rq_cas_entry.req.row;
-    rd_tag_d.col          = rq_cas_entry.req.col;
-
-    wr_issue_d            = '0;
-    wr_issue_d.valid      = wr_placed;
-    wr_issue_d.port       = wq_cas_entry.req.port;
-    wr_issue_d.wbuf       = wq_cas_entry.req.wbuf;
-    wr_issue_d.partial    = wq_cas_entry.req.partial;
-    wr_issue_d.strobe_idx = wq_cas_entry.req.strobe_idx;
-    wr_issue_d.scrub      = wq_cas_entry.req.scrub;
-    wr_issue_d.mbuf       = wq_cas_entry.mbuf;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sched_dp_rd_tag   <= '0;
-      sched_dp_wr_issue <= '0;
-    end else begin
-      sched_dp_rd_tag   <= rd_tag_d;
-      sched_dp_wr_issue <= wr_issue_d;
-    end
-  end
 
   assign sched_idle = rq_count == '0 && wq_count == '0 && !ins_valid &&
                       !pick_q[PICK_CAS].valid && !pick_q[PICK_ACT].valid &&
@@ -703,7 +688,6 @@ module cmb_sched
 
   // Unused request fields
   logic unused;
-  assign unused = ^{cfg, mbuf_alloc_valid, rq_cas_entry, wq_cas_entry, cas_entry, act_entry,
-                    read_protect_q, NumPorts[0]};
+  assign unused = ^{cfg, mbuf_alloc_valid, read_protect_q, NumPorts[0]};
 
 endmodule

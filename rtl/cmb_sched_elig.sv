@@ -82,7 +82,7 @@ module cmb_sched_elig
       elig_rq_ready[e] = rq_entry[e].valid && !rq_entry[e].dep_valid &&
                          (!rq_entry[e].merge || mbuf_free_any);
       elig_wq_ready[e] = wq_entry[e].valid && !wq_entry[e].dep_valid &&
-                         (!wq_entry[e].req.partial ||
+                         (!wq_entry[e].partial ||
                           (wq_entry[e].mbuf_valid && dp_sched_mbuf_ready[wq_entry[e].mbuf]));
     end
   end
@@ -104,8 +104,8 @@ module cmb_sched_elig
 
   always_comb begin
     for (int e = 0; e < Depth; e++) begin
-      rq_bank[e] = bank_onehot(rq_entry[e].req.bg, rq_entry[e].req.ba);
-      wq_bank[e] = bank_onehot(wq_entry[e].req.bg, wq_entry[e].req.ba);
+      rq_bank[e] = bank_onehot(rq_entry[e].bg, rq_entry[e].ba);
+      wq_bank[e] = bank_onehot(wq_entry[e].bg, wq_entry[e].ba);
     end
     for (int b = 0; b < NumBanks; b++) begin
       rd_hit_any[b]   = 1'b0;
@@ -322,8 +322,8 @@ module cmb_sched_elig
     for (int e = 0; e < Depth; e++) begin
       logic [BankW-1:0] rbank;
       logic [BankW-1:0] wbank;
-      rbank = {rq_entry[e].req.bg, rq_entry[e].req.ba};
-      wbank = {wq_entry[e].req.bg, wq_entry[e].req.ba};
+      rbank = {rq_entry[e].bg, rq_entry[e].ba};
+      wbank = {wq_entry[e].bg, wq_entry[e].ba};
       rd_cas_d[e] = elig_rq_ready[e] && rq_entry[e].row_hit &&
                     (rq_entry[e].late ? rd_cas_late_bank[rbank] : rd_cas_bank[rbank]);
       wr_cas_d[e] = elig_wq_ready[e] && wq_entry[e].row_hit &&

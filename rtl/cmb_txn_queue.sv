@@ -3,11 +3,13 @@
 // oldest entry of any request vector is found without a search. The queue
 // applies the bookkeeping the scheduler hands it each cycle: insertion, release,
 // dependency clear, latest-for-line clear, row-hit update and merge buffer.
+// Only the fields of its own kind are stored, the others read as zero.
 module cmb_txn_queue
   import cmb_pkg::*;
 #(
     parameter int unsigned Depth  = 32,
-    parameter int unsigned NumReq = 1
+    parameter int unsigned NumReq = 1,
+    parameter bit          Write  = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,10 +19,11 @@ module cmb_txn_queue
     input  cmb_queue_entry_t                 sched_queue_ins_entry,
     output logic             [QueueIdxW-1:0] queue_sched_ins_idx,
 
-    // Release and dependency clear
-    input logic [Depth-1:0] sched_queue_free,
-    input logic [Depth-1:0] sched_queue_dep_done,
-    input logic [Depth-1:0] sched_queue_latest_clear,
+    // Release, and the writes whose dependants are cleared
+    input logic [Depth-1:0]                sched_queue_free,
+    input logic [      1:0]                sched_queue_done_valid,
+    input logic [      1:0][QueueIdxW-1:0] sched_queue_done_idx,
+    input logic [Depth-1:0]                sched_queue_latest_clear,
 
     // Bank row changes placed this cycle
     input logic                sched_queue_act_valid,
@@ -65,6 +68,26 @@ module cmb_txn_queue
     return i * Depth - (i * (i + 1)) / 2 + (j - i - 1);
   endfunction
 
+  // Fields of the other queue kind and index bits past the depth are never
+  // stored, so synthesis keeps no flop for them
+  function automatic cmb_queue_entry_t kept(cmb_queue_entry_t entry);
+    cmb_queue_entry_t result;
+    result = entry;
+    result.dep_idx = QueueIdxW'(entry.dep_idx[IdxW-1:0]);
+    if (Write) begin
+      result.merge = 1'b0;
+    end else begin
+      result.col        = '0;
+      result.latest     = 1'b0;
+      result.partial    = 1'b0;
+      result.scrub      = 1'b0;
+      result.port_odd   = 1'b0;
+      result.mbuf_valid = 1'b0;
+      result.mbuf       = '0;
+    end
+    return result;
+  endfunction
+
   for (genvar e = 0; e < Depth; e++) begin : g_valid
     assign valid[e] = entry_q[e].valid;
   end
@@ -86,18 +109,26 @@ module cmb_txn_queue
   always_comb begin
     for (int e = 0; e < Depth; e++) begin
       logic [BankW-1:0] bank;
+      logic             dep_done;
       entry_d[e] = entry_q[e];
-      bank = {entry_q[e].req.bg, entry_q[e].req.ba};
+      bank = {entry_q[e].bg, entry_q[e].ba};
+
+      // The dependency names one write, so two index compares replace a lookup
+      dep_done = 1'b0;
+      for (int d = 0; d < 2; d++) begin
+        dep_done |= sched_queue_done_valid[d] &&
+                    entry_q[e].dep_idx[IdxW-1:0] == sched_queue_done_idx[d][IdxW-1:0];
+      end
 
       if (sched_queue_free[e]) entry_d[e].valid = 1'b0;
-      if (entry_q[e].dep_valid && sched_queue_dep_done[entry_q[e].dep_idx[IdxW-1:0]]) begin
+      if (entry_q[e].dep_valid && dep_done) begin
         entry_d[e].dep_valid = 1'b0;
       end
       if (sched_queue_latest_clear[e]) entry_d[e].latest = 1'b0;
 
       if (sched_queue_close[bank]) entry_d[e].row_hit = 1'b0;
       if (sched_queue_act_valid && bank == sched_queue_act_bank) begin
-        entry_d[e].row_hit = entry_q[e].req.row == sched_queue_act_row;
+        entry_d[e].row_hit = entry_q[e].row == sched_queue_act_row;
       end
 
       if (sched_queue_mbuf_set && sched_queue_mbuf_idx == QueueIdxW'(e)) begin
@@ -115,6 +146,7 @@ module cmb_txn_queue
         entry_d[e].late = 1'b0;
       end
 
+      entry_d[e]  = kept(entry_d[e]);
       entry_en[e] = valid[e] || ins_hit[e];
     end
   end

@@ -898,15 +898,15 @@ module cmb_sched_tb;
     for (int e = 0; e < QueueDepth; e++) begin
       if (u_sched.wq_entry[e].valid)
         $display("sched_tb: wq %0d bank %0d row %0d hit %0d dep %0d/%0d partial %0d mbuf %0d/%0d",
-                 e, {u_sched.wq_entry[e].req.bg, u_sched.wq_entry[e].req.ba},
-                 u_sched.wq_entry[e].req.row, u_sched.wq_entry[e].row_hit,
+                 e, {u_sched.wq_entry[e].bg, u_sched.wq_entry[e].ba},
+                 u_sched.wq_entry[e].row, u_sched.wq_entry[e].row_hit,
                  u_sched.wq_entry[e].dep_valid, u_sched.wq_entry[e].dep_idx,
-                 u_sched.wq_entry[e].req.partial, u_sched.wq_entry[e].mbuf_valid,
+                 u_sched.wq_entry[e].partial, u_sched.wq_entry[e].mbuf_valid,
                  u_sched.wq_entry[e].mbuf);
       if (u_sched.rq_entry[e].valid)
         $display("sched_tb: rq %0d bank %0d row %0d hit %0d dep %0d/%0d merge %0d",
-                 e, {u_sched.rq_entry[e].req.bg, u_sched.rq_entry[e].req.ba},
-                 u_sched.rq_entry[e].req.row, u_sched.rq_entry[e].row_hit,
+                 e, {u_sched.rq_entry[e].bg, u_sched.rq_entry[e].ba},
+                 u_sched.rq_entry[e].row, u_sched.rq_entry[e].row_hit,
                  u_sched.rq_entry[e].dep_valid, u_sched.rq_entry[e].dep_idx,
                  u_sched.rq_entry[e].merge);
     end

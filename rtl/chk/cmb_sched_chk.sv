@@ -33,7 +33,8 @@ module cmb_sched_chk
     input logic                                        rq_ins_valid,
     input logic                                        wq_ins_valid,
     input logic             [QueueIdxW-1:0]            rq_ins_idx,
-    input logic             [QueueIdxW-1:0]            wq_ins_idx
+    input logic             [QueueIdxW-1:0]            wq_ins_idx,
+    input cmb_line_req_t                               ins_req
 );
 
   localparam int unsigned DepthW = $clog2(Depth);
@@ -48,6 +49,20 @@ module cmb_sched_chk
   assign wr_placed  = cas_placed && pack_issue_s3[PICK_CAS].cmd == CMD_WR;
   assign cas_entry  = cas_wr_q ? wq_entry[cas_idx_q[DepthW-1:0]] : rq_entry[cas_idx_q[DepthW-1:0]];
 
+  // Lines as inserted, because the read queue keeps no column
+  cmb_line_req_t [Depth-1:0] rq_line_q;
+  cmb_line_req_t [Depth-1:0] wq_line_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_line_q <= '0;
+      wq_line_q <= '0;
+    end else begin
+      if (rq_ins_valid) rq_line_q[rq_ins_idx[DepthW-1:0]] <= ins_req;
+      if (wq_ins_valid) wq_line_q[wq_ins_idx[DepthW-1:0]] <= ins_req;
+    end
+  end
+
   // No RD into a full tag FIFO
   a_tag_full :
   assert property (@(posedge clk) disable iff (!rst_n) rd_placed |-> !dp_sched_tag_full);
@@ -57,8 +72,13 @@ module cmb_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       cas_placed |-> cas_entry.valid && !cas_entry.dep_valid && cas_entry.row_hit &&
                      (cas_wr_q == (pack_issue_s3[PICK_CAS].cmd == CMD_WR)) &&
-                     cas_entry.req.bg == pack_issue_s3[PICK_CAS].bg &&
-                     cas_entry.req.ba == pack_issue_s3[PICK_CAS].ba);
+                     cas_entry.bg == pack_issue_s3[PICK_CAS].bg &&
+                     cas_entry.ba == pack_issue_s3[PICK_CAS].ba);
+  a_cas_column :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cas_placed |-> pack_issue_s3[PICK_CAS].row[10:4] ==
+                     (cas_wr_q ? wq_line_q[cas_idx_q[DepthW-1:0]].col :
+                                 rq_line_q[cas_idx_q[DepthW-1:0]].col));
   a_cas_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       cas_placed |=> !(pack_issue_s3[PICK_CAS].valid && $stable(
@@ -72,7 +92,7 @@ module cmb_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) merge_rd_placed |-> mbuf_alloc_valid);
   a_merge_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_placed && cas_entry.req.partial |-> cas_entry.mbuf_valid && dp_sched_mbuf_ready[cas_entry.mbuf]);
+      wr_placed && cas_entry.partial |-> cas_entry.mbuf_valid && dp_sched_mbuf_ready[cas_entry.mbuf]);
   a_merge_dest :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_dp_rd_tag.valid && sched_dp_rd_tag.dest == DEST_MERGE |-> $past(
@@ -150,8 +170,8 @@ module cmb_sched_chk
     for (int a = 0; a < Depth; a++) begin
       for (int b = a + 1; b < Depth; b++) begin
         if (wq_entry[a].valid && wq_entry[a].latest && wq_entry[b].valid && wq_entry[b].latest &&
-            wq_entry[a].req.bg == wq_entry[b].req.bg && wq_entry[a].req.ba == wq_entry[b].req.ba &&
-            wq_entry[a].req.row == wq_entry[b].req.row && wq_entry[a].req.col == wq_entry[b].req.col) begin
+            wq_entry[a].bg == wq_entry[b].bg && wq_entry[a].ba == wq_entry[b].ba &&
+            wq_entry[a].row == wq_entry[b].row && wq_entry[a].col == wq_entry[b].col) begin
           latest_unique = 1'b0;
         end
       end
@@ -225,11 +245,11 @@ module cmb_sched_chk
       wdep = wq_entry[e].dep_idx[DepthW-1:0];
       if (rq_valid[e] && rq_entry[e].dep_valid) begin
         if (!wq_valid[rdep] || !wr_before_rd_q[e][rdep]) rd_dep_ok = 1'b0;
-        if (!same_line(rq_entry[e].req, wq_entry[rdep].req)) rd_dep_ok = 1'b0;
+        if (!same_line(rq_line_q[e], wq_line_q[rdep])) rd_dep_ok = 1'b0;
       end
       if (wq_valid[e] && wq_entry[e].dep_valid) begin
         if (!wq_valid[wdep] || !wr_before_wr_q[e][wdep]) wr_dep_ok = 1'b0;
-        if (!same_line(wq_entry[e].req, wq_entry[wdep].req)) wr_dep_ok = 1'b0;
+        if (!same_line(wq_line_q[e], wq_line_q[wdep])) wr_dep_ok = 1'b0;
       end
     end
   end
@@ -325,5 +345,6 @@ bind cmb_sched cmb_sched_chk #(
     .rq_ins_valid       (rq_ins_valid),
     .wq_ins_valid       (wq_ins_valid),
     .rq_ins_idx         (rq_ins_idx),
-    .wq_ins_idx         (wq_ins_idx)
+    .wq_ins_idx         (wq_ins_idx),
+    .ins_req            (arb_sched_ins_req_s2)
 );

@@ -1,9 +1,13 @@
 // Assertions of a transaction queue
+
+// The checker reads the address fields of the entries only.
+/* verilator lint_off UNUSEDSIGNAL */
 module cmb_txn_queue_chk
   import cmb_pkg::*;
 #(
     parameter int unsigned Depth  = 32,
-    parameter int unsigned NumReq = 1
+    parameter int unsigned NumReq = 1,
+    parameter bit          Write  = 1'b0
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -13,7 +17,7 @@ module cmb_txn_queue_chk
     input logic             [    Depth-1:0]            valid,
     input logic             [  QueueIdxW:0]            count_q,
     input logic             [    Depth-1:0][Depth-1:0] older,
-    input cmb_line_req_t                               ins_req,
+    input cmb_queue_entry_t                            ins_entry,
     input cmb_queue_entry_t [    Depth-1:0]            entry_q,
     input logic             [   NumReq-1:0][Depth-1:0] oldest_req,
     input logic             [   NumReq-1:0][Depth-1:0] oldest
@@ -72,10 +76,27 @@ module cmb_txn_queue_chk
   // Reference occupancy, contents and insertion order
   localparam int unsigned IdxW = $clog2(Depth);
 
-  logic          [Depth-1:0]            ref_valid_q;
-  cmb_line_req_t [Depth-1:0]            ref_req_q;
-  logic          [Depth-1:0][Depth-1:0] ref_before_q;
-  logic          [ IdxW-1:0]            ins_slot;
+  typedef struct packed {
+    logic [BgW-1:0]      bg;
+    logic [BaW-1:0]      ba;
+    logic [RowW-1:0]     row;
+    logic [ColLineW-1:0] col;
+  } line_t;
+
+  // The read queue keeps no column
+  function automatic line_t line_of(cmb_queue_entry_t entry);
+    line_t line;
+    line.bg  = entry.bg;
+    line.ba  = entry.ba;
+    line.row = entry.row;
+    line.col = Write ? entry.col : '0;
+    return line;
+  endfunction
+
+  logic  [Depth-1:0]            ref_valid_q;
+  line_t [Depth-1:0]            ref_req_q;
+  logic  [Depth-1:0][Depth-1:0] ref_before_q;
+  logic  [ IdxW-1:0]            ins_slot;
 
   assign ins_slot = ins_idx[IdxW-1:0];
 
@@ -88,7 +109,7 @@ module cmb_txn_queue_chk
       ref_valid_q <= ref_valid_q & ~sched_queue_free;
       if (sched_queue_ins_valid) begin
         ref_valid_q[ins_slot] <= 1'b1;
-        ref_req_q[ins_slot]   <= ins_req;
+        ref_req_q[ins_slot]   <= line_of(ins_entry);
         for (int i = 0; i < Depth; i++) begin
           ref_before_q[i][ins_slot] <= ref_valid_q[i] && !sched_queue_free[i] && (i != int'(ins_slot));
           ref_before_q[ins_slot][i] <= 1'b0;
@@ -107,7 +128,7 @@ module cmb_txn_queue_chk
     order_transitive = 1'b1;
     order_matches    = 1'b1;
     for (int i = 0; i < Depth; i++) begin
-      if (valid[i] && entry_q[i].req != ref_req_q[i]) contents_ok = 1'b0;
+      if (valid[i] && line_of(entry_q[i]) != ref_req_q[i]) contents_ok = 1'b0;
       for (int j = 0; j < Depth; j++) begin
         if (i != j && valid[i] && valid[j]) begin
           if (older[i][j] != ref_before_q[i][j]) order_matches = 1'b0;
@@ -148,7 +169,8 @@ endmodule
 
 bind cmb_txn_queue cmb_txn_queue_chk #(
     .Depth (Depth),
-    .NumReq(NumReq)
+    .NumReq(NumReq),
+    .Write (Write)
 ) u_txn_queue_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -158,7 +180,7 @@ bind cmb_txn_queue cmb_txn_queue_chk #(
     .valid                (valid),
     .count_q              (count_q),
     .older                (older),
-    .ins_req              (sched_queue_ins_entry.req),
+    .ins_entry            (sched_queue_ins_entry),
     .entry_q              (entry_q),
     .oldest_req           (sched_queue_oldest_req),
     .oldest               (queue_sched_oldest)
