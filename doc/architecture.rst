@@ -197,11 +197,19 @@ is looked up like the pick of its kind, which is empty while the list runs.
 Refresh, RFM, SRE, PREA and PRESB wait until the bank counters they cover are
 zero, which may cost one cycle against an exact slot.
 
-Each queue entry holds its line request and its scheduling state: the row-hit
-and late bits, the dependency, and the merge buffer of a partial write. An age
-matrix per queue gives the oldest entry of any request
-vector, and we run two searches per queue each cycle, one for CAS and one for
-ACT.
+A queue entry keeps in flops only what selection reads: the bank, the row for
+the row-hit update, the row-hit and late bits and the dependency. A write entry
+also keeps its column for the hazard compare, its partial, scrub and port-parity
+flags and its merge buffer, and a read entry its merge flag. The rest of the
+request (port, return slot or write buffer, strobe index, column, row and the
+merge partner) goes into a register file beside each queue at insertion. The
+payload file is read at the index of the stage-two CAS winner and a second file
+of rows at the index of the ACT winner, so both words are there in stage three,
+where the packer takes the column and the row and the read tag and write
+descriptor are built. An entry is picked two cycles after its insertion at the
+earliest, so a read never meets the write of its own entry. An age matrix per
+queue gives the oldest entry of any request vector, and we run two searches per
+queue each cycle, one for CAS and one for ACT.
 
 Stage one turns the timing engine's per-bank vectors, the refresh request, the
 hit caps, the page timers and the picks now in stage three into a handful of
@@ -496,6 +504,8 @@ Write strobes              4                   32 x 64    register-file macro
 Return bank                8                   32 x 512   single-port macro
 Return slot beat fields    4                   32 x 31    register-file macro
 Command list               1                   64 x 49    register-file macro (64 x 64)
+Queue payload              4                   32 x 46    register file (32 x 46)
+Queue row                  4                   32 x 17    register file (32 x 46)
 Read tag FIFO              2                   32 x 40    register file (32 x 46)
 Write descriptor FIFO      2                   32 x 13    register file (32 x 46)
 Merge buffer slice         16                  2 x 64     register file (64 x 64)

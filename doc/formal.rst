@@ -72,13 +72,13 @@ two cores or more.
 Transaction queue
 -----------------
 
-The queue runs at depth 4, which is enough for two insertions, a release and a
-reinsertion into the freed index to be in flight at once. The harness inserts
+The write queue runs at depth 4, which is enough for two insertions, a release
+and a reinsertion into the freed index to be in flight at once. The harness inserts
 only while an entry is free and releases only held entries, which is the
 scheduler's side of the contract. Dependency clears, row updates, merge buffer
 grants and the request vectors are free.
 
-The reference keeps its own valid bits, a copy of each inserted request and an
+The reference keeps its own valid bits, a copy of each inserted entry and an
 insertion-order matrix (entry ``j`` was inserted while ``i`` was held).
 
 .. list-table::
@@ -98,7 +98,7 @@ insertion-order matrix (entry ``j`` was inserted while ``i`` was held).
      - the occupancy count equals the number of valid entries
      - a_count
    * - a_contents_kept
-     - a held entry keeps the request it was inserted with
+     - a held entry keeps the bank, row and column it was inserted with
      - a_contents_kept
    * - a_age_strict_total
      - the age matrix is irreflexive, antisymmetric and total over valid entries
@@ -127,8 +127,9 @@ are free. Patrol scrub is not built yet, so its drop input is tied off. The
 configuration is constant (write delay 3, watermarks 3 and 1, starvation cap 2,
 hit cap 1, page timeout off).
 
-The reference records, for every entry, which write entries were already
-queued when it was inserted, and forgets a write when it is released.
+The reference records, for every entry, the line it was inserted with (the read
+queue keeps no column) and which write entries were already queued when it was
+inserted, and forgets a write when it is released.
 
 .. list-table::
    :header-rows: 1

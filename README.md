@@ -118,7 +118,7 @@ Cells, SRAM and register-file macros excluded. Budgets are per instance.
 | address mapper | 2,500 | 2,014 | 2,026 | `make synth-unit UNIT=cmb_addr_map`, `make synth-edge` |
 | port arbiter without its mapper | 2,500 / 1,500 | 2,123 | 1,043 | `make synth-unit UNIT=cmb_port_arb` |
 | bandwidth caps (one) | none | 699 | | `make synth-unit UNIT=cmb_bw_cap` |
-| queues and scheduler | 36,000 / 16,000 | 47,056 (own Yosys script, see known issues) | about 36,000 | `make synth-edge` |
+| queues and scheduler | 36,000 / 16,000 | 55,373 | 29,314 | `make synth-unit UNIT=cmb_sched`, with `BUILD_KIND=edge` |
 | timing engine | 8,000 | 10,668 | 10,856 | `make synth-server` (earlier copy), `make synth-edge` |
 | slot packer | 2,500 | 2,141 | 2,205 | as above |
 | refresh and row hammer | 4,000 | 4,584 | 4,492 | `make synth-unit UNIT=cmb_refresh_rh`, `make synth-edge` |
@@ -143,14 +143,24 @@ Misses against the requirements.
   449,224 on a copy taken before the scheduler, port, data path and refresh work of this release were integrated, so it overstates the release; the server build of the integrated RTL had not finished synthesizing when this release was cut against 250,000. Over their budgets are the AXI
   port (about 19,600 against 12,000, where the two-line R output buffer is
   about 6,400 and a 512-bit register with an enable costs about three cells a
-  bit in this flow), the queues and scheduler (47,056 server, about 36,000
-  edge, against 36,000 and 16,000; the payload that only the issued entry reads
-  is still in flops), the timing engine (about 10,700 against 8,000, of which
-  1,330 is the open-row store) and the refresh manager (4,584 against 4,000).
-  This was the second attempt at the limits, so the miss is listed here.
-  The scheduler figure was taken with the designer's own Yosys and ABC script
-  on the slow-corner library, which gave 58,764 for the earlier scheduler,
-  close to the flow's figure.
+  bit in this flow), the queues and scheduler (see below), the timing engine
+  (about 10,700 against 8,000, of which 1,330 is the open-row store) and the
+  refresh manager (4,584 against 4,000). This was the second attempt at the
+  limits, so the miss is listed here.
+- Queues and scheduler. `make synth-unit UNIT=cmb_sched` gives 55,373 cells
+  for the server build and 29,314 for the edge build (with `BUILD_KIND=edge`)
+  against 36,000 and 16,000, down from 69,688 and 35,653 by the same target
+  before the queue payload moved into register files. Nearly all of it grows
+  with the queue depth, so the edge build is about half the server build and
+  only about 6,500 cells do not scale (the per-bank hit counters and page
+  timers, the insertion's open-row lookup and the PRE choice). Stage one is
+  22,606 of the server figure, because it builds six per-bank summaries from
+  every entry and looks up three per-bank conditions for every entry, which
+  costs depth times 32 banks each. The read and write queues are 11,879 and
+  13,159, mostly their entry flops, the age matrices and the two oldest-entry
+  searches of each. Meeting the budgets needs a stage one whose cost does not
+  grow with depth times banks, for example per-bank summaries kept up to date
+  at insertion and issue instead of rebuilt every cycle.
 - Timing at 333 MHz is not met. The edge build's worst setup slack is -890.2 ps (`make sta-edge`), and the server build gave -835.5 ps on the earlier copy. The worst path runs from the read
   tag FIFO's state through the CAS pick's valid bit, the timing engine's bank
   lookup and the packer's four placements back into the bank counter update.
@@ -229,4 +239,3 @@ Open checks and weaknesses.
   against the earlier packer.
 - `make coverage` and `make model` were not rerun this round, and `make pnr`
   is not written yet.
-- `cmb_sched.sv` is 709 lines, past the 600-line guide.
