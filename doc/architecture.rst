@@ -28,8 +28,9 @@ Units
 Unit                   Instances       Job
 =====================  ==============  =====================================================
 ``cmb_axi_port``       one per port    AXI4 slave. Splits bursts into lines, keeps same-ID
-                                       order in its return slots, holds write data and
-                                       returned lines in single-port RAMs, drives B and R
+                                       order in its return slots, holds write data in
+                                       single-port RAMs and returned lines in register
+                                       files, drives B and R
 ``cmb_addr_map``       one per sc      Bit selection of subchannel, bank group, bank, row
                                        and column, XOR of row bits into the bank bits, for
                                        the request the arbiter grants
@@ -85,34 +86,48 @@ mask has bits 0 and 13 set, so line 0x0001 goes to subchannel 1 and line
 0x2001 to subchannel 0.
 
 A read line first reserves one of the port's 32 return slots. The slot records
-the AXI ID, a stored head flag and whether it is the youngest line of its ID. A
-new line links behind the youngest slot of the same ID, and becomes head if
-there is none. Note that a slot sending its last beat in the same cycle is left
-out of that match, because otherwise the new line would link behind a slot that
-is about to be freed and reused, and two slots of one ID could end up waiting
-on each other. Only the fields that are searched in parallel are flops (busy,
-ready, head, youngest, subchannel, out of range, ID, next index and response).
-The beat fields of the line and a copy of its ID go to a 32-entry register file,
-which is read once, when the line leaves its slot.
+a key of the AXI ID (its two 4-bit halves XORed), a stored head flag and whether
+it is the youngest line of its key. A new line links behind the youngest slot of
+the same key, and becomes head if there is none. Reads of two IDs that share a
+key therefore come back in AR order, which AXI allows, and the slot array
+compares 4 bits per slot instead of 8. Only the fields that are searched in
+parallel or written by a returning line are flops (busy, ready, head, youngest,
+key and an error bit). The beat fields, the full ID, the subchannel and the
+out-of-range flag go to a 32-entry register file, which is read once, when the
+line is picked for R. The index of each slot's successor sits in a second
+register file, written when the successor links and read when the slot is
+picked.
 
-A line leaves its slot for the two-line output buffer when it heads its chain
-and its data is in, or at once as it returns when it heads its chain and the
-buffer has room. A returning line's data is written into the buffer in its
-return cycle and its beat fields arrive from the register file in the next,
-which is the cycle R first shows it. A stored line is read from its bank and
-written into the buffer one cycle later together with its beat fields.
+R shows one line at a time, straight from its entry in the return bank. When
+the line on R sends its last beat, or R is empty, the port picks the next line
+round robin among the heads whose data is in. The picked line hands its chain
+on at once and stops being the youngest, so a new line of its key starts a
+chain of its own and follows it on R. Note that a line picked in the cycle a
+new line of its key is accepted is left out of that match, because otherwise
+the new line would link behind a slot that has already handed its chain on and
+would never become head. The successor becomes head one cycle after the pick,
+when its index has been read, which is in time for a line of two beats. A chain
+of one-beat lines of one key therefore loses a cycle per line on R. The slot
+stays busy until its last beat has gone, because its data is read from the
+bank on every beat.
 
-Write beats are merged under their strobes into a one-line assembly register.
-The merged line is also the write data of the 32-line write buffer, so a line
-goes to the buffer in the cycle of its last beat when no fetch holds the RAM.
-Otherwise it waits in the register, and W pauses until it has been written. A
-line with all 64 strobes set is a full write, anything else a partial write.
-The strobes of every line go to a register file at the line's buffer index and
-come back with the data when the line is fetched. The write line request
-leaves once its data is in the buffer, and B goes out in AW order when every
-line of the burst has entered a subchannel queue. Lines enter the FIFOs in AW
-order, so a burst still has a line waiting exactly when one of its lines is at
-the head of a FIFO, and the burst table needs no per-burst counters.
+Write beats are merged under their strobes into a half-line assembly register.
+The write buffer keeps the low and high 32 bytes of its 32 lines in two RAMs,
+and a run of beats visits each half of its line at most once, so a half is
+written to its RAM as soon as the run leaves it. That is in the cycle of its
+last beat when no fetch holds the RAMs. Otherwise it waits in the register, and
+W pauses until it has been written. The first half written takes a free buffer
+index, which the line keeps. To guarantee the single visit, the splitter ends
+every run at the end of its line, so a 64-byte WRAP that starts inside a line
+becomes two runs of that line. Bytes of a half that no beat wrote carry old
+data and no strobe. A line with all 64 strobes set is a full write, anything
+else a partial write. The strobes of every line go to a register file at the
+line's buffer index and come back with the data when the line is fetched. The
+write line request leaves once its last half is in the buffer, and B goes out
+in AW order when every line of the burst has entered a subchannel queue. Lines
+enter the FIFOs in AW order, so a burst still has a line waiting exactly when
+one of its lines is at the head of a FIFO, and the burst table needs no
+per-burst counters.
 
 Each subchannel's arbiter takes at most one line per cycle from the ports'
 FIFO heads and the scrubber. A partial write and a scrub need a read entry too,
@@ -361,9 +376,10 @@ arrives and, in the next cycle, decoded and sent on to the port's return bank
 for that subchannel or to a merge buffer. Decode and route share that cycle, so
 no 512-bit register sits between the decoder and the return bank. Each port has
 one return bank per subchannel, so both subchannels can deliver to one port in
-the same cycle, and subchannel writes always win the bank. The R side reads
-whole lines into a two-line output buffer in free bank cycles, and a returning
-line that heads its ID chain goes straight into an empty output buffer.
+the same cycle. A bank is built from eight 64-bit register files with one
+write and one read port, so a returning line never waits for R and R never
+waits for a return. R reads the beat it shows from the bank in the cycle before,
+and there is no output buffer.
 
 Each subchannel has two merge buffers. A merge read issues only with a free
 buffer, and the buffer is held until its write has fetched it. A partial write
@@ -491,10 +507,11 @@ RAMs
 =========================  ==================  =========  ===========================
 RAM                        Instances (server)  Size       Kind
 =========================  ==================  =========  ===========================
-Write buffer               4                   32 x 512   single-port macro
+Write buffer, per half     8                   32 x 256   single-port macro
 Write strobes              4                   32 x 64    register-file macro
-Return bank                8                   32 x 512   single-port macro
-Return slot beat fields    4                   32 x 31    register-file macro
+Return bank slice          64                  32 x 64    register file (64 x 64)
+Return slot fields         4                   32 x 33    register file (32 x 46)
+Return slot successor      4                   32 x 5     register file (32 x 46)
 Command list               1                   64 x 49    register-file macro (64 x 64)
 Read tag FIFO              2                   32 x 40    register file (32 x 46)
 Write descriptor FIFO      2                   32 x 13    register file (32 x 46)
@@ -517,11 +534,13 @@ Cycle  Stage
 6      pack into the slot output register
 7      RD on ``phy_slot``
 7+L    read word at the block, registered (L is ``RD_LAT``)
-8+L    decoded and routed into the port's R output buffer
-9+L    first R beat valid
+8+L    decoded and written into the port's return bank
+9+L    picked for R and read from the bank
+10+L   first R beat valid
 =====  ==========================================
 
-The target is at most 10 cycles beyond L, so one cycle is spare. The row must
+The target is at most 10 cycles beyond L, which this meets with no cycle
+spare. The cycle of the bank read was the spare one. The row must
 still be open, which the open-page policy and its timeout provide.
 
 =============================================  ============  ==========

@@ -88,6 +88,10 @@ module cmb_axi_port_rd_prove
   logic b_seen_q;
   logic a_done_q;
   logic id_a_q;
+  logic b_sent_q;
+  logic b_done_q;
+  logic [ReturnSlotW-1:0] b_slot_q;
+  logic b_on_r;
 
   assign ar_fire = arvalid && arready;
   assign mark_a  = arline[3:2] == 2'b01;
@@ -108,6 +112,7 @@ module cmb_axi_port_rd_prove
       a_seen_q <= 1'b0;
       b_seen_q <= 1'b0;
       a_done_q <= 1'b0;
+      b_done_q <= 1'b0;
       id_a_q   <= 1'b0;
     end else begin
       if (ar_fire && mark_a) begin
@@ -116,15 +121,18 @@ module cmb_axi_port_rd_prove
       end
       if (ar_fire && mark_b) b_seen_q <= 1'b1;
       if (rvalid && rready && rlast && rresp == 2'(RESP_SLVERR)) a_done_q <= 1'b1;
+      if (b_on_r && rready && rlast) b_done_q <= 1'b1;
     end
   end
 
+  // B is recognized on R by its return slot, taken as its request leaves
+  assign b_on_r = rvalid && b_sent_q && !b_done_q && (u_rd.out_slot_q == b_slot_q);
+
   // Subchannel model: a popped line comes back on its own subchannel in any
-  // order, A's line with SLVERR and B's with EXOKAY as their markers
+  // order, A's line with SLVERR as its marker
   logic      [ReturnSlots-1:0] pending_q;
   logic      [ReturnSlots-1:0] pending_sc_q;
   logic      [ReturnSlots-1:0] pending_a_q;
-  logic      [ReturnSlots-1:0] pending_b_q;
   cmb_resp_e [      NumSc-1:0] ret_resp;
 
   always_comb begin
@@ -132,8 +140,7 @@ module cmb_axi_port_rd_prove
       if (rst_n && ret_valid[s]) begin
         assume (pending_q[ret_slot[s]] && pending_sc_q[ret_slot[s]] == 1'(s));
       end
-      ret_resp[s] = pending_a_q[ret_slot[s]] ? RESP_SLVERR :
-                    pending_b_q[ret_slot[s]] ? RESP_EXOKAY : RESP_OKAY;
+      ret_resp[s] = pending_a_q[ret_slot[s]] ? RESP_SLVERR : RESP_OKAY;
       ret[s] = '0;
       ret[s].valid = ret_valid[s];
       ret[s].port = '0;
@@ -145,6 +152,8 @@ module cmb_axi_port_rd_prove
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending_q <= '0;
+      b_sent_q  <= 1'b0;
+      b_slot_q  <= '0;
     end else begin
       for (int s = 0; s < NumSc; s++) begin
         if (ret_valid[s]) pending_q[ret_slot[s]] <= 1'b0;
@@ -152,13 +161,17 @@ module cmb_axi_port_rd_prove
           pending_q[req[s].rslot]    <= 1'b1;
           pending_sc_q[req[s].rslot] <= 1'(s);
           pending_a_q[req[s].rslot]  <= req[s].line[2];
-          pending_b_q[req[s].rslot]  <= req[s].line[3];
+          if (req[s].line[3]) begin
+            b_sent_q <= 1'b1;
+            b_slot_q <= req[s].rslot;
+          end
         end
       end
     end
   end
 
-  // Every ID with a held line has exactly one head
+  // Every ID with a line waiting for R has exactly one head, counting a
+  // successor that takes over in this cycle
   logic [1:0] id_busy;
   logic [1:0] id_heads_ok;
 
@@ -168,9 +181,10 @@ module cmb_axi_port_rd_prove
       heads = 0;
       id_busy[i] = 1'b0;
       for (int t = 0; t < ReturnSlots; t++) begin
-        if (u_rd.slot_busy_q[t] && u_rd.slot_id_q[t] == AxiIdW'(i)) begin
+        if (u_rd.slot_busy_q[t] && !(u_rd.out_valid_q && u_rd.out_slot_q == ReturnSlotW'(t)) &&
+            u_rd.slot_key_q[t] == 4'(i)) begin
           id_busy[i] = 1'b1;
-          heads += int'(u_rd.slot_head_q[t]);
+          heads += int'(u_rd.slot_head_q[t] || u_rd.handoff_onehot[t]);
         end
       end
       id_heads_ok[i] = id_busy[i] ? (heads == 1) : 1'b1;
@@ -179,12 +193,11 @@ module cmb_axi_port_rd_prove
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      a_same_id_order : assert (!(rvalid && rresp == 2'(RESP_EXOKAY)) || a_done_q);
+      a_same_id_order : assert (!b_on_r || a_done_q);
       a_marked_id :
-      assert (!(rvalid && (rresp == 2'(RESP_EXOKAY) || rresp == 2'(RESP_SLVERR))) ||
-                            rid == AxiIdW'(id_a_q));
+      assert (!(b_on_r || (rvalid && rresp == 2'(RESP_SLVERR))) || rid == AxiIdW'(id_a_q));
       a_one_head : assert (&id_heads_ok);
-      a_meta_one_read : assert (!(u_rd.pick_fire && u_rd.bypass_fire));
+      a_r_one_line : assert (!u_rd.pick_fire || !u_rd.out_valid_q || u_rd.out_pop);
     end
   end
 

@@ -1,11 +1,11 @@
 // Read side of an AXI port. Each AR burst is split into line runs, and every
 // line takes one of the 32 return slots before its request enters the FIFO of
-// its subchannel. Slots of one ID form a chain through a stored head flag, a
-// youngest flag and a next index, and a line leaves its slot for the two-line
-// output buffer only as head of its chain, so R keeps AR order per ID whatever
-// order the subchannels return in. The slot flops hold only what is searched
-// in parallel, and the beat fields sit in a register file read when the line
-// leaves.
+// its subchannel. Slots of one ID key form a chain through a stored head flag,
+// a youngest flag and a next index, and only the head of a chain may go to R,
+// so R keeps AR order per ID whatever order the subchannels return in. Returned
+// lines stay in their slot's entry of the return bank, a register file with
+// its own read port, and R reads the line there on every cycle it shows one of
+// its beats, so no line is copied into an output buffer.
 module cmb_axi_port_rd
   import cmb_pkg::*;
 #(
@@ -51,8 +51,10 @@ module cmb_axi_port_rd
 
   localparam int unsigned UserW = AxiIdW + AxiQosW;
   localparam int unsigned FifoDepth = 2;
-  localparam int unsigned OutLines = 2;
   localparam int unsigned HalfW = LineW / 2;
+  localparam int unsigned SliceW = 64;
+  localparam int unsigned KeyW = 4;
+  localparam int unsigned Slices = LineW / SliceW;
 
   // Beats of one line, advanced beat by beat on R
   typedef struct packed {
@@ -63,17 +65,19 @@ module cmb_axi_port_rd
     logic                   last;
   } beats_t;
 
-  // Per-slot fields read only when the line leaves
+  // Per-slot fields read when the line goes to R
   typedef struct packed {
+    logic              sc;
+    logic              decerr;
     logic [AxiIdW-1:0] id;
     beats_t            beats;
   } slot_meta_t;
 
-  typedef struct packed {
-    logic [AxiIdW-1:0] id;
-    cmb_resp_e         resp;
-    beats_t            beats;
-  } out_meta_t;
+  // Chains are kept per ID key, the two halves of the ID folded together.
+  // Reads of two IDs with one key return in AR order, which AXI allows.
+  function automatic logic [KeyW-1:0] id_key(logic [AxiIdW-1:0] id);
+    return id[KeyW-1:0] ^ id[AxiIdW-1:KeyW];
+  endfunction
 
   // Fields of a request that differ between lines
   typedef struct packed {
@@ -90,101 +94,87 @@ module cmb_axi_port_rd
   endfunction
 
   // Splitter
-  logic                                           split_burst_ready;
-  logic                                           split_run_valid;
-  logic        [  LineAddrW-1:0]                  split_run_line;
-  logic        [LineOffsetW-1:0]                  split_run_off;
-  logic        [            2:0]                  split_run_size;
-  logic        [LineOffsetW-1:0]                  split_run_wmask;
-  logic        [            6:0]                  split_run_count;
-  logic                                           split_run_last;
-  logic        [      UserW-1:0]                  split_run_user;
-  logic                                           split_idle;
-  logic        [     AxiIdW-1:0]                  split_run_id;
-  logic        [    AxiQosW-1:0]                  split_run_qos;
-  logic                                           run_sc;
-  logic                                           run_out_of_range;
+  logic                                     split_burst_ready;
+  logic                                     split_run_valid;
+  logic        [  LineAddrW-1:0]            split_run_line;
+  logic        [LineOffsetW-1:0]            split_run_off;
+  logic        [            2:0]            split_run_size;
+  logic        [LineOffsetW-1:0]            split_run_wmask;
+  logic        [            6:0]            split_run_count;
+  logic                                     split_run_last;
+  logic        [      UserW-1:0]            split_run_user;
+  logic                                     split_idle;
+  logic        [     AxiIdW-1:0]            split_run_id;
+  logic        [    AxiQosW-1:0]            split_run_qos;
+  logic                                     run_sc;
+  logic                                     run_out_of_range;
 
   // Request FIFOs
-  logic        [      NumSc-1:0]                  fifo_push;
-  logic        [      NumSc-1:0]                  fifo_full;
-  logic        [      NumSc-1:0]                  fifo_empty;
-  fifo_entry_t                                    fifo_push_entry;
-  fifo_entry_t [      NumSc-1:0]                  fifo_head;
+  logic        [      NumSc-1:0]            fifo_push;
+  logic        [      NumSc-1:0]            fifo_full;
+  logic        [      NumSc-1:0]            fifo_empty;
+  fifo_entry_t                              fifo_push_entry;
+  fifo_entry_t [      NumSc-1:0]            fifo_head;
 
   // Slot array
-  logic        [ReturnSlots-1:0]                  slot_busy_q;
-  logic        [ReturnSlots-1:0]                  slot_ready_q;
-  logic        [ReturnSlots-1:0]                  slot_head_q;
-  logic        [ReturnSlots-1:0]                  slot_youngest_q;
-  logic        [ReturnSlots-1:0]                  slot_sc_q;
-  logic        [ReturnSlots-1:0]                  slot_decerr_q;
-  logic        [ReturnSlots-1:0][     AxiIdW-1:0] slot_id_q;
-  logic        [ReturnSlots-1:0][ReturnSlotW-1:0] slot_next_q;
-  cmb_resp_e   [ReturnSlots-1:0]                  slot_resp_q;
+  logic        [ReturnSlots-1:0]            slot_busy_q;
+  logic        [ReturnSlots-1:0]            slot_ready_q;
+  logic        [ReturnSlots-1:0]            slot_head_q;
+  logic        [ReturnSlots-1:0]            slot_youngest_q;
+  logic        [ReturnSlots-1:0][ KeyW-1:0] slot_key_q;
+  logic        [ReturnSlots-1:0]            slot_error_q;
 
-  logic                                           alloc_fire;
-  logic        [ReturnSlotW-1:0]                  alloc_idx;
-  slot_meta_t                                     alloc_meta;
-  logic        [ReturnSlots-1:0]                  alloc_match;
-  logic                                           alloc_linked;
+  logic                                     alloc_fire;
+  logic        [ReturnSlotW-1:0]            alloc_idx;
+  slot_meta_t                               alloc_meta;
+  logic        [ReturnSlots-1:0]            alloc_match;
+  logic                                     alloc_linked;
+  logic        [ReturnSlotW-1:0]            alloc_prev;
 
-  logic        [ReturnSlots-1:0]                  leave_onehot;
-  logic                                           leave_valid;
-  logic        [ReturnSlotW-1:0]                  leave_idx;
-  logic        [ReturnSlots-1:0]                  handoff_onehot;
-  slot_meta_t                                     leave_meta;
+  logic        [ReturnSlots-1:0]            leave_onehot;
+  logic                                     leave_valid;
+  logic        [ReturnSlotW-1:0]            leave_idx;
+  logic                                     handoff_valid_q;
+  logic        [ReturnSlotW-1:0]            handoff_idx;
+  logic        [ReturnSlots-1:0]            handoff_onehot;
+  slot_meta_t                               leave_meta;
 
-  // Choice of the line that leaves
-  logic        [ReturnSlots-1:0]                  pick_candidate;
-  logic        [ReturnSlotW-1:0]                  pick_last_q;
-  logic        [ReturnSlots-1:0]                  pick_mask;
-  logic                                           pick_valid;
-  logic        [ReturnSlotW-1:0]                  pick_idx;
-  logic        [ReturnSlotW-1:0]                  pick_idx_masked;
-  logic        [ReturnSlotW-1:0]                  pick_idx_any;
-  logic                                           pick_fire;
-  logic        [      NumSc-1:0]                  bypass_candidate;
-  logic                                           bypass_fire;
-  logic                                           bypass_sc;
-  logic        [ReturnSlotW-1:0]                  bypass_idx;
+  // Choice of the next line for R
+  logic        [ReturnSlots-1:0]            pick_candidate;
+  logic        [ReturnSlotW-1:0]            pick_last_q;
+  logic        [ReturnSlots-1:0]            pick_mask;
+  logic                                     pick_valid;
+  logic        [ReturnSlotW-1:0]            pick_idx;
+  logic        [ReturnSlotW-1:0]            pick_idx_masked;
+  logic        [ReturnSlotW-1:0]            pick_idx_any;
+  logic                                     pick_fire;
 
-  // Line in its second cycle: meta from the register file, data from a bank
-  logic                                           load_q;
-  logic                                           load_pick_q;
-  logic                                           load_bank_q;
-  logic                                           load_sc_q;
-  logic                                           load_entry_q;
-  cmb_resp_e                                      load_resp_q;
-  out_meta_t                                      load_meta;
+  // Return banks
+  logic        [      NumSc-1:0]            bank_rd_en;
+  logic        [ReturnSlotW-1:0]            bank_rd_addr;
+  logic        [      NumSc-1:0][LineW-1:0] bank_rdata;
 
-  logic        [      NumSc-1:0]                  bank_en;
-  logic        [      NumSc-1:0][      LineW-1:0] bank_rdata;
-
-  // Output buffer
-  logic        [   OutLines-1:0]                  out_valid_q;
-  out_meta_t   [   OutLines-1:0]                  out_meta_q;
-  out_meta_t   [   OutLines-1:0]                  out_meta_now;
-  logic        [   OutLines-1:0][      LineW-1:0] out_data_q;
-  logic        [            1:0]                  out_used_q;
-  logic                                           out_read_ptr_q;
-  logic                                           out_write_ptr_q;
-  logic                                           out_room;
-  logic        [      LineW-1:0]                  ret_data;
-  logic        [      LineW-1:0]                  bank_data;
-  logic        [   OutLines-1:0]                  out_from_ret;
-  logic        [   OutLines-1:0]                  out_from_bank;
-  logic        [   OutLines-1:0]                  out_keep;
-  logic        [   OutLines-1:0][            1:0] out_half_sel;
-  out_meta_t                                      out_head;
-  logic                                           out_beat;
-  logic                                           out_pop;
+  // Line on R. Its beat fields come from the register file in its first
+  // cycle and from the out_meta_q register after that.
+  logic                                     out_valid_q;
+  logic                                     out_first_q;
+  logic        [ReturnSlotW-1:0]            out_slot_q;
+  logic                                     out_error_q;
+  slot_meta_t                               out_meta_q;
+  slot_meta_t                               out_head;
+  logic                                     out_room;
+  logic                                     out_beat;
+  logic                                     out_pop;
+  logic        [      NumSc-1:0][      1:0] out_half_sel;
 
   // AR split
   assign s_axi_arready = traffic_ready && split_burst_ready;
 
+  // The AR splitter has no burst queue. Its ready depends only on slot and
+  // FIFO state, never on ARVALID.
   cmb_burst_split #(
-      .UserW(UserW)
+      .UserW(UserW),
+      .Queue(1'b0)
   ) u_split (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -225,6 +215,8 @@ module cmb_axi_port_rd
   assign alloc_fire = split_run_valid && !(&slot_busy_q) &&
       (run_out_of_range || !fifo_full[run_sc]);
 
+  assign alloc_meta.sc = run_sc;
+  assign alloc_meta.decerr = run_out_of_range;
   assign alloc_meta.id = split_run_id;
   assign alloc_meta.beats.off = split_run_off;
   assign alloc_meta.beats.size = split_run_size;
@@ -232,21 +224,30 @@ module cmb_axi_port_rd
   assign alloc_meta.beats.count = split_run_count;
   assign alloc_meta.beats.last = split_run_last;
 
-  // A slot leaving this cycle is left out of the match, so a new line of its
-  // ID becomes head at once and nothing links to a slot about to be freed.
+  // A slot picked for R this cycle is left out of the match, so a new line of
+  // its key becomes head at once and nothing links behind a slot that has
+  // already handed its chain on.
   always_comb begin
     for (int unsigned t = 0; t < ReturnSlots; t++) begin
       alloc_match[t] = slot_busy_q[t] && slot_youngest_q[t] && !leave_onehot[t] &&
-          (slot_id_q[t] == split_run_id);
+          (slot_key_q[t] == id_key(split_run_id));
     end
   end
 
   assign alloc_linked = |alloc_match;
 
+  // Index of the matched slot
+  always_comb begin
+    alloc_prev = '0;
+    for (int unsigned t = 0; t < ReturnSlots; t++) begin
+      alloc_prev = alloc_prev | ({ReturnSlotW{alloc_match[t]}} & ReturnSlotW'(t));
+    end
+  end
+
   // Line requests
   assign fifo_push_entry.rslot = alloc_idx;
-  assign fifo_push_entry.qos = split_run_qos;
-  assign fifo_push_entry.line = split_run_line;
+  assign fifo_push_entry.qos   = split_run_qos;
+  assign fifo_push_entry.line  = split_run_line;
 
   for (genvar s = 0; s < NumSc; s++) begin : g_fifo
     assign fifo_push[s] = alloc_fire && !run_out_of_range && (run_sc == 1'(s));
@@ -275,13 +276,11 @@ module cmb_axi_port_rd
     end
   end
 
-  // Output buffer load. Stored lines that head their chain are picked round
-  // robin and read from their bank unless the subchannel writes it this cycle.
-  // A returning head line goes straight in when nothing was picked.
+  // Pick of the next line. Lines whose data is in and that head their chain
+  // are taken round robin, as R finishes the line before.
   always_comb begin
     for (int unsigned t = 0; t < ReturnSlots; t++) begin
-      pick_candidate[t] = slot_busy_q[t] && slot_ready_q[t] && slot_head_q[t] &&
-          (slot_decerr_q[t] || !dp_port_ret[slot_sc_q[t]].valid);
+      pick_candidate[t] = slot_busy_q[t] && slot_ready_q[t] && slot_head_q[t];
     end
   end
 
@@ -303,30 +302,39 @@ module cmb_axi_port_rd
   assign pick_valid = |pick_candidate;
   assign pick_idx   = (|(pick_candidate & pick_mask)) ? pick_idx_masked : pick_idx_any;
 
-  assign out_room   = (out_used_q != 2'(OutLines)) || out_pop;
+  assign out_room   = !out_valid_q || out_pop;
   assign pick_fire  = pick_valid && out_room;
 
-  for (genvar s = 0; s < NumSc; s++) begin : g_bypass
-    assign bypass_candidate[s] = dp_port_ret[s].valid && slot_head_q[dp_port_ret[s].rslot];
-  end
-
-  // A picked line arriving this cycle owns the buffer's write port
-  assign bypass_fire = !pick_valid && !(load_q && load_pick_q) && (|bypass_candidate) && out_room;
-  assign bypass_sc   = !bypass_candidate[0];
-  assign bypass_idx  = dp_port_ret[bypass_sc].rslot;
-
+  // A picked line is no longer the youngest of its chain, so a new line of
+  // its key starts a chain of its own and follows it on R. Its successor, if
+  // any, is read from the next-index register file and becomes head in the
+  // following cycle, which is before the picked line's last beat can go
+  // unless the line has a single beat. The slot stays busy until that beat.
   always_comb begin
     leave_onehot = '0;
-    leave_valid = pick_fire || bypass_fire;
-    leave_idx = pick_fire ? pick_idx : bypass_idx;
-    if (leave_valid) begin
-      leave_onehot[leave_idx] = 1'b1;
+    leave_valid = pick_fire;
+    leave_idx = pick_idx;
+    if (pick_fire) begin
+      leave_onehot[pick_idx] = 1'b1;
     end
     handoff_onehot = '0;
-    if (leave_valid && !slot_youngest_q[leave_idx]) begin
-      handoff_onehot[slot_next_q[leave_idx]] = 1'b1;
+    if (handoff_valid_q) begin
+      handoff_onehot[handoff_idx] = 1'b1;
     end
   end
+
+  cmb_ram_rf #(
+      .Width(ReturnSlotW),
+      .Depth(ReturnSlots)
+  ) u_next (
+      .clk    (clk),
+      .wr_en  (alloc_fire && alloc_linked),
+      .wr_addr(alloc_prev),
+      .wr_data(alloc_idx),
+      .rd_en  (pick_fire),
+      .rd_addr(pick_idx),
+      .rd_data(handoff_idx)
+  );
 
   // Slot control
   always_ff @(posedge clk or negedge rst_n) begin
@@ -335,12 +343,14 @@ module cmb_axi_port_rd
       slot_ready_q    <= '0;
       slot_head_q     <= '0;
       slot_youngest_q <= '0;
-      slot_sc_q       <= '0;
-      slot_decerr_q   <= '0;
+      handoff_valid_q <= 1'b0;
     end else begin
+      handoff_valid_q <= pick_fire && !slot_youngest_q[pick_idx];
+
       for (int unsigned t = 0; t < ReturnSlots; t++) begin
         if (leave_onehot[t]) begin
-          slot_busy_q[t] <= 1'b0;
+          slot_head_q[t] <= 1'b0;
+          slot_youngest_q[t] <= 1'b0;
         end
         if (handoff_onehot[t]) begin
           slot_head_q[t] <= 1'b1;
@@ -348,6 +358,10 @@ module cmb_axi_port_rd
         if (alloc_match[t] && alloc_fire) begin
           slot_youngest_q[t] <= 1'b0;
         end
+      end
+
+      if (out_pop) begin
+        slot_busy_q[out_slot_q] <= 1'b0;
       end
 
       for (int unsigned s = 0; s < NumSc; s++) begin
@@ -361,29 +375,22 @@ module cmb_axi_port_rd
         slot_ready_q[alloc_idx] <= run_out_of_range;
         slot_head_q[alloc_idx] <= !alloc_linked;
         slot_youngest_q[alloc_idx] <= 1'b1;
-        slot_sc_q[alloc_idx] <= run_sc;
-        slot_decerr_q[alloc_idx] <= run_out_of_range;
       end
     end
   end
 
-  // Slot payload, qualified by the busy flag
+  // Slot payload, qualified by the busy flag. A returned line keeps only
+  // whether it failed its check, because the data path answers OKAY or
+  // SLVERR. An out-of-range line is never returned and answers DECERR.
   always_ff @(posedge clk) begin
-    for (int unsigned t = 0; t < ReturnSlots; t++) begin
-      if (alloc_match[t] && alloc_fire) begin
-        slot_next_q[t] <= alloc_idx;
-      end
-    end
-
     for (int unsigned s = 0; s < NumSc; s++) begin
       if (dp_port_ret[s].valid) begin
-        slot_resp_q[dp_port_ret[s].rslot] <= dp_port_ret[s].resp;
+        slot_error_q[dp_port_ret[s].rslot] <= dp_port_ret[s].resp != RESP_OKAY;
       end
     end
 
     if (alloc_fire) begin
-      slot_id_q[alloc_idx]   <= split_run_id;
-      slot_resp_q[alloc_idx] <= run_out_of_range ? RESP_DECERR : RESP_OKAY;
+      slot_key_q[alloc_idx] <= id_key(split_run_id);
     end
   end
 
@@ -408,143 +415,94 @@ module cmb_axi_port_rd
     end
   end
 
-  // Return banks, written by the subchannels with priority
-  for (genvar s = 0; s < NumSc; s++) begin : g_bank
-    assign bank_en[s] = dp_port_ret[s].valid ||
-        (pick_fire && (slot_sc_q[pick_idx] == 1'(s)) && !slot_decerr_q[pick_idx]);
+  // Return banks, one per subchannel, in 64-bit register file slices. A
+  // picked line is read from both banks, because its subchannel comes out of
+  // the slot register file with it. The line on R is read again on every
+  // cycle it is shown, since read data is only good for the cycle after a
+  // read. An entry is read only once its slot is marked ready, so the two
+  // ports of a slice never meet on one entry.
+  assign bank_rd_addr = pick_fire ? pick_idx : out_slot_q;
 
-    cmb_ram_sp #(
-        .Width(LineW),
-        .Depth(ReturnSlots)
-    ) u_bank (
-        .clk  (clk),
-        .en   (bank_en[s]),
-        .we   (dp_port_ret[s].valid),
-        .addr (dp_port_ret[s].valid ? dp_port_ret[s].rslot : pick_idx),
-        .wdata(dp_port_ret[s].data),
-        .rdata(bank_rdata[s])
-    );
+  for (genvar s = 0; s < NumSc; s++) begin : g_bank
+    assign bank_rd_en[s] = pick_fire || (out_valid_q && !out_pop && (out_head.sc == 1'(s)));
+
+    for (genvar k = 0; k < Slices; k++) begin : g_slice
+      cmb_ram_rf #(
+          .Width(SliceW),
+          .Depth(ReturnSlots)
+      ) u_bank (
+          .clk    (clk),
+          .wr_en  (dp_port_ret[s].valid),
+          .wr_addr(dp_port_ret[s].rslot),
+          .wr_data(dp_port_ret[s].data[k*SliceW+:SliceW]),
+          .rd_en  (bank_rd_en[s]),
+          .rd_addr(bank_rd_addr),
+          .rd_data(bank_rdata[s][k*SliceW+:SliceW])
+      );
+    end
   end
 
-  // The line that left last cycle: its meta arrives from the register file,
-  // and a picked line's data from its bank. An out-of-range line reads no
-  // bank and is loaded as zeros.
+  // Line on R
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_q       <= 1'b0;
-      load_pick_q  <= 1'b0;
-      load_bank_q  <= 1'b0;
-      load_sc_q    <= 1'b0;
-      load_entry_q <= 1'b0;
-      load_resp_q  <= RESP_OKAY;
+      out_valid_q <= 1'b0;
+      out_first_q <= 1'b0;
+      out_slot_q  <= '0;
+      out_error_q <= 1'b0;
     end else begin
-      load_q <= leave_valid;
-      if (leave_valid) begin
-        load_pick_q  <= pick_fire;
-        load_bank_q  <= pick_fire && !slot_decerr_q[pick_idx];
-        load_sc_q    <= pick_fire ? slot_sc_q[pick_idx] : bypass_sc;
-        load_entry_q <= out_write_ptr_q;
-        load_resp_q  <= pick_fire ? slot_resp_q[pick_idx] : dp_port_ret[bypass_sc].resp;
+      out_first_q <= pick_fire;
+      if (out_pop) begin
+        out_valid_q <= 1'b0;
+      end
+      if (pick_fire) begin
+        out_valid_q <= 1'b1;
+        out_slot_q  <= pick_idx;
+        out_error_q <= slot_error_q[pick_idx];
       end
     end
   end
 
-  assign load_meta.id = leave_meta.id;
-  assign load_meta.resp = load_resp_q;
-  assign load_meta.beats = leave_meta.beats;
+  assign out_head = out_first_q ? leave_meta : out_meta_q;
 
-  // Meta of each buffered line as seen this cycle
-  always_comb begin
-    for (int unsigned e = 0; e < OutLines; e++) begin
-      out_meta_now[e] = (load_q && (load_entry_q == 1'(e))) ? load_meta : out_meta_q[e];
+  always_ff @(posedge clk) begin
+    if (out_beat) begin
+      out_meta_q <= out_head;
+      out_meta_q.beats.count <= out_head.beats.count - 1'b1;
+      out_meta_q.beats.off <= next_offset(
+          out_head.beats.off, out_head.beats.size, out_head.beats.wmask
+      );
+    end else if (out_first_q) begin
+      out_meta_q <= out_head;
     end
   end
 
   // R beats
-  assign out_head = out_meta_now[out_read_ptr_q];
   assign out_beat = s_axi_rvalid && s_axi_rready;
   assign out_pop = out_beat && (out_head.beats.count == 7'd1);
 
-  assign s_axi_rvalid = out_valid_q[out_read_ptr_q];
+  assign s_axi_rvalid = out_valid_q;
   assign s_axi_rid = out_head.id;
-  assign s_axi_rresp = out_head.resp;
+  assign s_axi_rresp = out_head.decerr ? RESP_DECERR : out_error_q ? RESP_SLVERR : RESP_OKAY;
   assign s_axi_rlast = out_head.beats.last && (out_head.beats.count == 7'd1);
 
-  // Line data. The sources are paired first so that every buffer bit takes
-  // three AND-OR terms (returned line, bank line, hold), which map to one
-  // gate per bit. A line loaded with no source selected is all zeros.
-  assign ret_data = ({LineW{!bypass_sc}} & dp_port_ret[0].data) |
-      ({LineW{bypass_sc}} & dp_port_ret[1].data);
-  assign bank_data = ({LineW{!load_sc_q}} & bank_rdata[0]) | ({LineW{load_sc_q}} & bank_rdata[1]);
-
+  // Beat data. An out-of-range line selects no half and reads as zeros.
   always_comb begin
-    for (int unsigned e = 0; e < OutLines; e++) begin
-      out_from_ret[e] = bypass_fire && (out_write_ptr_q == 1'(e));
-      out_from_bank[e] = load_q && load_bank_q && (load_entry_q == 1'(e));
-      out_keep[e] = !out_from_ret[e] && !(load_q && load_pick_q && (load_entry_q == 1'(e)));
-      out_half_sel[e][0] = (out_read_ptr_q == 1'(e)) && !out_head.beats.off[LineOffsetW-1];
-      out_half_sel[e][1] = (out_read_ptr_q == 1'(e)) && out_head.beats.off[LineOffsetW-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned e = 0; e < OutLines; e++) begin
-      out_data_q[e] <= ({LineW{out_from_ret[e]}} & ret_data) |
-          ({LineW{out_from_bank[e]}} & bank_data) | ({LineW{out_keep[e]}} & out_data_q[e]);
+    for (int unsigned s = 0; s < NumSc; s++) begin
+      out_half_sel[s][0] = !out_head.decerr && (out_head.sc == 1'(s)) &&
+          !out_head.beats.off[LineOffsetW-1];
+      out_half_sel[s][1] = !out_head.decerr && (out_head.sc == 1'(s)) &&
+          out_head.beats.off[LineOffsetW-1];
     end
   end
 
   always_comb begin
     s_axi_rdata = '0;
-    for (int unsigned e = 0; e < OutLines; e++) begin
-      s_axi_rdata = s_axi_rdata | ({HalfW{out_half_sel[e][0]}} & out_data_q[e][HalfW-1:0]) |
-          ({HalfW{out_half_sel[e][1]}} & out_data_q[e][LineW-1:HalfW]);
+    for (int unsigned s = 0; s < NumSc; s++) begin
+      s_axi_rdata = s_axi_rdata | ({HalfW{out_half_sel[s][0]}} & bank_rdata[s][HalfW-1:0]) |
+          ({HalfW{out_half_sel[s][1]}} & bank_rdata[s][LineW-1:HalfW]);
     end
   end
 
-  // Buffer control. A line takes its entry when it leaves its slot. A
-  // returning line is valid on R the next cycle, a picked line once its bank
-  // read has arrived.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q     <= '0;
-      out_used_q      <= '0;
-      out_read_ptr_q  <= 1'b0;
-      out_write_ptr_q <= 1'b0;
-    end else begin
-      if (out_pop) begin
-        out_valid_q[out_read_ptr_q] <= 1'b0;
-        out_read_ptr_q <= !out_read_ptr_q;
-      end
-      if (bypass_fire) begin
-        out_valid_q[out_write_ptr_q] <= 1'b1;
-      end
-      if (load_q && load_pick_q) begin
-        out_valid_q[load_entry_q] <= 1'b1;
-      end
-      if (leave_valid) begin
-        out_write_ptr_q <= !out_write_ptr_q;
-      end
-      if (leave_valid != out_pop) begin
-        out_used_q <= leave_valid ? out_used_q + 1'b1 : out_used_q - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned e = 0; e < OutLines; e++) begin
-      if (out_beat && !out_pop && (out_read_ptr_q == 1'(e))) begin
-        out_meta_q[e] <= out_meta_now[e];
-        out_meta_q[e].beats.count <= out_meta_now[e].beats.count - 1'b1;
-        out_meta_q[e].beats.off <= next_offset(
-            out_meta_now[e].beats.off, out_meta_now[e].beats.size, out_meta_now[e].beats.wmask
-        );
-      end else if (load_q && (load_entry_q == 1'(e))) begin
-        out_meta_q[e] <= load_meta;
-      end
-    end
-  end
-
-  assign rd_idle = split_idle && (&fifo_empty) && !(|slot_busy_q) && !load_q && !(|out_valid_q);
+  assign rd_idle = split_idle && (&fifo_empty) && !(|slot_busy_q);
 
 endmodule

@@ -1,10 +1,11 @@
 // Write side of an AXI port. AW bursts are split into line runs, and the W
-// beats of each run are merged under their strobes into a one-line assembly
-// register. A finished line is written to the 32-line write buffer in one
-// access (a fetch from a subchannel wins the RAM), its strobes go to a
-// register file at the same index, and its request enters the FIFO of its
-// subchannel. B leaves in AW order once every line of its burst has been taken
-// by an arbiter or dropped as out of range.
+// beats of each run are merged under their strobes into a half-line assembly
+// register. The write buffer keeps each half of its 32 lines in a RAM of its
+// own, so a finished half is written there on its own (a fetch from a
+// subchannel wins both RAMs). When the run ends, its strobes go to a register
+// file at the line's index and its request enters the FIFO of its subchannel.
+// B leaves in AW order once every line of its burst has been taken by an
+// arbiter or dropped as out of range.
 module cmb_axi_port_wr
   import cmb_pkg::*;
 #(
@@ -60,6 +61,9 @@ module cmb_axi_port_wr
   localparam int unsigned Bursts = 8;
   localparam int unsigned BurstW = $clog2(Bursts);
   localparam int unsigned UserW = BurstW + AxiQosW;
+  localparam int unsigned HalfW = LineW / 2;
+  localparam int unsigned HalfBytes = LineBytes / 2;
+  localparam int unsigned HalfOffsetW = LineOffsetW - 1;
 
   // A finished line as its request needs it
   typedef struct packed {
@@ -110,18 +114,30 @@ module cmb_axi_port_wr
   logic        [              6:0]             beat_count_q;
   logic        [  LineOffsetW-1:0]             beat_off_q;
   logic        [  LineOffsetW-1:0]             beat_off;
-  logic        [  LineOffsetW-1:0]             beat_upper;
+  logic        [  HalfOffsetW-1:0]             beat_upper;
   logic        [  LineOffsetW-1:0]             beat_aligned;
-  logic        [    LineBytes-1:0]             beat_lanes;
-  logic        [    LineBytes-1:0]             beat_strobe;
+  logic        [  LineOffsetW-1:0]             beat_next_off;
+  logic                                        beat_high;
+  logic        [    HalfBytes-1:0]             beat_lanes;
+  logic        [    HalfBytes-1:0]             beat_strobe;
   logic                                        beat_ends_run;
   logic                                        w_fire;
 
+  // Half assembly. A half is finished when the run ends or moves on to the
+  // other half, and one that cannot be written at once waits in the register.
   logic                                        asm_full_q;
-  logic        [        LineW-1:0]             asm_data_q;
+  logic                                        asm_high_q;
+  logic                                        asm_last_q;
+  logic        [        HalfW-1:0]             asm_data_q;
   logic        [    LineBytes-1:0]             asm_strobe_q;
-  logic        [        LineW-1:0]             asm_data;
+  logic        [        HalfW-1:0]             asm_data;
   logic        [    LineBytes-1:0]             asm_strobe;
+  logic                                        half_done;
+  logic                                        half_valid;
+  logic                                        half_high;
+  logic                                        half_last;
+  logic                                        half_room;
+  logic                                        half_store;
   logic                                        asm_drain;
   logic                                        line_done;
   logic                                        line_direct;
@@ -130,9 +146,13 @@ module cmb_axi_port_wr
   logic                                        line_partial;
   line_info_t                                  line_info;
 
-  // Write buffer
+  // Write buffer. A line whose first half is written keeps its index.
   logic        [WriteBufLines-1:0]             wbuf_busy_q;
   logic        [    WriteBufW-1:0]             wbuf_alloc;
+  logic                                        line_open_q;
+  logic        [    WriteBufW-1:0]             line_wbuf_q;
+  logic        [    WriteBufW-1:0]             line_wbuf;
+  logic        [    WriteBufW-1:0]             wbuf_addr;
   logic                                        fetch_valid;
   logic                                        fetch_sc;
   logic        [    WriteBufW-1:0]             fetch_wbuf;
@@ -175,32 +195,46 @@ module cmb_axi_port_wr
   assign {split_run_burst, split_run_qos} = split_run_user;
 
   // Byte lanes of the beat. An unaligned first beat starts at its address,
-  // every beat ends at the end of its size-aligned container.
+  // every beat ends at the end of its size-aligned container, and a container
+  // never spans the two halves of a line.
   assign beat_off = (beat_count_q == '0) ? split_run_off : beat_off_q;
   assign beat_aligned = beat_off & ~((LineOffsetW'(1) << split_run_size) - 1'b1);
-  assign beat_upper = beat_aligned + ((LineOffsetW'(1) << split_run_size) - 1'b1);
+  assign beat_upper = beat_aligned[HalfOffsetW-1:0] +
+      HalfOffsetW'((LineOffsetW'(1) << split_run_size) - 1'b1);
+  assign beat_next_off = (beat_off & ~split_run_wmask) |
+      ((beat_aligned + (LineOffsetW'(1) << split_run_size)) & split_run_wmask);
+  assign beat_high = beat_off[LineOffsetW-1];
   assign beat_ends_run = (beat_count_q + 1'b1) == split_run_count;
 
   always_comb begin
-    for (int unsigned b = 0; b < LineBytes; b++) begin
-      beat_lanes[b] = (LineOffsetW'(b) >= beat_off) && (LineOffsetW'(b) <= beat_upper);
+    for (int unsigned b = 0; b < HalfBytes; b++) begin
+      beat_lanes[b] = (HalfOffsetW'(b) >= beat_off[HalfOffsetW-1:0]) &&
+          (HalfOffsetW'(b) <= beat_upper);
     end
   end
 
-  assign beat_strobe = {LineBytes{w_fire}} & beat_lanes & {2{s_axi_wstrb}};
+  assign beat_strobe = {HalfBytes{w_fire}} & beat_lanes & s_axi_wstrb;
 
-  // W accept and merge. The W channel stops while a finished line waits, so
-  // the merged line is also the write data of the buffer, whether the line
-  // is written at its last beat or later from the register.
+  // W accept and merge. The W channel stops while a finished half waits, so
+  // the merged half is also the write data of the buffer, whether the half
+  // is written at its last beat or later from the register. A run visits
+  // each half at most once, because the splitter ends a run at the end of
+  // its line. Bytes of a half that no beat wrote are left as they are and
+  // carry no strobe.
   // W of an accepted AW is taken even while traffic is off, so the burst can
   // finish and the port can go idle.
   assign s_axi_wready = split_run_valid && !asm_full_q;
   assign w_fire = s_axi_wvalid && s_axi_wready;
 
   always_comb begin
-    asm_strobe = ((w_fire && (beat_count_q == '0)) ? '0 : asm_strobe_q) | beat_strobe;
-    for (int unsigned b = 0; b < LineBytes; b++) begin
-      asm_data[8*b+:8] = ({8{beat_strobe[b]}} & s_axi_wdata[8*(b%AxiStrbW)+:8]) |
+    asm_strobe = (w_fire && (beat_count_q == '0)) ? '0 : asm_strobe_q;
+    if (beat_high) begin
+      asm_strobe[LineBytes-1:HalfBytes] = asm_strobe[LineBytes-1:HalfBytes] | beat_strobe;
+    end else begin
+      asm_strobe[HalfBytes-1:0] = asm_strobe[HalfBytes-1:0] | beat_strobe;
+    end
+    for (int unsigned b = 0; b < HalfBytes; b++) begin
+      asm_data[8*b+:8] = ({8{beat_strobe[b]}} & s_axi_wdata[8*b+:8]) |
           ({8{!beat_strobe[b]}} & asm_data_q[8*b+:8]);
     end
   end
@@ -226,8 +260,7 @@ module cmb_axi_port_wr
       asm_strobe_q <= asm_strobe;
       if (w_fire) begin
         beat_count_q <= beat_ends_run ? '0 : beat_count_q + 1'b1;
-        beat_off_q <= (beat_off & ~split_run_wmask) |
-            ((beat_aligned + (LineOffsetW'(1) << split_run_size)) & split_run_wmask);
+        beat_off_q   <= beat_next_off;
       end
     end
   end
@@ -235,17 +268,21 @@ module cmb_axi_port_wr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       asm_full_q <= 1'b0;
+      asm_high_q <= 1'b0;
+      asm_last_q <= 1'b0;
     end else begin
-      if (asm_drain) begin
+      if (asm_full_q && half_room) begin
         asm_full_q <= 1'b0;
       end
-      if (line_done && !line_direct) begin
+      if (half_done && !half_room) begin
         asm_full_q <= 1'b1;
+        asm_high_q <= beat_high;
+        asm_last_q <= beat_ends_run;
       end
     end
   end
 
-  // Line drain. A fetch owns the RAM in its cycle. An out-of-range line is
+  // Half drain. A fetch owns both RAMs in its cycle. An out-of-range line is
   // dropped here and only marks its burst.
   assign fetch_valid = dp_port_fetch_req[0].valid || dp_port_fetch_req[1].valid;
   assign fetch_sc = !dp_port_fetch_req[0].valid;
@@ -258,29 +295,61 @@ module cmb_axi_port_wr
       .index (wbuf_alloc)
   );
 
-  assign asm_drain = asm_full_q && (line_info.out_of_range ||
-      (!fetch_valid && !(&wbuf_busy_q) && !fifo_full[line_info.sc]));
+  // A half finished by this beat goes straight to the buffer when the RAM is
+  // free, so streaming W loses no cycle unless a fetch takes that cycle. The
+  // last half of a line also needs room in its FIFO.
+  assign half_done = w_fire && (beat_ends_run ||
+      (beat_next_off[LineOffsetW-1] != beat_off[LineOffsetW-1]));
+  assign half_valid = asm_full_q || half_done;
+  assign half_high = asm_full_q ? asm_high_q : beat_high;
+  assign half_last = asm_full_q ? asm_last_q : beat_ends_run;
+  assign half_room = line_info.out_of_range || (!fetch_valid &&
+      (line_open_q || !(&wbuf_busy_q)) && (!half_last || !fifo_full[line_info.sc]));
+  assign half_store = half_valid && half_room && !line_info.out_of_range;
 
-  // A line finished by this beat goes straight to the buffer when the RAM is
-  // free, so streaming W loses no cycle unless a fetch takes that cycle.
+  assign asm_drain = asm_full_q && asm_last_q && half_room;
   assign line_done = w_fire && beat_ends_run;
-  assign line_direct = line_done && (line_info.out_of_range ||
-      (!fetch_valid && !(&wbuf_busy_q) && !fifo_full[line_info.sc]));
+  assign line_direct = line_done && half_room;
 
   assign line_valid = asm_drain || line_direct;
   assign line_store = line_valid && !line_info.out_of_range;
   assign line_partial = !(&asm_strobe);
 
+  assign line_wbuf = line_open_q ? line_wbuf_q : wbuf_alloc;
+  assign wbuf_addr = fetch_valid ? fetch_wbuf : line_wbuf;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_open_q <= 1'b0;
+      line_wbuf_q <= '0;
+    end else if (half_store) begin
+      line_open_q <= !half_last;
+      line_wbuf_q <= line_wbuf;
+    end
+  end
+
   cmb_ram_sp #(
-      .Width(LineW),
+      .Width(HalfW),
       .Depth(WriteBufLines)
-  ) u_wbuf (
+  ) u_wbuf_low (
       .clk  (clk),
-      .en   (fetch_valid || line_store),
+      .en   (fetch_valid || (half_store && !half_high)),
       .we   (!fetch_valid),
-      .addr (fetch_valid ? fetch_wbuf : wbuf_alloc),
+      .addr (wbuf_addr),
       .wdata(asm_data),
-      .rdata(port_dp_fetch_data.data)
+      .rdata(port_dp_fetch_data.data[HalfW-1:0])
+  );
+
+  cmb_ram_sp #(
+      .Width(HalfW),
+      .Depth(WriteBufLines)
+  ) u_wbuf_high (
+      .clk  (clk),
+      .en   (fetch_valid || (half_store && half_high)),
+      .we   (!fetch_valid),
+      .addr (wbuf_addr),
+      .wdata(asm_data),
+      .rdata(port_dp_fetch_data.data[LineW-1:HalfW])
   );
 
   cmb_ram_rf #(
@@ -289,7 +358,7 @@ module cmb_axi_port_wr
   ) u_strobe (
       .clk    (clk),
       .wr_en  (line_store),
-      .wr_addr(wbuf_alloc),
+      .wr_addr(line_wbuf),
       .wr_data(asm_strobe),
       .rd_en  (fetch_valid),
       .rd_addr(fetch_wbuf),
@@ -303,8 +372,8 @@ module cmb_axi_port_wr
       if (fetch_valid) begin
         wbuf_busy_q[fetch_wbuf] <= 1'b0;
       end
-      if (line_store) begin
-        wbuf_busy_q[wbuf_alloc] <= 1'b1;
+      if (half_store) begin
+        wbuf_busy_q[line_wbuf] <= 1'b1;
       end
     end
   end
@@ -312,7 +381,7 @@ module cmb_axi_port_wr
   // Line requests
   assign fifo_push_entry.burst = line_info.burst;
   assign fifo_push_entry.partial = line_partial;
-  assign fifo_push_entry.wbuf = wbuf_alloc;
+  assign fifo_push_entry.wbuf = line_wbuf;
   assign fifo_push_entry.qos = line_info.qos;
   assign fifo_push_entry.line = line_info.line;
 

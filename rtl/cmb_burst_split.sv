@@ -1,13 +1,17 @@
 // AXI burst splitter. A burst is cut into runs, one per stretch of beats that
 // stay in one 64-byte line, and one run is offered per cycle in beat order.
-// INCR and wide WRAP bursts give a run per line (a wide WRAP that starts inside
-// a line comes back to that line at the end), while FIXED and WRAP bursts that
-// fit in one line give a single run. A one-burst queue behind the current
-// burst lets the ready output come straight from a flop.
+// INCR bursts and WRAP bursts of a line or more give a run per line, and such
+// a WRAP that starts inside a line comes back to that line in a run of its
+// own at the end. FIXED bursts and WRAP bursts smaller than a line give a
+// single run. No run wraps past the end of its line. With Queue set, a
+// one-burst queue behind the current burst lets the ready output come straight
+// from a flop. Without it, ready rises as the last run of the current burst is
+// taken, so bursts still follow each other with no gap.
 module cmb_burst_split
   import cmb_pkg::*;
 #(
-    parameter int unsigned UserW = 8
+    parameter int unsigned UserW = 8,
+    parameter bit          Queue = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -65,9 +69,12 @@ module cmb_burst_split
       burst.single = 1'b1;
       burst.wmask  = '0;
     end else if (kind == BURST_WRAP) begin
-      // A wrap window of up to one line stays in the line and wraps its offset.
-      // A wider window wraps the low line address bits instead.
-      if (wrap_bytes <= (AxiLenW + 8)'(LineBytes)) begin
+      // A wrap window smaller than a line stays in the line and wraps its
+      // offset. A window of a line or more wraps the low line address bits
+      // instead, which for exactly one line keeps the line and starts a new
+      // run at its offset 0. The write side relies on runs that never wrap
+      // inside a line.
+      if (wrap_bytes < (AxiLenW + 8)'(LineBytes)) begin
         burst.single = 1'b1;
         burst.wmask  = LineOffsetW'(wrap_bytes - 1'b1);
       end else begin
@@ -84,11 +91,9 @@ module cmb_burst_split
   burst_t incoming;
   logic current_valid_q;
   logic queued_valid_q;
-  logic ready_q;
   logic current_en;
   logic current_valid_d;
-  logic queued_en;
-  logic queued_valid_d;
+  logic take;
   logic finishing;
 
   logic [6:0] beats_to_line_end;
@@ -128,51 +133,66 @@ module cmb_burst_split
   // Burst hand-over
   assign finishing = current_valid_q && run_advance && run_last;
 
+  assign take = !current_valid_q || finishing;
+
   always_comb begin
     current_en = 1'b0;
     current_valid_d = current_valid_q;
     current_d = current_q;
-    queued_en = 1'b0;
-    queued_valid_d = queued_valid_q;
-    if (!current_valid_q || finishing) begin
+    if (take) begin
       current_en = 1'b1;
       current_valid_d = queued_valid_q || burst_valid;
       current_d = queued_valid_q ? queued_q : incoming;
-      queued_en = queued_valid_q && burst_valid;
-      queued_valid_d = queued_valid_q && burst_valid;
-    end else begin
-      queued_en = burst_valid;
-      queued_valid_d = queued_valid_q || burst_valid;
-      if (run_advance) begin
-        current_en = 1'b1;
-        current_d.line = next_line;
-        current_d.off = '0;
-        current_d.remaining = current_q.remaining - (AxiLenW + 1)'(run_count);
-      end
+    end else if (run_advance) begin
+      current_en = 1'b1;
+      current_d.line = next_line;
+      current_d.off = '0;
+      current_d.remaining = current_q.remaining - (AxiLenW + 1)'(run_count);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       current_valid_q <= 1'b0;
-      queued_valid_q  <= 1'b0;
-      ready_q         <= 1'b0;
       current_q       <= '0;
-      queued_q        <= '0;
     end else begin
       current_valid_q <= current_valid_d;
-      queued_valid_q  <= queued_valid_d;
-      ready_q         <= !queued_valid_d;
       if (current_en) begin
         current_q <= current_d;
-      end
-      if (queued_en) begin
-        queued_q <= incoming;
       end
     end
   end
 
-  assign burst_ready = ready_q;
-  assign split_idle  = !current_valid_q && !queued_valid_q;
+  // Burst queue
+  if (Queue) begin : g_queue
+    logic queued_en;
+    logic queued_valid_d;
+    logic ready_q;
+
+    assign queued_en = burst_valid && (!take || queued_valid_q);
+    assign queued_valid_d = take ? (queued_valid_q && burst_valid) : (queued_valid_q || burst_valid);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queued_valid_q <= 1'b0;
+        ready_q        <= 1'b0;
+        queued_q       <= '0;
+      end else begin
+        queued_valid_q <= queued_valid_d;
+        ready_q        <= !queued_valid_d;
+        if (queued_en) begin
+          queued_q <= incoming;
+        end
+      end
+    end
+
+    assign burst_ready = ready_q;
+  end else begin : g_direct
+    assign queued_valid_q = 1'b0;
+    assign queued_q       = '0;
+    assign burst_ready    = take;
+  end
+
+  assign split_idle = !current_valid_q && !queued_valid_q;
 
 endmodule

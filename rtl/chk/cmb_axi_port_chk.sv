@@ -40,16 +40,19 @@ module cmb_axi_port_chk
     input cmb_ret_t       [NumSc-1:0] dp_port_ret,
 
     // Return slots
-    input logic [ReturnSlots-1:0]             slot_busy,
-    input logic [ReturnSlots-1:0]             slot_ready,
-    input logic [ReturnSlots-1:0][AxiIdW-1:0] slot_id,
-    input logic [ReturnSlots-1:0]             slot_head,
-    input logic                               alloc_fire,
-    input logic [ReturnSlotW-1:0]             alloc_idx,
-    input logic [     AxiIdW-1:0]             alloc_id,
-    input logic                               leave_valid,
-    input logic                               pick_fire,
-    input logic [ReturnSlotW-1:0]             leave_idx,
+    input logic [ReturnSlots-1:0]      slot_busy,
+    input logic [ReturnSlots-1:0]      slot_ready,
+    input logic [ReturnSlots-1:0][3:0] slot_key,
+    input logic [ReturnSlots-1:0]      slot_head,
+    input logic [ReturnSlots-1:0]      handoff,
+    input logic                        alloc_fire,
+    input logic [ReturnSlotW-1:0]      alloc_idx,
+    input logic [     AxiIdW-1:0]      alloc_id,
+    input logic                        leave_valid,
+    input logic [ReturnSlotW-1:0]      leave_idx,
+    input logic                        out_valid,
+    input logic [ReturnSlotW-1:0]      out_slot,
+    input logic                        out_pop,
 
     // Internal FIFOs and write buffer
     input logic [        NumSc-1:0] rd_fifo_push,
@@ -58,12 +61,9 @@ module cmb_axi_port_chk
     input logic [        NumSc-1:0] wr_fifo_full,
     input logic [WriteBufLines-1:0] wbuf_busy,
 
-    // Output buffer, assembly register and subchannel mask
-    input logic [1:0] out_used,
-    input logic       bypass_fire,
-    input logic       load_pick,
-    input logic       asm_full,
-    input logic       traffic_ready
+    // Assembly register and subchannel mask
+    input logic asm_full,
+    input logic traffic_ready
 );
 
   localparam int unsigned SeqW = 32;
@@ -136,16 +136,9 @@ module cmb_axi_port_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !(dp_port_fetch_req[0].valid && dp_port_fetch_req[1].valid));
 
-  // One line a cycle into the two-line output buffer
-  a_out_used :
-  assert property (@(posedge clk) disable iff (!rst_n) out_used <= 2'd2);
-
-  a_out_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(bypass_fire && load_pick));
-
-  // One read of the slot register file per cycle
-  a_meta_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pick_fire && bypass_fire));
+  // A line goes to R only as the line before it finishes
+  a_r_one_line :
+  assert property (@(posedge clk) disable iff (!rst_n) leave_valid |-> !out_valid || out_pop);
 
   // W waits while a finished line holds the assembly register
   a_w_held :
@@ -191,7 +184,7 @@ module cmb_axi_port_chk
       free_count_q  <= '0;
     end else begin
       alloc_count_q <= alloc_count_q + alloc_fire;
-      free_count_q  <= free_count_q + leave_valid;
+      free_count_q  <= free_count_q + out_pop;
     end
   end
 
@@ -205,24 +198,31 @@ module cmb_axi_port_chk
   a_leave_busy_slot :
   assert property (@(posedge clk) disable iff (!rst_n) leave_valid |-> slot_busy[leave_idx]);
 
+  a_out_busy_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> slot_busy[out_slot]);
+
   // Same-ID order. Every slot is stamped with its allocation number, and a
-  // line may leave its slot for R only when no older line of its ID is held.
-  logic [ReturnSlots-1:0][SeqW-1:0] slot_seq_q;
-  logic                             older_held;
+  // line may go to R only when no older line of its ID waits. The line on R
+  // finishes before the picked one starts.
+  logic [ReturnSlots-1:0][  SeqW-1:0] slot_seq_q;
+  logic [ReturnSlots-1:0][AxiIdW-1:0] slot_id;
+  logic                               older_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_seq_q <= '0;
+      slot_id    <= '0;
     end else if (alloc_fire) begin
       slot_seq_q[alloc_idx] <= alloc_count_q;
+      slot_id[alloc_idx]    <= alloc_id;
     end
   end
 
   always_comb begin
     older_held = 1'b0;
     for (int unsigned t = 0; t < ReturnSlots; t++) begin
-      if (slot_busy[t] && (slot_id[t] == slot_id[leave_idx]) &&
-          (slot_seq_q[t] < slot_seq_q[leave_idx])) begin
+      if (slot_busy[t] && !(out_valid && (out_slot == ReturnSlotW'(t))) &&
+          (slot_id[t] == slot_id[leave_idx]) && (slot_seq_q[t] < slot_seq_q[leave_idx])) begin
         older_held = 1'b1;
       end
     end
@@ -231,15 +231,16 @@ module cmb_axi_port_chk
   a_same_id_order :
   assert property (@(posedge clk) disable iff (!rst_n) leave_valid |-> !older_held);
 
-  a_alloc_id :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |=> slot_id[$past(
+  a_alloc_key :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |=> slot_key[$past(
       alloc_idx
   )] == $past(
-      alloc_id
+      alloc_id[7:4] ^ alloc_id[3:0]
   ));
 
-  // Every ID with a held line has exactly one head, so no chain is left
-  // without one after a slot leaves while a new line links
+  // Every ID key with a waiting line has exactly one head, counting a
+  // successor about to take over, so no chain is left without one after a
+  // slot goes to R while a new line links
   logic heads_ok;
 
   always_comb begin
@@ -248,9 +249,11 @@ module cmb_axi_port_chk
       int unsigned heads;
       heads = 0;
       for (int unsigned u = 0; u < ReturnSlots; u++) begin
-        if (slot_busy[u] && slot_head[u] && (slot_id[u] == slot_id[t])) heads++;
+        if (slot_busy[u] && (slot_head[u] || handoff[u]) && (slot_key[u] == slot_key[t])) heads++;
       end
-      if (slot_busy[t] && (heads != 1)) heads_ok = 1'b0;
+      if (slot_busy[t] && !(out_valid && (out_slot == ReturnSlotW'(t))) && (heads != 1)) begin
+        heads_ok = 1'b0;
+      end
     end
   end
 
@@ -335,22 +338,22 @@ bind cmb_axi_port cmb_axi_port_chk u_chk (
     .dp_port_ret      (dp_port_ret),
     .slot_busy        (u_rd.slot_busy_q),
     .slot_ready       (u_rd.slot_ready_q),
-    .slot_id          (u_rd.slot_id_q),
+    .slot_key         (u_rd.slot_key_q),
     .slot_head        (u_rd.slot_head_q),
+    .handoff          (u_rd.handoff_onehot),
     .alloc_fire       (u_rd.alloc_fire),
     .alloc_idx        (u_rd.alloc_idx),
     .alloc_id         (u_rd.split_run_id),
     .leave_valid      (u_rd.leave_valid),
-    .pick_fire        (u_rd.pick_fire),
     .leave_idx        (u_rd.leave_idx),
+    .out_valid        (u_rd.out_valid_q),
+    .out_slot         (u_rd.out_slot_q),
+    .out_pop          (u_rd.out_pop),
     .rd_fifo_push     (u_rd.fifo_push),
     .rd_fifo_full     (u_rd.fifo_full),
     .wr_fifo_push     (u_wr.fifo_push),
     .wr_fifo_full     (u_wr.fifo_full),
     .wbuf_busy        (u_wr.wbuf_busy_q),
-    .out_used         (u_rd.out_used_q),
-    .bypass_fire      (u_rd.bypass_fire),
-    .load_pick        (u_rd.load_q && u_rd.load_pick_q),
     .asm_full         (u_wr.asm_full_q),
     .traffic_ready    (traffic_ready)
 );
