@@ -170,7 +170,13 @@ module cmb_burst_split
     logic ready_q;
 
     assign queued_en = burst_valid && (!take || queued_valid_q);
-    assign queued_valid_d = take ? (queued_valid_q && burst_valid) : (queued_valid_q || burst_valid);
+
+    always_comb begin
+      queued_valid_d = queued_valid_q && burst_valid;
+      if (!take) begin
+        queued_valid_d = queued_valid_q || burst_valid;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
