@@ -298,19 +298,21 @@ one or two lines long, with ID 0 or 1, in line addresses 0 to 31. Line bit 0
 selects the subchannel and lines from 16 up are out of range, so their slots
 complete at once with DECERR. The subchannel model pops line requests whenever
 it chooses and returns each popped line on its own subchannel at any later
-time, in any order between lines. R ready is free. The return banks hold only
-line data, which plays no part in ordering, so they are cut out of the model
-and their read data is left free. The port's subchannel mask is tied to line
-bit 0 instead of being built from the map registers. Registers without reset
-and the register file of the slot beat fields start at zero in the model, as
-every register did when all of them were reset. The RTL writes each of them
-before it reads it, so this removes only start states that cannot matter.
+time, in any order between lines. R ready is free. The return bank slices hold
+only line data, which plays no part in ordering, so they are cut out of the
+model and their read data is left free. The port's subchannel mask is tied to
+line bit 0 instead of being built from the map registers. Registers without
+reset and the slot register files start at zero in the model, as every
+register did when all of them were reset. The RTL writes each of them before
+it reads it, so this removes only start states that cannot matter.
 
 Two one-line bursts of the same ID are tracked. The first (A) has line bits 3:2
 equal to 01 and the second (B), accepted after A, has 10, and no other burst
 uses these bits. The line requests carry the line address, so the subchannel
-model knows A's and B's lines when it pops them and returns them with SLVERR
-and EXOKAY respectively, which then mark their R beats.
+model knows A's line when it pops it and returns it with SLVERR, which marks
+its R beats. The port keeps only an error bit per slot, so B is marked by the
+return slot its request carries instead, and its beats are those shown on R
+while the port's R line is in that slot.
 
 .. list-table::
    :header-rows: 1
@@ -324,14 +326,15 @@ and EXOKAY respectively, which then mark their R beats.
      - a_same_id_order (a line leaves its slot only when no older line of its ID is held)
    * - a_marked_id
      - A's and B's beats carry their own ID
-     - a_alloc_id
+     - a_alloc_key (the slot keeps the key of the accepted ID)
    * - a_one_head
-     - every ID with held slots has exactly one head slot
+     - every ID with slots waiting for R has exactly one head slot, counting a
+       successor that takes over in this cycle
      - a_one_head
 
-a_one_head is the property that catches the slot-leaving-while-linking race.
-If a new line links behind a slot that leaves in the same cycle, its ID is left
-without a head and its lines never leave.
+a_one_head is the property that catches the pick-while-linking race. If a new
+line links behind a slot that is picked for R in the same cycle, its ID is
+left without a head and its lines never go to R.
 
 This proof is bounded to 12 cycles, short of the 20 we aimed for. With abc
 bmc3 the twelfth cycle takes about 25 s on an idle machine and the thirteenth
@@ -339,7 +342,7 @@ took six minutes. Yices and Boolector under smtbmc were slower, abc pdr did not
 converge, and a build with four return slots hit the same wall at the same
 cycle, so the limit comes from the interleavings of the ID chains rather than
 from the slot count. Twelve cycles cover reset, both bursts, linking, both
-return orders, a slot leaving while a new line links and the first R beats of
+return orders, a slot picked while a new line links and the first R beats of
 B.
 
 Refresh debt and activation counts
@@ -452,12 +455,12 @@ build folder and runs its proof, which must fail. The faults are listed in
      - fails a_tfaw (17 s)
    * - axi_port_rd
      - cmb_axi_port_rd.sv
-     - a slot leaving this cycle is not excluded from the link match
-     - fails a_one_head at step 6 (17 s)
+     - a slot picked this cycle is not excluded from the link match
+     - fails a_one_head at step 5 (28 s)
    * - axi_port_rd
      - cmb_axi_port_rd.sv
-     - a returning line goes straight to the output buffer without heading its chain
-     - fails a_one_head at step 8 (18 s), and a_same_id_order at step 8 when a_one_head is removed
+     - a line is picked for R without heading its chain
+     - fails a_one_head at step 6 (27 s), and a_same_id_order at step 8 when a_one_head is removed
    * - refresh_rh_debt
      - cmb_refresh_rh.sv
      - the refresh turns urgent only above the limit

@@ -27,9 +27,9 @@ Measured by ``make model`` with other jobs sharing the host, so an idle host is 
      - time
    * - ``cmb_port``
      - 3 slots, 2 IDs, 2 subchannels
-     - 5,863
-     - 48,313
-     - 3 s
+     - 6,835
+     - 56,677
+     - 7 s
    * - ``cmb_pipe``
      - 2 read and 2 write entries, 2 lines, every request kind
      - 109,599
@@ -49,42 +49,45 @@ Port model
 
 ``model/cmb_port.m`` holds one port with three return slots, two AXI IDs and two subchannels. Each
 slot stores its ID, a head flag, a youngest flag, a link to the next slot of its ID and the line
-data once it has arrived. In a cycle the port can accept one AR line (a read to either subchannel,
-or a line outside the capacity, which gets a slot marked complete with DECERR at once), each
-subchannel can return any one of the lines it holds, and R can move one beat. A line is two beats
-and keeps R from its first beat to its last, with RREADY free in every cycle.
+data once it has arrived. The model's IDs stand for the RTL's ID keys, since the RTL chains slots
+by key. In a cycle the port can accept one AR line (a read to either subchannel, or a line outside
+the capacity, which gets a slot marked complete with DECERR at once), each subchannel can return
+any one of the lines it holds, the line on R can send its last beat, and a ready head can be picked
+for R when R is empty or its line is finishing. RREADY is free in every cycle.
 
 An accepted line takes the lowest free slot and links behind the slot of its ID that is marked
-youngest. A slot sending its last beat in that cycle is left out of the match, so the new line is
-head at once. The slot leaving hands the head flag to its linked successor and is free from the
-next cycle.
+youngest. A slot picked for R in that cycle is left out of the match, so the new line is head at
+once. A picked slot gives up its head and youngest flags at once, and its linked successor, read
+from the link in that cycle, becomes head at the end of the next cycle, as the RTL's next-index
+register file delivers it. The picked slot stays on R and is free from the cycle after its last
+beat.
 
 The model checks the following:
 
 * Ownership. Every waiting slot has exactly one request in flight on exactly one subchannel, and
-  every busy ID forms one chain from a single head through its links to a single youngest slot,
-  visiting each of its slots once.
-* Data. A returned line must land in a waiting slot, and the first R beat of a line must carry the
+  the waiting slots of every ID form one chain from a single head (or the successor about to take
+  over) through its links to a single youngest slot, visiting each of them once. The slot on R
+  belongs to no chain.
+* Data. A returned line must land in a waiting slot, and a line picked for R must carry the
   address of the oldest outstanding AR line of its ID.
 * Order. The same check, against a reference list of each ID's lines in AR order, gives same-ID
   order across both subchannels.
 * Deadlock. A liveness property requires that from every reachable state a state with every slot
   free can be reached.
 
-A message that a state does not expect (a return to a slot that is not waiting, an R beat from a
-slot that is not a ready head) is an error.
+A message that a state does not expect (a return to a slot that is not waiting, a pick of a slot
+that is not a ready head) is an error.
 
 Decisions where the plan is silent:
 
-* The link is stored in the older slot, so a leaving slot sets the head flag of its successor. The
-  youngest flag tells whether a link exists.
+* The link is stored in the older slot, so a picked slot names its successor. The youngest flag
+  tells whether a link exists.
 * A slot freed in a cycle can be reserved from the next cycle on.
 * A line is named by the slot it reserved, and the subchannel returns that name with the data, so
   the model needs no address counter.
 * Lines of different IDs are not interleaved on R. A line keeps R from its first beat to its last.
 
-The model leaves out the output buffer and the return bank arbitration (a line goes from its slot
-to R directly), write responses, burst splitting (a burst is a run of lines with one ID) and the
+The model leaves out the return banks (a line's data is kept in its slot), write responses, burst splitting (a burst is a run of lines with one ID) and the
 slot count of 32. Three slots is the smallest number in which a freed slot can be reused while two
 other lines of one ID wait.
 
@@ -167,13 +170,11 @@ waits.
 Counterexamples
 ---------------
 
-**Slot chain race** (port model, ``LEAVING_EXCLUDED`` false). A DECERR line with ID 1 takes slot 0
-and is complete at once. Slot 0 sends its first beat. In the cycle it sends its last beat, a new
-read with ID 1 is accepted into slot 1 and links behind slot 0, which is still marked youngest. Slot
-0 leaves without handing over the head, so ID 1 has no head and slot 1 never sends. With the chain
-invariant removed, the liveness property fails instead, after the freed slot is reused by the next
-ID 1 line. The rule was kept as planned: the leaving slot is excluded from the match and the new
-line becomes head at once.
+**Slot chain race** (port model, ``PICKED_EXCLUDED`` false). A DECERR line with ID 0 takes slot 0
+and is complete at once. In the cycle slot 0 is picked for R, a new read with ID 0 is accepted into
+slot 1 and links behind slot 0, which is still marked youngest. Slot 0 was the youngest when picked,
+so it names no successor, ID 0 has no head and slot 1 never goes to R. The rule was kept: the
+picked slot is excluded from the match and the new line becomes head at once.
 
 **Broadcast race** (pipeline model, ``BROADCAST_EXCLUDED`` false). A full write W0 to line 1 is
 inserted, its row is opened and it is picked. In the cycle its WR issues, a second full write W1 to

@@ -5,9 +5,9 @@ const
   IDS: 2;
   SUBS: 2;
 
-  -- A slot sending its last beat is left out of the youngest match.
+  -- A slot picked for R is left out of the youngest match.
   -- Setting this false gives the chain race counterexample.
-  LEAVING_EXCLUDED: true;
+  PICKED_EXCLUDED: true;
 
 type
   Slot: 0..SLOTS-1;
@@ -43,6 +43,10 @@ var
   queue: array[Sub] of array[Slot] of Request;
   r_busy: boolean;
   r_slot: Slot;
+
+  -- successor of the last picked slot, head from the end of this cycle
+  handoff_pending: boolean;
+  handoff_slot: Slot;
 
   -- reference: addresses of accepted lines per ID in AR order
   expected: array[Id] of array[Slot] of Slot;
@@ -129,19 +133,20 @@ end;
 -- one clock cycle
 --   ar_kind, ar_id, ar_sub: the AR line presented this cycle
 --   return_pick[b]: which request subchannel b returns (SLOTS for none)
---   r_pick: slot driving an R beat with RREADY high (SLOTS for none)
+--   r_pick: ready head picked for R, to show its beats from the next cycle
+--           (SLOTS for none)
+--   r_last: the line on R sends its last beat with RREADY high
 
 procedure Cycle(ar: ArInput;
                 return_pick0: SlotOrNone; return_pick1: SlotOrNone;
-                r_pick: SlotOrNone);
+                r_pick: SlotOrNone; r_last: boolean);
 var
   ar_kind: ArKind;
   ar_id: Id;
   ar_sub: Sub;
-  leaving: boolean;
   leave_slot: Slot;
-  leave_youngest: boolean;
-  leave_next: Slot;
+  pick_youngest: boolean;
+  pick_next: Slot;
   new_slot: SlotOrNone;
   match: SlotOrNone;
   k: SlotOrNone;
@@ -152,27 +157,25 @@ begin
   ar_id := IdOf(ar);
   ar_sub := SubOf(ar);
 
-  -- R beat
-  leaving := false;
+  -- last beat of the line on R
+  if r_last then
+    leave_slot := r_slot;
+    PopExpected(slots[leave_slot].id);
+  end;
+
+  -- pick, checked for data and order against the reference
   if r_pick != SLOTS then
     s := r_pick;
     if slots[s].state != Ready | !slots[s].head then
-      error "R beat from a slot that is not a ready head";
+      error "pick of a slot that is not a ready head";
     end;
-    if r_busy then
-      -- second beat, the slot leaves
-      leaving := true;
-      leave_slot := s;
-      leave_youngest := slots[s].youngest;
-      if !leave_youngest then
-        leave_next := slots[s].next;
-      end;
-    else
-      -- first beat, check data and order against the reference
-      if expected_count[slots[s].id] = 0 then
-        error "R line for an ID with nothing outstanding";
-      end;
-      assert slots[s].data = expected[slots[s].id][0] "R line out of AR order or wrong data";
+    if expected_count[slots[s].id] = 0 then
+      error "R line for an ID with nothing outstanding";
+    end;
+    assert slots[s].data = expected[slots[s].id][0] "R line out of AR order or wrong data";
+    pick_youngest := slots[s].youngest;
+    if !pick_youngest then
+      pick_next := slots[s].next;
     end;
   end;
 
@@ -184,7 +187,7 @@ begin
     match := SLOTS;
     for t: Slot do
       if slots[t].state != Free & slots[t].id = ar_id & slots[t].youngest then
-        if !(LEAVING_EXCLUDED & leaving & t = leave_slot) then
+        if !(PICKED_EXCLUDED & r_pick = t) then
           if match != SLOTS then
             error "two youngest slots for one ID";
           end;
@@ -243,26 +246,37 @@ begin
     PushExpected(ar_id, address);
   end;
 
-  -- R side state, leaving slot hands the head to its successor
+  -- the successor read last cycle takes the head
+  if handoff_pending then
+    slots[handoff_slot].head := true;
+    handoff_pending := false;
+    undefine handoff_slot;
+  end;
+
+  -- R side state. A finished line frees its slot. A picked line gives up the
+  -- head and the youngest flag at once and names its successor, if any, for
+  -- the next cycle.
+  if r_last then
+    r_busy := false;
+    undefine r_slot;
+    ClearSlot(leave_slot);
+  end;
   if r_pick != SLOTS then
-    if leaving then
-      r_busy := false;
-      undefine r_slot;
-      PopExpected(slots[leave_slot].id);
-      if !leave_youngest then
-        slots[leave_next].head := true;
-      end;
-      ClearSlot(leave_slot);
-    else
-      r_busy := true;
-      r_slot := r_pick;
+    r_busy := true;
+    r_slot := r_pick;
+    slots[r_pick].head := false;
+    slots[r_pick].youngest := false;
+    undefine slots[r_pick].next;
+    if !pick_youngest then
+      handoff_pending := true;
+      handoff_slot := pick_next;
     end;
   end;
 end;
 
 function CycleAllowed(ar: ArInput;
                       return_pick0: SlotOrNone; return_pick1: SlotOrNone;
-                      r_pick: SlotOrNone): boolean;
+                      r_pick: SlotOrNone; r_last: boolean): boolean;
 begin
   if return_pick0 != SLOTS then
     if !queue[0][return_pick0].valid then return false; end;
@@ -271,14 +285,12 @@ begin
     if !queue[1][return_pick1].valid then return false; end;
   end;
 
-  -- a started line keeps R until its last beat
+  -- one line on R at a time, the next picked as the last beat goes
+  if r_last & !r_busy then return false; end;
   if r_pick != SLOTS then
-    if r_busy then
-      if r_pick != r_slot then return false; end;
-    else
-      if slots[r_pick].state != Ready then return false; end;
-      if !slots[r_pick].head then return false; end;
-    end;
+    if r_busy & !r_last then return false; end;
+    if slots[r_pick].state != Ready then return false; end;
+    if !slots[r_pick].head then return false; end;
   end;
 
   -- AR is taken only with a free slot
@@ -302,6 +314,31 @@ begin
   return n;
 end;
 
+function OnR(s: Slot): boolean;
+begin
+  return r_busy & r_slot = s;
+end;
+
+function Leads(s: Slot): boolean;
+begin
+  return slots[s].head | (handoff_pending & handoff_slot = s);
+end;
+
+function CountWaiting(i: Id): Depth;
+var
+  n: Depth;
+begin
+  n := 0;
+  for s: Slot do
+    if slots[s].state != Free & slots[s].id = i & !OnR(s) then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- the line on R has left its chain, and a successor named by the last pick
+-- counts as head
 function ChainIntact(i: Id): boolean;
 var
   heads: Depth;
@@ -313,8 +350,8 @@ begin
   heads := 0;
   youngest := 0;
   for s: Slot do
-    if slots[s].state != Free & slots[s].id = i then
-      if slots[s].head then
+    if slots[s].state != Free & slots[s].id = i & !OnR(s) then
+      if Leads(s) then
         heads := heads + 1;
         at := s;
       end;
@@ -323,7 +360,7 @@ begin
       end;
     end;
   end;
-  if CountSlots(i) = 0 then
+  if CountWaiting(i) = 0 then
     return heads = 0 & youngest = 0;
   end;
   if heads != 1 | youngest != 1 then
@@ -335,13 +372,13 @@ begin
   done := slots[at].youngest;
   while !done do
     at := slots[at].next;
-    if slots[at].state = Free | slots[at].id != i | slots[at].head | walked = SLOTS then
+    if slots[at].state = Free | slots[at].id != i | Leads(at) | OnR(at) | walked = SLOTS then
       return false;
     end;
     walked := walked + 1;
     done := slots[at].youngest;
   end;
-  return walked = CountSlots(i);
+  return walked = CountWaiting(i);
 end;
 
 startstate
@@ -356,6 +393,8 @@ begin
   end;
   r_busy := false;
   undefine r_slot;
+  handoff_pending := false;
+  undefine handoff_slot;
   for i: Id do
     expected_count[i] := 0;
     for k: Slot do
@@ -366,12 +405,12 @@ end;
 
 ruleset ar: ArInput;
         return_pick0: SlotOrNone; return_pick1: SlotOrNone;
-        r_pick: SlotOrNone do
+        r_pick: SlotOrNone; r_last: boolean do
   rule "cycle"
-    CycleAllowed(ar, return_pick0, return_pick1, r_pick)
+    CycleAllowed(ar, return_pick0, return_pick1, r_pick, r_last)
   ==>
   begin
-    Cycle(ar, return_pick0, return_pick1, r_pick);
+    Cycle(ar, return_pick0, return_pick1, r_pick, r_last);
   end;
 end;
 
@@ -401,18 +440,23 @@ invariant "each busy ID chain runs from one head to one youngest"
 
 invariant "links stay inside one busy ID chain"
   forall s: Slot do
-    (slots[s].state != Free & !slots[s].youngest) ->
+    (slots[s].state != Free & !slots[s].youngest & !OnR(s)) ->
       (slots[slots[s].next].state != Free
        & slots[slots[s].next].id = slots[s].id
-       & !slots[slots[s].next].head
+       & !Leads(slots[s].next)
        & slots[s].next != s
        & forall t: Slot do
-           (t != s & slots[t].state != Free & !slots[t].youngest) -> slots[t].next != slots[s].next
+           (t != s & slots[t].state != Free & !slots[t].youngest & !OnR(t)) ->
+             slots[t].next != slots[s].next
          end)
   end;
 
-invariant "R line in progress belongs to a ready head"
-  r_busy -> (slots[r_slot].state = Ready & slots[r_slot].head);
+invariant "R line in progress has left its chain"
+  r_busy -> (slots[r_slot].state = Ready & !slots[r_slot].head & !slots[r_slot].youngest);
+
+invariant "a named successor waits and is not yet head"
+  handoff_pending ->
+    (slots[handoff_slot].state != Free & !slots[handoff_slot].head & !OnR(handoff_slot));
 
 -- deadlock
 

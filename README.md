@@ -83,7 +83,7 @@ where a row says otherwise. The top-level runs used the testbench built with
 | DIMM model self-test | 118 passed, 0 failed | `make test-dimm` |
 | Top-level tests, 41 per build | see below | `make test-top` |
 | SymbiYosys proofs (queues, scheduler, per-bank and group timing, port same-ID order bounded at 12 cycles, refresh debt, activation counts) | 6 of 7 passed within 300 s on a loaded machine; the per-bank timing proof passed in 671 s in an earlier run on the same RTL, and the limit is now 900 s | `make formal` |
-| Murphi models (port 5,863 states, pipeline 109,599, starvation 215,853; last run before this round) | no error, no deadlock | `make model` |
+| Murphi models (port 6,835 states, run again on the port's new hand-over; pipeline 109,599 and starvation 215,853, last run before this round) | no error, no deadlock | `make model` |
 | Mutants of the scheduler testbench's units | 7 of 8 killed, m19 proven equivalent by eqy (run before the scheduler, timing engine and packer were rewritten; not rerun) | `make mutants-unit UNIT=sched` |
 | Mutants checked by top-level tests (server build, run before integration) | 10 of 12 killed, m06 and m30 survive | `make mutants-unit UNIT=top` |
 | Coverage (last run before this round) | 97.2% of lines, 95.0% of branches, 32 of 32 cover points | `make coverage` |
@@ -114,7 +114,7 @@ Cells, SRAM and register-file macros excluded. Budgets are per instance.
 | unit | budget server / edge | server | edge | make target |
 |---|---|---|---|---|
 | whole build | below 250,000 / 130,000 | 449,224 (see known issues) | 181,104 | `make synth-server`, `make synth-edge` |
-| AXI port, read and write sides with splitters | 12,000 / 11,000 | 19,601 | about 19,500 | `make synth-unit UNIT=cmb_axi_port`, `make synth-edge` |
+| AXI port, read and write sides with splitters | 12,000 / 11,000 | 9,989 | 10,046 | `make synth-unit UNIT=cmb_axi_port`, with `BUILD_KIND=edge` for the edge build |
 | address mapper | 2,500 | 2,014 | 2,026 | `make synth-unit UNIT=cmb_addr_map`, `make synth-edge` |
 | port arbiter without its mapper | 2,500 / 1,500 | 2,123 | 1,043 | `make synth-unit UNIT=cmb_port_arb` |
 | bandwidth caps (one) | none | 699 | | `make synth-unit UNIT=cmb_bw_cap` |
@@ -140,10 +140,10 @@ Misses against the requirements.
 
 - Cell count. The edge build synthesizes to 181,104 cells against its limit
   of 130,000 (`make synth-edge`), down from 329,713. The server build gave
-  449,224 on a copy taken before the scheduler, port, data path and refresh work of this release were integrated, so it overstates the release; the server build of the integrated RTL had not finished synthesizing when this release was cut against 250,000. Over their budgets are the AXI
-  port (about 19,600 against 12,000, where the two-line R output buffer is
-  about 6,400 and a 512-bit register with an enable costs about three cells a
-  bit in this flow), the queues and scheduler (47,056 server, about 36,000
+  449,224 on a copy taken before the scheduler, port, data path and refresh work of this release were integrated, so it overstates the release; the server build of the integrated RTL had not finished synthesizing when this release was cut against 250,000. Both
+  whole-build figures predate the port rework, which took the AXI port from
+  about 19,600 to 9,989 (server) and 10,046 (edge) cells per instance. Over
+  their budgets are the queues and scheduler (47,056 server, about 36,000
   edge, against 36,000 and 16,000; the payload that only the issued entry reads
   is still in flops), the timing engine (about 10,700 against 8,000, of which
   1,330 is the open-row store) and the refresh manager (4,584 against 4,000).
@@ -209,7 +209,9 @@ Open checks and weaknesses.
   independent correctable symbol errors into a lost line. The scrubber then
   leaves that line as it is.
 - The merge buffers sit in sixteen 64 x 64 register files per build for 2 Kbit
-  of data, which saves cells but not silicon.
+  of data, which saves cells but not silicon. The return banks use 64 x 64
+  register files at half their depth, sixteen per port, because a line must be
+  written whole while R reads another.
 - The timing engine does not keep tREFSBRD or the minimum time in power-down
   or self-refresh before an exit (tPD, tCSSR), and the DIMM model does not
   check them.
