@@ -117,10 +117,11 @@ and a run of beats visits each half of its line at most once, so a half is
 written to its RAM as soon as the run leaves it. That is in the cycle of its
 last beat when no fetch holds the RAMs. Otherwise it waits in the register, and
 W pauses until it has been written. The first half written takes a free buffer
-index, which the line keeps. To guarantee the single visit, the splitter ends
-every run at the end of its line, so a 64-byte WRAP that starts inside a line
-becomes two runs of that line. Bytes of a half that no beat wrote carry old
-data and no strobe. A line with all 64 strobes set is a full write, anything
+index, which the line keeps. To guarantee the single visit, the write side's
+splitter ends every run at the end of its line, so a 64-byte WRAP write that
+starts inside a line becomes two runs of that line. The read side keeps such a
+burst as one run, because R beats of different IDs may interleave only at line
+boundaries. Bytes of a half that no beat wrote carry old data and no strobe. A line with all 64 strobes set is a full write, anything
 else a partial write. The strobes of every line go to a register file at the
 line's buffer index and come back with the data when the line is fetched. The
 write line request leaves once its last half is in the buffer, and B goes out

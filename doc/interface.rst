@@ -97,11 +97,11 @@ address within the 32-byte bus.
 * A FIXED write of N beats is written as one line in which later beats override
   earlier ones, byte by byte.
 * A FIXED read reads its line once and returns that data on every beat.
-* A WRAP burst of 64 bytes or more that starts in the middle of a line
+* A WRAP burst that starts in the middle of a line and spans more than one line
   touches its start line twice, first and last, and each run of beats is its
-  own line request. A 64-byte WRAP that starts inside a line is therefore two
+  own line request. A 64-byte WRAP write that starts inside a line is also two
   requests to that line (for example 4 beats of 16 bytes from offset 16 give
-  the runs 16 to 63 and 0 to 15).
+  the runs 16 to 63 and 0 to 15), while such a read is one.
 * W beats are accepted only after their burst's AW handshake, and the number of
   W beats comes from AWLEN. WLAST is not checked, and strobes outside a narrow
   beat's own byte lanes are ignored.

@@ -168,8 +168,10 @@ module cmb_axi_port_wr
   assign s_axi_awready = traffic_ready && split_burst_ready && !burst_full_q;
   assign aw_fire = s_axi_awvalid && s_axi_awready;
 
+  // Runs end at their line end, so a run visits each half of its line once
   cmb_burst_split #(
-      .UserW(UserW)
+      .UserW      (UserW),
+      .LineEndRuns(1'b1)
   ) u_split (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -218,9 +220,8 @@ module cmb_axi_port_wr
   // W accept and merge. The W channel stops while a finished half waits, so
   // the merged half is also the write data of the buffer, whether the half
   // is written at its last beat or later from the register. A run visits
-  // each half at most once, because the splitter ends a run at the end of
-  // its line. Bytes of a half that no beat wrote are left as they are and
-  // carry no strobe.
+  // each half at most once. Bytes of a half that no beat wrote are left as
+  // they are and carry no strobe.
   // W of an accepted AW is taken even while traffic is off, so the burst can
   // finish and the port can go idle.
   assign s_axi_wready = split_run_valid && !asm_full_q;

@@ -1,17 +1,19 @@
 // AXI burst splitter. A burst is cut into runs, one per stretch of beats that
 // stay in one 64-byte line, and one run is offered per cycle in beat order.
-// INCR bursts and WRAP bursts of a line or more give a run per line, and such
-// a WRAP that starts inside a line comes back to that line in a run of its
-// own at the end. FIXED bursts and WRAP bursts smaller than a line give a
-// single run. No run wraps past the end of its line. With Queue set, a
+// INCR bursts and wider WRAP bursts give a run per line, and such a WRAP that
+// starts inside a line comes back to that line in a run of its own at the
+// end. FIXED bursts and narrower WRAP bursts give a single run. A WRAP of
+// exactly one line counts as wide only with LineEndRuns set, so that no run
+// wraps past the end of its line. With Queue set, a
 // one-burst queue behind the current burst lets the ready output come straight
 // from a flop. Without it, ready rises as the last run of the current burst is
 // taken, so bursts still follow each other with no gap.
 module cmb_burst_split
   import cmb_pkg::*;
 #(
-    parameter int unsigned UserW = 8,
-    parameter bit          Queue = 1'b1
+    parameter int unsigned UserW       = 8,
+    parameter bit          Queue       = 1'b1,
+    parameter bit          LineEndRuns = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -69,12 +71,11 @@ module cmb_burst_split
       burst.single = 1'b1;
       burst.wmask  = '0;
     end else if (kind == BURST_WRAP) begin
-      // A wrap window smaller than a line stays in the line and wraps its
-      // offset. A window of a line or more wraps the low line address bits
-      // instead, which for exactly one line keeps the line and starts a new
-      // run at its offset 0. The write side relies on runs that never wrap
-      // inside a line.
-      if (wrap_bytes < (AxiLenW + 8)'(LineBytes)) begin
+      // A narrow wrap window stays in the line and wraps its offset. A wide
+      // window wraps the low line address bits instead, which for exactly
+      // one line keeps the line and starts a new run at its offset 0.
+      if ((wrap_bytes < (AxiLenW + 8)'(LineBytes)) ||
+          (!LineEndRuns && (wrap_bytes == (AxiLenW + 8)'(LineBytes)))) begin
         burst.single = 1'b1;
         burst.wmask  = LineOffsetW'(wrap_bytes - 1'b1);
       end else begin
