@@ -114,7 +114,7 @@ Cells, SRAM and register-file macros excluded. Budgets are per instance.
 | unit | budget server / edge | server | edge | make target |
 |---|---|---|---|---|
 | whole build | below 250,000 / 130,000 | 449,224 (see known issues) | 181,104 | `make synth-server`, `make synth-edge` |
-| AXI port, read and write sides with splitters | 12,000 / 11,000 | 9,989 | 10,046 | `make synth-unit UNIT=cmb_axi_port`, with `BUILD_KIND=edge` for the edge build |
+| AXI port, read and write sides with splitters | 12,000 / 11,000 | 9,971 | 10,313 | `make synth-unit UNIT=cmb_axi_port`, with `BUILD_KIND=edge` for the edge build |
 | address mapper | 2,500 | 2,014 | 2,026 | `make synth-unit UNIT=cmb_addr_map`, `make synth-edge` |
 | port arbiter without its mapper | 2,500 / 1,500 | 2,123 | 1,043 | `make synth-unit UNIT=cmb_port_arb` |
 | bandwidth caps (one) | none | 699 | | `make synth-unit UNIT=cmb_bw_cap` |
@@ -133,6 +133,10 @@ CAS pick into a bank counter of the timing engine. The server build, on the
 earlier copy named in the known issues, gave -835.5 ps on the same kind of path
 starting at the read tag FIFO. Worst hold slack was +56.6 ps (edge, earlier
 copy) and +67.2 ps (server, earlier copy). Timing at 333 MHz is not met.
+The AXI port alone (`make sta-unit UNIT=cmb_axi_port` after `make synth-unit`)
+has a worst setup slack of +436.3 ps in the server build and +453.8 ps in the
+edge build, on the path from the capacity register through the read slot
+reservation to ARREADY.
 
 ## Known issues
 
@@ -142,7 +146,7 @@ Misses against the requirements.
   of 130,000 (`make synth-edge`), down from 329,713. The server build gave
   449,224 on a copy taken before the scheduler, port, data path and refresh work of this release were integrated, so it overstates the release; the server build of the integrated RTL had not finished synthesizing when this release was cut against 250,000. Both
   whole-build figures predate the port rework, which took the AXI port from
-  about 19,600 to 9,989 (server) and 10,046 (edge) cells per instance. Over
+  about 19,600 to 9,971 (server) and 10,313 (edge) cells per instance. Over
   their budgets are the queues and scheduler (47,056 server, about 36,000
   edge, against 36,000 and 16,000; the payload that only the issued entry reads
   is still in flops), the timing engine (about 10,700 against 8,000, of which
