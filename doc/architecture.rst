@@ -467,10 +467,17 @@ while the DRAM is in or leaving self-refresh, would make the two machines fight
 over the command path, so the register block answers those writes with
 PSLVERR instead of queuing them.
 
-A reset clears every queue, slot, counter and register, but not the DIMM. APB
-works right after the synchronized reset is released, and the AXI ports stay
-closed until traffic is enabled. The power sequencer comes out of reset
-active, whatever state the DIMM is in. The recovery list of the specification
+The block has two resets. The controller reset ``rst_n`` clears every queue,
+slot, counter and register, but not the DIMM. The power-on reset ``por_n``
+does the same and also clears the ``dram_reset_n`` flop in
+``cmb_init_power``, which is the only flop on that reset. We AND the two
+inputs in front of the controller's synchronizer and give ``por_n`` a
+synchronizer of its own, so a controller reset leaves ``dram_reset_n`` where
+the list put it and a DIMM that keeps running never sees a reset pulse.
+``STATUS.DRAM_RESET_N`` then tells firmware whether to run the power-up list
+or the recovery list. APB works right after the synchronized reset is
+released, and the AXI ports stay closed until traffic is enabled. The power
+sequencer comes out of reset active, whatever state the DIMM is in. The recovery list of the specification
 therefore first sends both power exits, which an awake device ignores, and
 waits tXS before it closes any bank, so the controller never needs to know
 whether the DIMM was asleep when it was reset.
@@ -479,7 +486,12 @@ Interrupts
 ----------
 
 The register block turns error reports, the refresh debt and the end of the
-command list into six sticky status bits, cleared by writing 1. A status bit
+command list into six sticky status bits, cleared by writing 1. The data
+paths report every decoded read, so patrol scrub and merge reads raise the
+error sources like port reads. The refresh debt source compares the debt
+itself with its limit and does not look at the manager's urgency, which the
+command list holds back, so a list that keeps refresh out past the limit
+still raises it. A status bit
 that is set in the cycle of its clearing write stays set, so no event is lost.
 The corrected-error source compares the 16-bit counter with its threshold one
 cycle after the count, to keep the add and the compare in separate cycles.

@@ -44,7 +44,9 @@ subchannel (0 or 1).
 Port                       Direction  Width                   Meaning
 =========================  =========  ======================  ==============================================
 ``clk``                    in         1                       Controller clock
-``rst_n``                  in         1                       Asynchronous reset, active low
+``rst_n``                  in         1                       Controller reset, asynchronous, active low
+``por_n``                  in         1                       Power-on reset, asynchronous, active low.
+                                                              Resets the controller and the DRAM reset
 ``s_axi_aw*``              in/out     per port                AW channel: valid, ready, id (8), addr (36),
                                                               len (8), size (3), burst (2), lock, cache (4),
                                                               prot (3), qos (4)
@@ -62,7 +64,8 @@ Port                       Direction  Width                   Meaning
 ``phy_wrdata_valid``       out        2                       Write word valid
 ``phy_rddata``             in         2 x 640                 Read word per subchannel
 ``phy_rddata_valid``       in         2                       Read word valid
-``dram_reset_n``           out        1                       DRAM reset, driven by the command list
+``dram_reset_n``           out        1                       DRAM reset, driven by the command list,
+                                                              low after ``por_n``
 ``irq``                    out        1                       Interrupt, level, registered (see Interrupts)
 =========================  =========  ======================  ==============================================
 
@@ -536,8 +539,13 @@ Uncorrectable          Dropped. The line is left as it is.                   unc
 Poisoned               Dropped. The line is left as it is.                   poisoned
 =====================  ====================================================  ==================
 
-Errors found by a scrub go into ``ERR_STATUS``, the error counters and the
-error log exactly as errors found by an AXI read. A scrub never writes poison
+The scrub's own read is logged and counted like a port read, because finding
+such lines is what the scrubber is for. Its result sets the ``ERR_STATUS`` bit
+of its kind, adds one to the counter of its kind, is captured by the error log
+if the log is empty, and sets the ``IRQ_STATUS`` source of its kind (``CORR``
+only once the count is above ``CORR_THRESH``). An uncorrectable or poisoned
+line is reported again on every pass. The merge read of a partial write is
+reported in the same way. A scrub never writes poison
 and never turns an uncorrectable line into a clean one. A stored error is
 cleared by the scrub's WR, so after one pass a line with a single-symbol error
 in the DRAM array reads clean. A failed device is corrected again on every
@@ -708,6 +716,13 @@ behind the registers. The six sources are corrected errors above
 refresh debt at its limit and the end of the command list. Each is set by its
 event, cleared by writing 1, and the event wins over a clear in the same
 cycle. The registers give the exact conditions and their cycle timing.
+
+The error sources count every read the data path decodes, whether its line
+goes to a port, to the merge of a partial write or to the patrol scrubber.
+The refresh debt source follows the debt alone. It is set in every cycle in
+which the debt of either subchannel is at ``REFRESH.POSTPONE`` or above,
+whatever holds the refresh back, including a running command list, so a
+clear does not stick until a refresh has lowered the debt.
 
 Command list
 ~~~~~~~~~~~~
@@ -925,32 +940,56 @@ registers, writes SR_EXIT and sets ``CTRL.TRAFFIC_EN`` again.
 Reset
 -----
 
-``rst_n`` is asserted asynchronously and released through a synchronizer. A
-reset clears every queue, slot, counter and register. All command slots are
-invalid from the moment reset is asserted. APB accepts transfers from the first
-cycle after the synchronized release. The AXI ready signals stay low until
-firmware enables traffic, either by writing ``CTRL.TRAFFIC_EN`` or by list op
-26.
+The block has two asynchronous active-low resets, each released through its
+own two-flop synchronizer. ``por_n`` is the power-on reset, asserted once when
+power comes up. ``rst_n`` is the controller reset, which the system may assert
+at any time, also while the DRAM holds data. They differ only in what happens
+to the DIMM.
 
-``rst_n`` does not reach the DIMM, which keeps its contents (but see
-``dram_reset_n`` below). Writes that had not reached the DRAM are lost, even if
-their B was sent, and a line whose write burst the reset cut short is
-undefined (old data, new data or a mix). For
-checking, the testbench treats as undefined every byte written by a write whose
-AW handshake came after the last cycle in which it read ``STATUS.IDLE`` as set.
+=================  ==========  ================  ==================
+Reset asserted     Controller  ``dram_reset_n``  Firmware then runs
+=================  ==========  ================  ==================
+``rst_n`` alone    cleared     keeps its level   the recovery list
+``por_n``          cleared     low               the power-up list
+=================  ==========  ================  ==================
+
+``por_n`` has the same effect whether ``rst_n`` is asserted with it or not.
+At power-up the system asserts both, in any order, and may release them in any
+order. Because ``por_n`` also resets the controller, the block leaves reset
+when the later of the two releases has passed its synchronizer, and APB
+accepts transfers from the next cycle.
+
+Either reset clears every queue, slot, counter and register, including
+``CTRL.TRAFFIC_EN``, the refresh debt, the activation counters, the error log,
+the interrupt status and the power sequencer. All command slots are invalid
+from the moment either reset is asserted. The AXI ready signals stay low
+until firmware enables traffic, either by writing ``CTRL.TRAFFIC_EN`` or by
+list op 26. The command list keeps its contents through both resets, and is
+undefined after power-up.
+
+Only ``por_n`` drives ``dram_reset_n`` low. A controller reset leaves it at
+the level the command list last gave it, so the DIMM keeps its contents, mode
+registers, refresh state and power state. ``STATUS.DRAM_RESET_N`` tells
+firmware which list to run after a reset: 0 means the DRAM must be brought up
+with the power-up list, and 1 means it was running and needs the recovery
+list below. A controller reset that lands in the cycle in which a list runs op
+24 or 25 leaves ``dram_reset_n`` at its old or its new level. A controller
+reset during the power-up list can leave ``DRAM_RESET_N`` at 1 with the mode
+registers not yet written, so firmware that resets the controller during
+bring-up runs the power-up list again, which drives the DRAM reset low first.
+
+Writes that had not reached the DRAM when ``rst_n`` was asserted are lost,
+even if their B was sent, and a line whose write burst the reset cut short is
+undefined (old data, new data or a mix). For checking, the testbench treats as
+undefined every byte written by a write whose AW handshake came after the last
+cycle in which it read ``STATUS.IDLE`` as set.
 
 The power sequencer is reset to active with no request pending, but the DIMM
 stays in whatever power state it was in. The recovery list below deals with
 that.
 
-Note that ``dram_reset_n`` is a flop of the controller, so every ``rst_n``
-drives it low until the list drives it high again, and a DIMM that sees the
-pulse loses its mode registers and its refresh state. Recovery without a
-DRAM reset therefore holds only where the board keeps ``dram_reset_n`` high
-through a controller reset, which the block itself does not do.
-
-Recovery after a reset that the DIMM did not see
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Recovery after a controller reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A reset can find the DIMM awake, in power-down or in self-refresh, and with
 banks open. After the reset ``STATUS.POWER`` reads 0 whatever the device's
@@ -959,11 +998,10 @@ waits out every timing that a command sent just before the reset can still be
 owed. The longest are tXS after an SRX and tRFC_ab after a REFAB, and tXS is
 the longer one (tRFC_ab + 10 ns). Its DRAM commands then begin with the two
 exits, SRX and PDX, which an awake device treats as NOPs, and the list waits
-tXS before it closes any bank. ``dram_reset_n`` resets low, so the list drives
-it high in its first entry and must not pulse it. The recovery list is:
+tXS before it closes any bank. ``dram_reset_n`` is still high, and the list
+must not pulse it. The recovery list is:
 
-1. Drive ``dram_reset_n`` high (op 25) and wait ceil(max(tXS, tRFC_ab) / 8) + 1
-   cycles before the first command.
+1. Wait ceil(max(tXS, tRFC_ab) / 8) + 1 cycles before the first command.
 2. Send SRX and then PDX to both subchannels, and wait tXS.
 3. Send PREA to both subchannels.
 4. Send ``POSTPONE`` REFAB commands, tRFC_ab apart.
@@ -979,8 +1017,8 @@ without the first wait.
 =====  ==================  =======  =====  ===========================================
 Entry  OP                  SC_MASK  WAIT   Purpose
 =====  ==================  =======  =====  ===========================================
-0      25 DRAM_RESET_HIGH  0        103    Release the DRAM reset, then wait out
-                                           commands owed from before the reset
+0      0 NOP               0        103    Wait out commands owed from before the
+                                           reset
 1      14 SRX              3        0      Leave self-refresh, a NOP when awake
 2      16 PDX              3        103    Leave power-down, then wait tXS
 3      5 PREA              3        0      Close every bank

@@ -210,7 +210,8 @@ Fields
 
 Bits not listed read as zero and ignore writes. Reset values differ between
 the server build (Edge = 0) and the edge build (Edge = 1) only where both are
-given.
+given. Both resets, ``rst_n`` and ``por_n``, load the reset values, except
+that STATUS.DRAM_RESET_N keeps its value through ``rst_n`` alone.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -263,7 +264,9 @@ Control and status
      - 2
      - DRAM_RESET_N
      - 0
-     - Level of the ``dram_reset_n`` output
+     - Level of the ``dram_reset_n`` output. Only the power-on reset
+       (``por_n``) clears it, so after a controller reset 1 means the DRAM
+       is still running and needs the recovery list
    * - STATUS
      - 3
      - TRAFFIC_EN
@@ -786,8 +789,11 @@ Errors
 ~~~~~~
 
 The data paths of both subchannels report at most one event each per cycle.
-ERR_STATUS and the counters take every event, so two events of one kind in
-the same cycle add two. A write to a counter clears it, and events in the
+Every read they decode reports its result, whether its line goes to a port,
+to the merge of a partial write or to the patrol scrubber, so a scrub that
+finds an uncorrectable or poisoned line is logged, counted and raises the
+interrupt source of its kind like a port read. ERR_STATUS and the counters
+take every event, so two events of one kind in the same cycle add two. A write to a counter clears it, and events in the
 clearing cycle are counted after the clear. A counter has 16 bits and stops at
 0xFFFF.
 
@@ -923,7 +929,9 @@ are all disabled after reset.
      - REF_DEBT
      - 0
      - Every cycle in which a subchannel's refresh debt (STATUS.REF_DEBT0 or
-       REF_DEBT1) is nonzero and at least REFRESH.POSTPONE
+       REF_DEBT1) is nonzero and at least REFRESH.POSTPONE, whatever holds the
+       refresh back, including a running command list. A clear does not
+       stick while the debt stays there
    * - IRQ_STATUS
      - 5
      - LIST_DONE
@@ -1028,7 +1036,8 @@ STATUS.LIST_BUSY is set and the schedulers issue nothing else. Each entry is
 read, acted on, and then followed by WAIT idle cycles, so WAIT is a lower
 bound on the spacing of two list commands. The list ends at an END entry or
 after entry 63, and STATUS.LIST_DONE is then set. ``dram_reset_n`` is low
-from reset until a DRAM_RESET_HIGH entry runs.
+from the power-on reset until a DRAM_RESET_HIGH entry runs, and a controller
+reset does not change it.
 
 A typical power-up list drives the DRAM reset low, waits, releases it, waits
 again, writes the mode registers with MRW entries (SC_MASK 3), runs ZQ

@@ -11,6 +11,7 @@ module cmb_ddrc
 ) (
     input logic clk,
     input logic rst_n,
+    input logic por_n,
 
     // AXI4 write address
     input  logic [NumPorts-1:0]               s_axi_awvalid,
@@ -83,6 +84,8 @@ module cmb_ddrc
 );
 
   logic                                            rst_sync_n;
+  logic                                            por_sync_n;
+  logic                                            ctrl_rst_n;
   cmb_cfg_t                                        regs_cfg;
   logic                                            cycle_parity_q;
 
@@ -159,10 +162,20 @@ module cmb_ddrc
       .scrub_regs_pass (scrub_regs_pass)
   );
 
+  // The power-on reset resets the controller too. Only the power-on reset
+  // clears the DRAM reset, so a controller reset leaves the DIMM running.
+  assign ctrl_rst_n = rst_n && por_n;
+
   cmb_reset_sync u_reset_sync (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (ctrl_rst_n),
       .rst_sync_n(rst_sync_n)
+  );
+
+  cmb_reset_sync u_por_sync (
+      .clk       (clk),
+      .rst_n     (por_n),
+      .rst_sync_n(por_sync_n)
   );
 
   // Cycle parity for the write fetch rule, shared by both subchannels
@@ -312,6 +325,7 @@ module cmb_ddrc
   cmb_init_power u_init_power (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
+      .por_n               (por_sync_n),
       .cfg                 (regs_cfg),
       .regs_init_list_start(regs_init_list_start),
       .regs_init_list_wr_en(regs_init_list_wr_en),

@@ -9,6 +9,7 @@ module cmb_init_power
 (
     input logic     clk,
     input logic     rst_n,
+    input logic     por_n,
     input cmb_cfg_t cfg,
 
     // Command list access and control
@@ -464,11 +465,19 @@ module cmb_init_power
   end
 
   // DRAM reset and traffic enable
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // Only the power-on reset clears the DRAM reset, because a DIMM that sees it
+  // loses its mode registers and refresh state. A controller reset that lands
+  // in the cycle of a DRAM reset op can leave this flop at either value, which
+  // the specification allows.
+  logic dram_reset_op;
+
+  assign dram_reset_op = (seq_state_q == SeqExec) &&
+      ((entry_q.op == ListOpDramResetLow) || (entry_q.op == ListOpDramResetHigh));
+
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
       dram_reset_n_q <= 1'b0;
-    end else if ((seq_state_q == SeqExec) &&
-                 ((entry_q.op == ListOpDramResetLow) || (entry_q.op == ListOpDramResetHigh))) begin
+    end else if (dram_reset_op) begin
       dram_reset_n_q <= (entry_q.op == ListOpDramResetHigh);
     end
   end

@@ -95,6 +95,7 @@ module regs_tb
   ) u_ddrc (
       .clk             (clk),
       .rst_n           (rst_n),
+      .por_n           (rst_n),
       .s_axi_awvalid   ('0),
       .s_axi_awready   (),
       .s_axi_awid      ('0),
@@ -269,6 +270,7 @@ module regs_tb
   cmb_init_power u_init_power (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .por_n               (rst_n),
       .cfg                 (regs_cfg),
       .regs_init_list_start(regs_init_list_start),
       .regs_init_list_wr_en(regs_init_list_wr_en),

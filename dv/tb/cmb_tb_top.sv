@@ -14,6 +14,14 @@ module cmb_tb_top #(
   // an edge, which the block's asynchronous resets need in simulation.
   logic rst_n = 1'b1;
   initial #0.001 rst_n = 1'b0;
+
+  // The power-on reset falls with rst_n at time zero and rises with the first
+  // release of rst_n, so every later controller reset pulses rst_n alone.
+  logic por_n = 1'b1;
+  initial begin
+    #0.001 por_n = 1'b0;
+    @(posedge rst_n) por_n = 1'b1;
+  end
   always #1.5 clk = ~clk;
 
   // DUT wiring
@@ -60,6 +68,7 @@ module cmb_tb_top #(
   logic          [   NumSc-1:0][PhyDataW-1:0] phy_rddata;
   logic          [   NumSc-1:0]               phy_rddata_valid;
   logic                                       dram_reset_n;
+  logic                                       dimm_reset_n;
   logic                                       irq;
 
   cmb_apb_if u_apb (.clk(clk));
@@ -125,6 +134,7 @@ module cmb_tb_top #(
   ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
+      .por_n           (por_n),
       .s_axi_awvalid   (s_axi_awvalid),
       .s_axi_awready   (s_axi_awready),
       .s_axi_awid      (s_axi_awid),
@@ -181,12 +191,17 @@ module cmb_tb_top #(
       .irq             (irq)
   );
 
+  // The DIMM model excuses a write word lost to a reset only while its reset
+  // input is low, and a controller reset no longer reaches dram_reset_n, so the
+  // model also sees rst_n. It keeps its contents through either reset.
+  assign dimm_reset_n = dram_reset_n && rst_n;
+
   cmb_dimm_model #(
       .Edge   (Edge),
       .ScIndex(0)
   ) u_dimm0 (
       .clk             (clk),
-      .dram_reset_n    (dram_reset_n),
+      .dram_reset_n    (dimm_reset_n),
       .phy_slot        (phy_slot[0]),
       .phy_wrdata      (phy_wrdata[0]),
       .phy_wrdata_valid(phy_wrdata_valid[0]),
@@ -199,7 +214,7 @@ module cmb_tb_top #(
       .ScIndex(1)
   ) u_dimm1 (
       .clk             (clk),
-      .dram_reset_n    (dram_reset_n),
+      .dram_reset_n    (dimm_reset_n),
       .phy_slot        (phy_slot[1]),
       .phy_wrdata      (phy_wrdata[1]),
       .phy_wrdata_valid(phy_wrdata_valid[1]),

@@ -9,6 +9,7 @@ module cmb_init_power_chk
 (
     input logic                         clk,
     input logic                         rst_n,
+    input logic                         por_n,
     input logic                         regs_init_list_start,
     input logic                         regs_init_list_wr_en,
     input logic                         regs_init_list_rd_en,
@@ -27,7 +28,9 @@ module cmb_init_power_chk
     input logic             [NumSc-1:0] pwr_pending_q,
     input logic                         start_ok,
     input logic                         sr_entry_go,
-    input logic                         in_self_refresh
+    input logic                         in_self_refresh,
+    input logic                         dram_reset_n,
+    input logic                         dram_reset_op
 );
 
   logic [NumSc-1:0] cmd_pending;
@@ -65,6 +68,14 @@ module cmb_init_power_chk
   a_sr_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) in_self_refresh |-> init_ref_freeze);
 
+  // Only a list op moves the DRAM reset, and a controller reset never does
+  a_dram_reset_by_list :
+  assert property (@(posedge clk) disable iff (!por_n) $changed(
+      dram_reset_n
+  ) |-> $past(
+      dram_reset_op
+  ));
+
   for (genvar s = 0; s < NumSc; s++) begin : g_sc
     a_cmd_in_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -90,6 +101,7 @@ endmodule
 bind cmb_init_power cmb_init_power_chk u_init_power_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .por_n               (por_n),
     .regs_init_list_start(regs_init_list_start),
     .regs_init_list_wr_en(regs_init_list_wr_en),
     .regs_init_list_rd_en(regs_init_list_rd_en),
@@ -108,5 +120,7 @@ bind cmb_init_power cmb_init_power_chk u_init_power_chk (
     .pwr_pending_q       (pwr_pending_q),
     .start_ok            (start_ok),
     .sr_entry_go         (sr_entry_go),
-    .in_self_refresh     (pwr_state_q == PwrSelfRefresh)
+    .in_self_refresh     (pwr_state_q == PwrSelfRefresh),
+    .dram_reset_n        (dram_reset_n_q),
+    .dram_reset_op       (dram_reset_op)
 );

@@ -157,11 +157,6 @@ Misses against the requirements.
   The planned fix selects the lookup bank by command type alone and adds a
   register stage between placement and the counter update.
 - The 2:1 read-write mix reaches 54.2% against 55% (server).
-- `dram_reset_n` goes low on every controller reset, because its flop is reset
-  by `rst_n`. A real DIMM seeing that pulse loses its mode registers and
-  refresh state, so the recovery list of the specification only holds for a
-  DIMM that ignores the pulse, as the DIMM model does. A separate power-on
-  reset for that flop is the fix, and it needs a new top-level port.
 
 Failing tests, each listed in `dv/tests/known_failures.txt`.
 
@@ -192,8 +187,11 @@ Failing tests, each listed in `dv/tests/known_failures.txt`.
   against 9,589 uncapped, below the test's expectation that the other ports
   take the rest. Whether that holds with one other port is not settled.
 - `scrub` (server): three uncorrectable reads are counted where the test
-  expects two. The specification does not say whether a scrub's own read of an
-  uncorrectable line is counted.
+  expects two. The specification now says that a scrub's own read of an
+  uncorrectable or poisoned line is logged and counted like a port read, which
+  the data path already did. Whether the third count is a scrub read that
+  landed in the test's read-back window has not been checked, and the test
+  has not been brought in line yet.
 
 Open checks and weaknesses.
 
@@ -210,6 +208,11 @@ Open checks and weaknesses.
   leaves that line as it is.
 - The merge buffers sit in sixteen 64 x 64 register files per build for 2 Kbit
   of data, which saves cells but not silicon.
+- The testbench's DIMM model is given `rst_n` together with `dram_reset_n`,
+  because it excuses a write word lost to a reset only while its reset input
+  is low. The sequencer's checker asserts that `dram_reset_n` moves only on a
+  list op while `por_n` is high, but no test yet looks at the pin across a
+  controller reset.
 - The timing engine does not keep tREFSBRD or the minimum time in power-down
   or self-refresh before an exit (tPD, tCSSR), and the DIMM model does not
   check them.
