@@ -593,12 +593,12 @@ module cmb_regs
   logic [ApbDataW-1:0] prdata_q;
   logic                pslverr_q;
 
+  // The register hits are one-hot, so an AND-OR select replaces the priority
+  // chain, which cost about 900 cells.
   always_comb begin
     read_word = '0;
     for (int unsigned i = 0; i < NumRw; i++) begin
-      if (rw_hit[i]) begin
-        read_word = rw_q[i];
-      end
+      read_word = read_word | (rw_q[i] & {ApbDataW{rw_hit[i]}});
     end
 
     unique case (paddr)
