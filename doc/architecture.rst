@@ -460,7 +460,10 @@ banks close. The refresh manager stops its interval on SRE by itself, and the
 sequencer keeps it stopped after SRX until tXS has passed
 (``init_ref_freeze``), so an exit cannot leave a subchannel past its debt
 limit. The exit waits are counted in controller cycles, rounded up from
-tXP and tXS, and the timing engine keeps its own exact tCK check on top.
+tXP and tXS, and the timing engine keeps its own exact tCK check on top. The
+same counter holds the DRAM in power-down for tPD and in self-refresh for
+tCSSR (``POWER_TIM``) before any exit is decided, because it is idle in those
+states.
 
 Register commands can be refused. SR_ENTER while the list runs, or a list start
 while the DRAM is in or leaving self-refresh, would make the two machines fight
@@ -468,34 +471,33 @@ over the command path, so the register block answers those writes with
 PSLVERR instead of queuing them.
 
 The block has two resets. The controller reset ``rst_n`` clears every queue,
-slot, counter and register, but not the DIMM. The power-on reset ``por_n``
-does the same and also clears the ``dram_reset_n`` flop in
-``cmb_init_power``, which is the only flop on that reset. We AND the two
+slot, counter and register, but not the DIMM. The power-on reset ``por_n`` does
+the same and also clears the ``dram_reset_n`` flop in ``cmb_init_power``, the
+only flop of the controller that ``rst_n`` does not reach. We AND the two
 inputs in front of the controller's synchronizer and give ``por_n`` a
 synchronizer of its own, so a controller reset leaves ``dram_reset_n`` where
 the list put it and a DIMM that keeps running never sees a reset pulse.
-``STATUS.DRAM_RESET_N`` then tells firmware whether to run the power-up list
-or the recovery list. APB works right after the synchronized reset is
-released, and the AXI ports stay closed until traffic is enabled. The power
-sequencer comes out of reset active, whatever state the DIMM is in. The recovery list of the specification
-therefore first sends both power exits, which an awake device ignores, and
-waits tXS before it closes any bank, so the controller never needs to know
-whether the DIMM was asleep when it was reset.
+``STATUS.DRAM_RESET_N`` then tells firmware whether to run the power-up list or
+the recovery list. APB works right after the synchronized reset is released,
+and the AXI ports stay closed until traffic is enabled. The power sequencer
+comes out of reset active, whatever state the DIMM is in. The recovery list of
+the specification therefore first sends both power exits, which an awake device
+ignores, and waits tXS before it closes any bank, so the controller never needs
+to know whether the DIMM was asleep when it was reset.
 
 Interrupts
 ----------
 
 The register block turns error reports, the refresh debt and the end of the
-command list into six sticky status bits, cleared by writing 1. The data
-paths report every decoded read, so patrol scrub and merge reads raise the
-error sources like port reads. The refresh debt source compares the debt
-itself with its limit and does not look at the manager's urgency, which the
-command list holds back, so a list that keeps refresh out past the limit
-still raises it. A status bit
-that is set in the cycle of its clearing write stays set, so no event is lost.
-The corrected-error source compares the 16-bit counter with its threshold one
-cycle after the count, to keep the add and the compare in separate cycles.
-``irq`` is a flop, the OR of the enabled status bits.
+command list into six sticky status bits, cleared by writing 1. The data paths
+report every decoded read, so patrol scrub and merge reads raise the error
+sources like port reads. The refresh debt source compares the debt itself with
+its limit and does not look at the manager's urgency, which the command list
+holds back, so a list that keeps refresh out past the limit still raises it. A
+status bit that is set in the cycle of its clearing write stays set, so no
+event is lost. The corrected-error source compares the 16-bit counter with its
+threshold one cycle after the count, to keep the add and the compare in
+separate cycles. ``irq`` is a flop, the OR of the enabled status bits.
 
 RAMs
 ----

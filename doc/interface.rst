@@ -830,7 +830,8 @@ the earliest.
    * - Power-down to active
      - The block is not idle (a request arrived), a refresh falls due on either
        subchannel (its debt rises above 0), ``PD_IDLE`` is written to 0, the
-       list is started, or a self-refresh request is made
+       list is started, or a self-refresh request is made, and tPD has passed
+       (see below)
      - PDX to both, and ``POWER`` shows 3. If the later PDX is on
        ``phy_slot`` in cycle q, the hold is released and ``POWER`` shows 0
        from cycle q + 1 + max(1, ceil(tXP / 8)). A
@@ -847,7 +848,8 @@ the earliest.
        PREA. ``POWER`` shows 2 from the hold, and ``SR_PENDING`` clears when
        SRE is handed on
    * - Self-refresh to active
-     - The block is not idle, or an SR_EXIT command is accepted
+     - The block is not idle, or an SR_EXIT command is accepted, and tCSSR
+       has passed (see below)
      - SRX to both, and ``POWER`` shows 3. If the later SRX is on
        ``phy_slot`` in cycle q, the hold and the refresh freeze end and
        ``POWER`` shows 0 from cycle q + 1 + max(1, ceil(tXS / 8)). The idle
@@ -857,9 +859,19 @@ The block is idle, and the count has reached its timer, before any entry is
 decided, so PDE reaches ``phy_slot`` no earlier than ``PD_IDLE`` cycles after
 the last AXI handshake and no later than ``PD_IDLE`` + 8 cycles after
 ``STATUS.IDLE`` was last set. An exit command reaches ``phy_slot`` within 8
-cycles of the AR or AW handshake that woke the block. The timing engine holds
-every other command until tXP after PDX or tXS after SRX, measured in tCK from
-the slot of the exit.
+cycles of the AR or AW handshake that woke the block, or within ceil(t / 8) +
+8 cycles of the entry command, whichever is later, where t is
+``POWER_TIM.PD`` after PDE and ``POWER_TIM.CSSR`` after SRE. The timing
+engine holds every other command until tXP after PDX or tXS after SRX,
+measured in tCK from the slot of the exit.
+
+The DRAM must stay in power-down for tPD and in self-refresh for tCSSR before
+it is woken. The sequencer counts ceil(t / 8) cycles from the cycle after the
+entry command is handed on, and takes no exit decision before the count ends.
+Together with the three cycles from a decision to ``phy_slot`` this keeps PDX
+at least ``POWER_TIM.PD`` tCK after PDE and SRX at least ``POWER_TIM.CSSR``
+tCK after SRE. A wake-up or an SR_EXIT command that comes during the count
+takes effect when it ends. Both fields reset to 0, which keeps no minimum.
 
 A self-refresh entry is checked once more in the cycle after its PREA has been
 placed on both subchannels, with the same conditions as the entry itself. If the

@@ -172,6 +172,10 @@ Register map
      - POWER_CMD
      - WO
      - Self-refresh entry and exit commands
+   * - 0x1B0
+     - POWER_TIM
+     - RW
+     - Least time in power-down and self-refresh, in tCK
    * - 0x200
      - ERR_STATUS
      - W1C
@@ -785,17 +789,44 @@ self-refresh after 1 ms without traffic.
 A write with both bits set is refused. A write with neither set has no effect
 and no error.
 
+POWER_TIM holds two DRAM timings in tCK, the least time from PDE to PDX (tPD)
+and from SRE to SRX (tCSSR). The sequencer takes no exit decision until
+ceil(PD / 8) or ceil(CSSR / 8) cycles after the state began, and an SR_EXIT
+written in that time waits for it. Both reset to 0, which keeps no minimum, so
+firmware sets them from the device data sheet together with the TIM
+registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 18 10 46
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - POWER_TIM
+     - 7:0
+     - PD
+     - 0
+     - tPD, least time from PDE to PDX
+   * - POWER_TIM
+     - 23:16
+     - CSSR
+     - 0
+     - tCSSR, least time from SRE to SRX
+
 Errors
 ~~~~~~
 
 The data paths of both subchannels report at most one event each per cycle.
-Every read they decode reports its result, whether its line goes to a port,
-to the merge of a partial write or to the patrol scrubber, so a scrub that
-finds an uncorrectable or poisoned line is logged, counted and raises the
-interrupt source of its kind like a port read. ERR_STATUS and the counters
-take every event, so two events of one kind in the same cycle add two. A write to a counter clears it, and events in the
-clearing cycle are counted after the clear. A counter has 16 bits and stops at
-0xFFFF.
+Every read they decode reports its result, whether its line goes to a port, to
+the merge of a partial write or to the patrol scrubber, so a scrub that finds
+an uncorrectable or poisoned line is logged, counted and raises the interrupt
+source of its kind like a port read. ERR_STATUS and the counters take every
+event, so two events of one kind in the same cycle add two. A write to a
+counter clears it, and events in the clearing cycle are counted after the
+clear. A counter has 16 bits and stops at 0xFFFF.
 
 The log keeps the first event after it was cleared. A write of any value to
 ERR_LOG0 clears VALID and OVERFLOW, and an event in that same cycle is logged.

@@ -361,6 +361,14 @@
 #define CMB_POWER_CMD_SR_EXIT_MASK          0x00000002u
 #define CMB_POWER_CMD_RESET                 0x00000000u
 
+/* Least time in power-down (tPD) and self-refresh (tCSSR) in tCK, 0 for none */
+#define CMB_REG_POWER_TIM                   0x1B0u
+#define CMB_POWER_TIM_PD_SHIFT              0u
+#define CMB_POWER_TIM_PD_MASK               0x000000FFu
+#define CMB_POWER_TIM_CSSR_SHIFT            16u
+#define CMB_POWER_TIM_CSSR_MASK             0x00FF0000u
+#define CMB_POWER_TIM_RESET                 0x00000000u
+
 /* Error status, write one to clear */
 #define CMB_REG_ERR_STATUS            0x200u
 #define CMB_ERR_STATUS_CORR_MASK      0x00000001u

@@ -214,17 +214,35 @@ module cmb_init_power
   logic                 sr_entry_go;
   logic                 sr_timer_request;
   logic                 sr_request_drop;
-  logic [     TckW-1:0] exit_tck;
-  logic [ExitWaitW-1:0] exit_cycles;
+  logic [     TckW-1:0] wait_tck;
+  logic [ExitWaitW-1:0] wait_cycles;
+  logic                 wait_load;
+  logic                 wait_step;
+  logic                 dwell_done;
 
   // Transitions wait for the registered done, which keeps the packer's
   // placement out of the state machine's paths.
   assign pwr_pending_d = pwr_pending_q & ~sched_init_cmd_done;
   assign pwr_cmds_done = (pwr_pending_q == '0);
 
-  // tXS after SRX or tXP after PDX, in controller cycles rounded up
-  assign exit_tck = (pwr_state_q == PwrSrExit) ? cfg.tim.xs : TckW'(cfg.tim.xp);
-  assign exit_cycles = ExitWaitW'((TckW + 1)'(exit_tck) + (TckW + 1)'(7) >> 3);
+  // One count serves the least time in power-down (tPD) or self-refresh
+  // (tCSSR) before the exit, and tXP after PDX or tXS after SRX. It is loaded
+  // in controller cycles, rounded up, when the state is entered.
+  always_comb begin
+    unique case (pwr_state_q)
+      PwrPdEnter: wait_tck = TckW'(cfg.pd_min_tck);
+      PwrSrEnter: wait_tck = TckW'(cfg.sr_min_tck);
+      PwrSrExit:  wait_tck = cfg.tim.xs;
+      default:    wait_tck = TckW'(cfg.tim.xp);
+    endcase
+  end
+
+  assign wait_cycles = ExitWaitW'((TckW + 1)'(wait_tck) + (TckW + 1)'(7) >> 3);
+  assign wait_load = (pwr_state_d != pwr_state_q) && ((pwr_state_d == PwrPowerDown) ||
+      (pwr_state_d == PwrSelfRefresh) || (pwr_state_d == PwrExitWait));
+  assign wait_step = ((pwr_state_q == PwrPowerDown) || (pwr_state_q == PwrSelfRefresh) ||
+      (pwr_state_q == PwrExitWait)) && (exit_wait_q != '0);
+  assign dwell_done = (exit_wait_q == '0);
 
   assign sr_timer_request = sr_due && !sr_request_q && !busy_q && !regs_init_list_start &&
       ((pwr_state_q == PwrActive) || (pwr_state_q == PwrPowerDown));
@@ -251,7 +269,8 @@ module cmb_init_power
         if (pwr_cmds_done) pwr_state_d = PwrPowerDown;
       end
       PwrPowerDown: begin
-        if (!idle || (|ref_init_due) || (cfg.pd_idle == '0) || busy_q || sr_request_q) begin
+        if (dwell_done &&
+            (!idle || (|ref_init_due) || (cfg.pd_idle == '0) || busy_q || sr_request_q)) begin
           pwr_state_d = PwrPdExit;
         end
       end
@@ -265,7 +284,7 @@ module cmb_init_power
         if (pwr_cmds_done) pwr_state_d = PwrSelfRefresh;
       end
       PwrSelfRefresh: begin
-        if (!idle || sr_exit_q || sr_exit_ok) pwr_state_d = PwrSrExit;
+        if (dwell_done && (!idle || sr_exit_q || sr_exit_ok)) pwr_state_d = PwrSrExit;
       end
       PwrSrExit: begin
         if (pwr_cmds_done) pwr_state_d = PwrExitWait;
@@ -304,16 +323,22 @@ module cmb_init_power
     end
   end
 
-  // Exit wait in controller cycles, tXP after PDX or tXS after SRX
+  // Least residency and exit wait
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      exit_wait_q    <= '0;
-      exit_from_sr_q <= 1'b0;
-    end else if (pwr_state_d == PwrExitWait && pwr_state_q != PwrExitWait) begin
-      exit_wait_q    <= exit_cycles;
-      exit_from_sr_q <= (pwr_state_q == PwrSrExit);
-    end else if ((pwr_state_q == PwrExitWait) && (exit_wait_q != '0)) begin
+      exit_wait_q <= '0;
+    end else if (wait_load) begin
+      exit_wait_q <= wait_cycles;
+    end else if (wait_step) begin
       exit_wait_q <= exit_wait_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_from_sr_q <= 1'b0;
+    end else if ((pwr_state_d == PwrExitWait) && (pwr_state_q != PwrExitWait)) begin
+      exit_from_sr_q <= (pwr_state_q == PwrSrExit);
     end
   end
 
@@ -335,12 +360,13 @@ module cmb_init_power
     end
   end
 
+  // An exit asked for before tCSSR has passed is kept until it has
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sr_exit_q <= 1'b0;
-    end else if (pwr_state_q == PwrSelfRefresh) begin
+    end else if ((pwr_state_q == PwrSelfRefresh) && dwell_done) begin
       sr_exit_q <= 1'b0;
-    end else if (sr_exit_ok && (pwr_state_q == PwrSrEnter)) begin
+    end else if (sr_exit_ok && ((pwr_state_q == PwrSrEnter) || (pwr_state_q == PwrSelfRefresh))) begin
       sr_exit_q <= 1'b1;
     end
   end

@@ -72,6 +72,7 @@ package cmb_pkg;
   localparam int unsigned ScrubPassW = 16;
   localparam int unsigned PdIdleW = 16;
   localparam int unsigned SrIdleW = 24;
+  localparam int unsigned PowerTimW = 8;
   localparam int unsigned CorrThreshW = 16;
 
   // Command list
@@ -534,6 +535,8 @@ package cmb_pkg;
     logic [ScrubIntervalW-1:0]           scrub_interval;
     logic [PdIdleW-1:0]                  pd_idle;
     logic [SrIdleW-1:0]                  sr_idle;
+    logic [PowerTimW-1:0]                pd_min_tck;
+    logic [PowerTimW-1:0]                sr_min_tck;
     logic [NumIrq-1:0]                   irq_enable;
     logic [CorrThreshW-1:0]              corr_threshold;
     logic                                traffic_enable;
@@ -602,6 +605,7 @@ package cmb_pkg;
   localparam logic [ApbAddrW-1:0] RegPdIdle = 12'h1A0;
   localparam logic [ApbAddrW-1:0] RegSrIdle = 12'h1A4;
   localparam logic [ApbAddrW-1:0] RegPowerCmd = 12'h1A8;
+  localparam logic [ApbAddrW-1:0] RegPowerTim = 12'h1B0;
 
   localparam logic [ApbAddrW-1:0] RegErrStatus = 12'h200;
   localparam logic [ApbAddrW-1:0] RegErrCountCorr = 12'h204;

@@ -90,7 +90,8 @@ module cmb_regs
   localparam int unsigned RwScrubCtrl = RwCapLines + 1;
   localparam int unsigned RwPdIdle = RwScrubCtrl + 1;
   localparam int unsigned RwSrIdle = RwPdIdle + 1;
-  localparam int unsigned RwIrqEnable = RwSrIdle + 1;
+  localparam int unsigned RwPowerTim = RwSrIdle + 1;
+  localparam int unsigned RwIrqEnable = RwPowerTim + 1;
   localparam int unsigned RwCorrThresh = RwIrqEnable + 1;
   localparam int unsigned NumRw = RwCorrThresh + 1;
 
@@ -124,6 +125,7 @@ module cmb_regs
     if (i == RwScrubCtrl) return RegScrubCtrl;
     if (i == RwPdIdle) return RegPdIdle;
     if (i == RwSrIdle) return RegSrIdle;
+    if (i == RwPowerTim) return RegPowerTim;
     if (i == RwIrqEnable) return RegIrqEnable;
     return RegCorrThresh;
   endfunction
@@ -151,6 +153,7 @@ module cmb_regs
     if (i == RwScrubCtrl) return 32'hFFFF_0001;
     if (i == RwPdIdle) return cmb_reg_word_t'((1 << PdIdleW) - 1);
     if (i == RwSrIdle) return cmb_reg_word_t'((1 << SrIdleW) - 1);
+    if (i == RwPowerTim) return 32'h00FF_00FF;
     if (i == RwIrqEnable) return cmb_reg_word_t'((1 << NumIrq) - 1);
     return cmb_reg_word_t'((1 << CorrThreshW) - 1);
   endfunction
@@ -424,6 +427,8 @@ module cmb_regs
     regs_cfg.scrub_interval = rw_q[RwScrubCtrl][16+:ScrubIntervalW];
     regs_cfg.pd_idle        = rw_q[RwPdIdle][PdIdleW-1:0];
     regs_cfg.sr_idle        = rw_q[RwSrIdle][SrIdleW-1:0];
+    regs_cfg.pd_min_tck     = rw_q[RwPowerTim][PowerTimW-1:0];
+    regs_cfg.sr_min_tck     = rw_q[RwPowerTim][16+:PowerTimW];
     regs_cfg.irq_enable     = rw_q[RwIrqEnable][NumIrq-1:0];
     regs_cfg.corr_threshold = rw_q[RwCorrThresh][CorrThreshW-1:0];
 

@@ -7,30 +7,35 @@
 module cmb_init_power_chk
   import cmb_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         por_n,
-    input logic                         regs_init_list_start,
-    input logic                         regs_init_list_wr_en,
-    input logic                         regs_init_list_rd_en,
-    input logic                         init_regs_busy,
-    input logic                         init_regs_done,
-    input logic                         init_regs_traffic_on,
-    input logic                         init_regs_refused,
-    input cmb_power_state_e             init_regs_power,
-    input logic                         init_regs_sr_pending,
-    input logic                         init_sched_hold,
-    input cmb_slot_t        [NumSc-1:0] init_sched_cmd,
-    input logic             [NumSc-1:0] sched_init_cmd_done,
-    input logic                         init_ref_freeze,
-    input logic             [NumSc-1:0] ref_init_sr_ok,
-    input logic             [NumSc-1:0] list_pending_q,
-    input logic             [NumSc-1:0] pwr_pending_q,
-    input logic                         start_ok,
-    input logic                         sr_entry_go,
-    input logic                         in_self_refresh,
-    input logic                         dram_reset_n,
-    input logic                         dram_reset_op
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             por_n,
+    input logic                             regs_init_list_start,
+    input logic                             regs_init_list_wr_en,
+    input logic                             regs_init_list_rd_en,
+    input logic                             init_regs_busy,
+    input logic                             init_regs_done,
+    input logic                             init_regs_traffic_on,
+    input logic                             init_regs_refused,
+    input cmb_power_state_e                 init_regs_power,
+    input logic                             init_regs_sr_pending,
+    input logic                             init_sched_hold,
+    input cmb_slot_t        [    NumSc-1:0] init_sched_cmd,
+    input logic             [    NumSc-1:0] sched_init_cmd_done,
+    input logic                             init_ref_freeze,
+    input logic             [    NumSc-1:0] ref_init_sr_ok,
+    input logic             [    NumSc-1:0] list_pending_q,
+    input logic             [    NumSc-1:0] pwr_pending_q,
+    input logic                             start_ok,
+    input logic                             sr_entry_go,
+    input logic                             in_self_refresh,
+    input logic                             dram_reset_n,
+    input logic                             dram_reset_op,
+    input logic                             in_power_down,
+    input logic                             pd_exit_go,
+    input logic                             sr_exit_go,
+    input logic             [PowerTimW-1:0] pd_min_tck,
+    input logic             [PowerTimW-1:0] sr_min_tck
 );
 
   logic [NumSc-1:0] cmd_pending;
@@ -75,6 +80,22 @@ module cmb_init_power_chk
   ) |-> $past(
       dram_reset_op
   ));
+
+  // Least residency: whole cycles spent in the state before its exit is decided
+  logic [5:0] dwell_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dwell_q <= '0;
+    else if (!in_power_down && !in_self_refresh) dwell_q <= '0;
+    else if (dwell_q != '1) dwell_q <= dwell_q + 1'b1;
+  end
+
+  a_pd_dwell :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pd_exit_go |-> ({dwell_q, 3'b000} >= (PowerTimW + 1)'(pd_min_tck)));
+  a_sr_dwell :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sr_exit_go |-> ({dwell_q, 3'b000} >= (PowerTimW + 1)'(sr_min_tck)));
 
   for (genvar s = 0; s < NumSc; s++) begin : g_sc
     a_cmd_in_hold :
@@ -122,5 +143,10 @@ bind cmb_init_power cmb_init_power_chk u_init_power_chk (
     .sr_entry_go         (sr_entry_go),
     .in_self_refresh     (pwr_state_q == PwrSelfRefresh),
     .dram_reset_n        (dram_reset_n_q),
-    .dram_reset_op       (dram_reset_op)
+    .dram_reset_op       (dram_reset_op),
+    .in_power_down       (pwr_state_q == PwrPowerDown),
+    .pd_exit_go          ((pwr_state_q == PwrPowerDown) && (pwr_state_d == PwrPdExit)),
+    .sr_exit_go          ((pwr_state_q == PwrSelfRefresh) && (pwr_state_d == PwrSrExit)),
+    .pd_min_tck          (cfg.pd_min_tck),
+    .sr_min_tck          (cfg.sr_min_tck)
 );
