@@ -177,9 +177,15 @@ Failing tests, each listed in `dv/tests/known_failures.txt`.
 - `arb_qos`, `arb_aging`: the tests measure AR-to-R waits end to end,
   while the specification orders grants at the arbiter only and the scheduler
   does not order by QoS. The expectation is not settled.
-- `irq`: the refresh-debt interrupt is not raised when a command list
-  holds refresh past its limit, and the DIMM flags that debt. The refresh
-  manager holds urgency back while the list runs.
+- `irq`: the refresh-debt interrupt is not raised, and the DIMM model counts
+  two owed refreshes against a limit of one. The interrupt source follows the
+  debt itself, so the debt never reached the limit. The test clears REF_EN,
+  lowers PULLIN from 2 to 0, enables refresh again and restarts the DIMM
+  model's count at zero, while the controller keeps the debt its pulled-in
+  refreshes left. The model's violation came 600 cycles (two intervals) after
+  its restart, which fits a controller debt of -2 at the restart (server
+  build, seed 1). The specification does not yet say what clearing REF_EN does
+  to the debt.
 - `power_sr_debt` (edge): the slot monitor was not told about same-bank mode
   by this test and flagged every REFSB. The fixed test passes on the server
   build, and the edge build has not been run again.
@@ -187,11 +193,12 @@ Failing tests, each listed in `dv/tests/known_failures.txt`.
   against 9,589 uncapped, below the test's expectation that the other ports
   take the rest. Whether that holds with one other port is not settled.
 - `scrub` (server): three uncorrectable reads are counted where the test
-  expects two. The specification now says that a scrub's own read of an
+  expects two. The run returned only two SLVERR lines at AXI, so the third
+  count is a read no port made, a scrub read that landed in the test's
+  read-back window. The specification now says that a scrub's own read of an
   uncorrectable or poisoned line is logged and counted like a port read, which
-  the data path already did. Whether the third count is a scrub read that
-  landed in the test's read-back window has not been checked, and the test
-  has not been brought in line yet.
+  the data path already did, so the test's expectation is what remains to be
+  changed.
 
 Open checks and weaknesses.
 
@@ -213,9 +220,11 @@ Open checks and weaknesses.
   is low. The sequencer's checker asserts that `dram_reset_n` moves only on a
   list op while `por_n` is high, but no test yet looks at the pin across a
   controller reset.
-- The timing engine does not keep tREFSBRD or the minimum time in power-down
-  or self-refresh before an exit (tPD, tCSSR), and the DIMM model does not
-  check them.
+- The timing engine does not keep tREFSBRD, and the DIMM model does not check
+  it. The power sequencer keeps the least time in power-down and self-refresh
+  (tPD and tCSSR, register `POWER_TIM`), but both reset to 0 and no test
+  programs them or has the DIMM model check them, so only the sequencer's
+  checker covers them.
 - A controller reset clears the activation counters while the DRAM keeps its
   own, so a bank can pass the blocking threshold in the device's true count
   after a reset.
