@@ -124,7 +124,7 @@ Cells, SRAM and register-file macros excluded. Budgets are per instance.
 | refresh and row hammer | 4,000 | 4,584 | 4,492 | `make synth-unit UNIT=cmb_refresh_rh`, `make synth-edge` |
 | data path with ECC and merge buffers | 14,000 / 13,000 | 11,040 | 9,527 | flow synthesis of the unit, `make synth-edge` |
 | patrol scrub (one) | part of the data path | 1,294 | 1,232 | as above |
-| registers, error log, interrupts, init and power | 8,000 | 7,952 | 7,283 | `make synth-unit UNIT=cmb_regs`, `UNIT=cmb_init_power`, `make synth-edge` |
+| registers, error log, interrupts, init and power | 8,000 | 7,172 | 7,177 | `make synth-unit UNIT=cmb_regs`, `UNIT=cmb_init_power`, each also with `BUILD_KIND=edge` |
 
 Static timing at 333 MHz (3,000 ps), ASAP7 slow corner, data pins only
 (`make sta`): the edge build's worst setup slack is -890.2 ps, on the
