@@ -124,7 +124,7 @@ Cells, SRAM and register-file macros excluded. Budgets are per instance.
 | refresh and row hammer | 4,000 | 4,584 | 4,492 | `make synth-unit UNIT=cmb_refresh_rh`, `make synth-edge` |
 | data path with ECC and merge buffers | 14,000 / 13,000 | 11,040 | 9,527 | flow synthesis of the unit, `make synth-edge` |
 | patrol scrub (one) | part of the data path | 1,294 | 1,232 | as above |
-| registers, error log, interrupts, init and power | 8,000 | 7,952 | 7,283 | `make synth-unit UNIT=cmb_regs`, `UNIT=cmb_init_power`, `make synth-edge` |
+| registers, error log, interrupts, init and power | 8,000 | 7,172 | 7,177 | `make synth-unit UNIT=cmb_regs`, `UNIT=cmb_init_power`, each also with `BUILD_KIND=edge` |
 
 Static timing at 333 MHz (3,000 ps), ASAP7 slow corner, data pins only
 (`make sta`): the edge build's worst setup slack is -890.2 ps, on the
@@ -171,11 +171,6 @@ Misses against the requirements.
   The planned fix selects the lookup bank by command type alone and adds a
   register stage between placement and the counter update.
 - The 2:1 read-write mix reaches 54.2% against 55% (server).
-- `dram_reset_n` goes low on every controller reset, because its flop is reset
-  by `rst_n`. A real DIMM seeing that pulse loses its mode registers and
-  refresh state, so the recovery list of the specification only holds for a
-  DIMM that ignores the pulse, as the DIMM model does. A separate power-on
-  reset for that flop is the fix, and it needs a new top-level port.
 
 Failing tests, each listed in `dv/tests/known_failures.txt`.
 
@@ -196,9 +191,15 @@ Failing tests, each listed in `dv/tests/known_failures.txt`.
 - `arb_qos`, `arb_aging`: the tests measure AR-to-R waits end to end,
   while the specification orders grants at the arbiter only and the scheduler
   does not order by QoS. The expectation is not settled.
-- `irq`: the refresh-debt interrupt is not raised when a command list
-  holds refresh past its limit, and the DIMM flags that debt. The refresh
-  manager holds urgency back while the list runs.
+- `irq`: the refresh-debt interrupt is not raised, and the DIMM model counts
+  two owed refreshes against a limit of one. The interrupt source follows the
+  debt itself, so the debt never reached the limit. The test clears REF_EN,
+  lowers PULLIN from 2 to 0, enables refresh again and restarts the DIMM
+  model's count at zero, while the controller keeps the debt its pulled-in
+  refreshes left. The model's violation came 600 cycles (two intervals) after
+  its restart, which fits a controller debt of -2 at the restart (server
+  build, seed 1). The specification does not yet say what clearing REF_EN does
+  to the debt.
 - `power_sr_debt` (edge): the slot monitor was not told about same-bank mode
   by this test and flagged every REFSB. The fixed test passes on the server
   build, and the edge build has not been run again.
@@ -206,8 +207,12 @@ Failing tests, each listed in `dv/tests/known_failures.txt`.
   against 9,589 uncapped, below the test's expectation that the other ports
   take the rest. Whether that holds with one other port is not settled.
 - `scrub` (server): three uncorrectable reads are counted where the test
-  expects two. The specification does not say whether a scrub's own read of an
-  uncorrectable line is counted.
+  expects two. The run returned only two SLVERR lines at AXI, so the third
+  count is a read no port made, a scrub read that landed in the test's
+  read-back window. The specification now says that a scrub's own read of an
+  uncorrectable or poisoned line is logged and counted like a port read, which
+  the data path already did, so the test's expectation is what remains to be
+  changed.
 
 Open checks and weaknesses.
 
@@ -229,6 +234,17 @@ Open checks and weaknesses.
 - The timing engine does not keep tREFSBRD or the minimum time in power-down
   or self-refresh before an exit (tPD, tCSSR), and the DIMM model does not
   check them.
+  of data, which saves cells but not silicon.
+- The testbench's DIMM model is given `rst_n` together with `dram_reset_n`,
+  because it excuses a write word lost to a reset only while its reset input
+  is low. The sequencer's checker asserts that `dram_reset_n` moves only on a
+  list op while `por_n` is high, but no test yet looks at the pin across a
+  controller reset.
+- The timing engine does not keep tREFSBRD, and the DIMM model does not check
+  it. The power sequencer keeps the least time in power-down and self-refresh
+  (tPD and tCSSR, register `POWER_TIM`), but both reset to 0 and no test
+  programs them or has the DIMM model check them, so only the sequencer's
+  checker covers them.
 - A controller reset clears the activation counters while the DRAM keeps its
   own, so a bank can pass the blocking threshold in the device's true count
   after a reset.
