@@ -299,25 +299,45 @@ because the device advances its row counter only after the full set, and a
 debt kept per index would let one busy index fall behind while a quiet one is
 refreshed twice for nothing.
 
+Clearing ``REF_EN`` drops a negative debt to zero, so counting starts again
+from zero at the next enable whatever ``PULLIN`` is then. Forgetting credit can
+only make the controller refresh earlier. Owed debt is kept. While the command list runs the scheduler is held, so the debt can pass
+its limit there, and the register block raises the refresh-debt interrupt from
+the reported debt whatever the cause.
+
 SRE on the slots freezes the interval counter and the debt until SRX, and the
 power sequencer's ``init_ref_freeze`` holds them through tXS after the exit.
 Toward the power sequencer the manager raises ``ref_init_due`` while a refresh
 is owed, which ends power-down, and ``ref_init_sr_ok`` while the debt is below
 its limit and no round is partly done, which self-refresh entry waits for.
 
-Each bank has a 9-bit rolling activation count. The placed commands are first
-registered in a compact form (the ACT bank, and the kind and index of a REF or
-RFM), and the counts are updated from that register one cycle later, which
-keeps the 32 adders off the packer's path. An ACT and a refresh or RFM of the
-same bank never meet in one cycle, because the device forbids that pair so
-close together, so each count needs only one adder, which adds 1 or the
-negated decrement. The blocking and RFM flags are compares of the registered
-counts. A bank is also blocked in the cycle its own ACT sits in the compact
-register, so the block covers every ACT placed up to the previous cycle. No
-legal sequence notices that extra cycle, because the next ACT to the bank is
-tRC away. The RFM request is held low in the cycle after a REF or RFM, while
-the counts are still catching up, so an RFM is never requested twice for one
-need.
+Each bank has a 9-bit rolling activation count with two stored flags, at or
+above the blocking threshold and at or above the RFM threshold. The placed
+commands are first registered in a compact form (the ACT bank, and the kind
+and index of a REF or RFM), and the counts are updated from that register one
+cycle later, which keeps the update off the packer's path. One update unit
+serves all 32 banks. It reads one count through a 32-way select, adds 1 or
+subtracts a decrement with a floor at zero, compares the result with both
+thresholds and writes the count and its two flags back, so the flags always
+describe the stored count. An adder and two compares per bank would cost more
+than the counts themselves.
+
+The ACT of a cycle always takes the unit. A REF or RFM instead leaves a walk
+owed for each bank index it covers, kept as one bit per index and kind (refresh,
+RFM or compare only). In cycles without an ACT the unit walks the eight bank
+groups of one owed index, refreshes before RFMs before compares and the lowest
+index first. A same-bank command therefore settles in eight free cycles and an
+all-bank one in 32, which is well inside tRFC. Meanwhile every bank of an index
+with a walk owed is blocked and its RFM flag is ignored, and no RFM request is
+raised at all. So an ACT is never counted ahead of an older decrement, and an
+RFM is never requested from a count that is about to fall. Reset and a change of
+either threshold owe a compare-only walk over all four indices, which rebuilds
+every flag in 32 cycles while the banks are blocked.
+
+A bank is also blocked in the cycle its own ACT sits in the compact register,
+so the block covers every ACT placed up to the previous cycle. No legal
+sequence notices that extra cycle, because the next ACT to the bank is tRC
+away.
 
 When an owed refresh covers a bank that wants an RFM, the refresh is made
 urgent at once and the RFMs covering that bank are held, because the RFM would
@@ -328,7 +348,7 @@ decides whether the RFM is still needed.
 The request toward the scheduler is ``cmb_ref_req_t``. In the cycle after a
 command is placed every field already accounts for it, except that an RFM
 request caused by an ACT rises one cycle later and a block lowered by a REF or
-RFM falls one cycle later. The scheduler registers the request before it
+RFM falls only when the walk of its index is done. The scheduler registers the request before it
 picks, so it must not pick a second refresh or RFM in the two cycles after
 picking one, or it would act on a copy that does not yet show the first.
 

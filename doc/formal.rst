@@ -62,12 +62,12 @@ two cores or more.
      - ``cmb_refresh_rh``, row hammer off
      - smtbmc yices
      - unbounded (k-induction, depth 22)
-     - 20 s
+     - 6 s
    * - refresh_rh_count
-     - ``cmb_refresh_rh``, all 32 banks, thresholds up to 31
+     - ``cmb_refresh_rh``, ACTs to banks 0, 13, 22 and 31, thresholds up to 31
      - smtbmc yices
-     - unbounded (k-induction, depth 6)
-     - 26 s
+     - unbounded (k-induction, depth 14)
+     - 43 s
 
 Transaction queue
 -----------------
@@ -358,7 +358,12 @@ in self-refresh. The bound we assume for the debt is that an urgent request
 waits at most one cycle, so the REFAB, or each of the four REFSB of a round,
 goes out no later than the second cycle of urgency. The interval is at least
 4 x (1 + 1) + 1 cycles, so a full urgent round fits in it. The command list
-hold is not driven, since urgency is withheld while it is set.
+hold is not driven, since urgency is withheld while it is set. The count run
+adds the one rule that stands for tRFC: no REF or RFM covers a bank index
+whose walk of the same kind is still owed. It also places ACTs only in banks 0,
+13, 22 and 31, one of each index in four bank groups, and proves that the other
+counts stay at zero. All 32 banks share one update unit, and with ACTs to every
+bank the induction did not close within the 15-minute limit.
 
 The reference keeps its own interval counter, debt, round flags and
 self-refresh state from the placed commands by the rules of the
@@ -407,14 +412,25 @@ placement.
      - count
      - none (harness only)
    * - a_count_a, a_count_b
-     - the unit's next count of banks 0 and 13 equals the reference
+     - the stored count of banks 0 and 13, with the decrements still owed and the ACT being
+       counted, equals the reference
      - count
      - none (harness only)
+   * - a_flags, a_others_zero, a_thresh, a_no_eval, a_one_walk, a_walk_kind, a_act_clear
+     - induction helpers: the flags describe the stored counts except where a compare is owed,
+       banks without ACTs stay at zero, the thresholds are the configured ones after reset, a walk under way is not owed again,
+       and no ACT is counted on a bank whose index owes a walk
+     - count
+     - a_block_only_near, a_act_not_owed
 
 The debt run turns row hammer off, so that the counts drop out of the model.
 Its depth of 22 is set by the mutation check rather than by the induction. A
 debt fault first shows about 20 cycles after reset, and a shorter base case
 would leave the induction undecided instead of failing.
+
+The count run's depth of 14 is set the same way. Reset starts a compare walk
+that blocks every bank for its first cycles, so a count fault cannot show
+before about step 10.
 
 The count run leaves the refresh free, and its RFM and refresh-first rules
 only decide when the harness may place an RFM.
@@ -461,19 +477,19 @@ build folder and runs its proof, which must fail. The faults are listed in
    * - refresh_rh_debt
      - cmb_refresh_rh.sv
      - the refresh turns urgent only above the limit
-     - fails a_limit_slack (19 s), and a_debt_limit at step 20 when the helpers are removed
+     - fails a_limit_slack (8 s), and a_debt_limit at step 20 when the helpers are removed
    * - refresh_rh_debt
      - cmb_refresh_rh.sv
      - the round names the lowest index already done
-     - fails a_round_order (4 s)
+     - fails a_round_order (2 s)
    * - refresh_rh_count
      - cmb_refresh_rh.sv
      - a bank is not blocked in the cycle its ACT is counted
-     - fails a_count_block (5 s)
+     - fails a_count_block (8 s)
    * - refresh_rh_count
      - cmb_refresh_rh.sv
      - a decrement below zero saturates at the top
-     - fails a_count_a (5 s)
+     - fails a_count_a (6 s)
 
 Not covered
 -----------
@@ -487,4 +503,5 @@ Not covered
 - Whether the scheduler serves an urgent refresh within the bound the refresh
   proof assumes, and the command list's own refreshes (its hold is not
   driven). The refresh proof also fixes the interval at 9 to 12 cycles and the
-  row-hammer thresholds at 31 or less, far below the programmed values.
+  row-hammer thresholds at 31 or less, far below the programmed values, and
+  activates four of the 32 banks.

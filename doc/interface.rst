@@ -602,11 +602,22 @@ those eight banks closed. The REFSB commands of a round go out in index order
 0, 1, 2, 3, and no index gets a second REFSB before all four have had one,
 because the device moves on to its next refresh row only after the whole set.
 
-The debt never exceeds ``REFRESH.POSTPONE``, which must be 1 to 15. It can go
-below zero down to minus ``REFRESH.PULLIN`` when refreshes are pulled in
-ahead. ``STATUS`` reports the debt of each subchannel, or zero while it is
-zero or below. ``POSTPONE``, ``PULLIN`` and ``SAME_BANK`` may be changed only
-while ``REF_EN`` is 0.
+The debt never exceeds ``REFRESH.POSTPONE``, which must be 1 to 15, except
+through a command list (see below). It can go below zero down to minus
+``REFRESH.PULLIN`` when refreshes are pulled in ahead. ``STATUS`` reports the
+debt of each subchannel, or zero while it is zero or below. ``POSTPONE``,
+``PULLIN`` and ``SAME_BANK`` may be changed only while ``REF_EN`` is 0.
+
+Clearing ``REF_EN`` stops the interval and drops any credit, so a negative debt
+becomes zero in the next cycle. An owed debt is kept, stays requested and is
+paid by the refreshes the controller or a list sends. While ``REF_EN`` is 0 a
+refresh pays only owed debt and never creates credit. Setting ``REF_EN`` again
+therefore starts from a debt of zero or from what was still owed. For example,
+a controller that pulled in two refreshes and is then reprogrammed with
+``PULLIN`` = 0 owes its first refresh one interval after ``REF_EN`` is set
+again, not three. The device can then be up to the dropped credit plus
+``PULLIN`` refreshes ahead, which firmware keeps within what the device
+allows.
 
 A refresh is requested while the debt is above zero, while it is above minus
 ``PULLIN`` with ``REF_EN`` set, or while a same-bank round is partly done. The
@@ -623,6 +634,28 @@ a steady stream to every bank. The first two intervals leave the debt at 2,
 which makes the request urgent. REFSB 0, 1, 2 and 3 follow, and the fourth
 brings the debt back to 1. The request is no longer urgent, so round two waits
 until the traffic leaves idle time or the debt reaches 2 again.
+
+Refresh and the command list
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The command list owns the DRAM while it runs. It may leave banks open between
+entries or wait out timings the controller does not keep, so the controller
+sends no refresh and no RFM of its own until the list ends. The interval keeps
+running and the debt keeps counting, and a REFAB or REFSB that the list sends
+pays debt like any other. Firmware is responsible for the debt during a list
+that runs with ``REF_EN`` set: the list must end before the debt would pass
+``POSTPONE``, or send its own refreshes.
+
+The refresh-debt interrupt does not depend on the cause. ``IRQ_STATUS.REF_DEBT``
+is set in every cycle in which the debt is at or above ``POSTPONE``, also while
+the list runs. When the list ends with the debt at or above ``POSTPONE`` the
+request is urgent at once, and the controller pays back one unit per refresh
+until the debt is below the limit again. Outside a list the debt never grows
+while it is above ``POSTPONE``. For example, with ``POSTPONE`` = 1, an
+interval of 300 cycles and a list that only waits 400 cycles, the debt reaches
+1 during the list, ``REF_DEBT`` is set, and the REFAB follows within a few
+cycles of the list's end. A list that waited 700 cycles would leave the debt
+at 2, past the limit, which the testbench's DIMM model reports.
 
 Self-refresh and power-down
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -652,6 +685,16 @@ RFMAB, RFMSB                minus ``ROW_HAMMER1.RFM_DEC``, not below 0
 
 A REFAB or RFMAB covers all 32 banks, and a REFSB or RFMSB with index i covers
 bank i of every bank group. Self-refresh leaves the counts as they are.
+
+The counts are updated one at a time, with the ACT of each cycle first. The
+decrement of a REF or RFM is applied to its banks one bank group per cycle in
+cycles without an ACT to count, so it takes at least 8 cycles for a same-bank
+command and 32 for an all-bank command, normally well inside tRFC. Until the
+last covered bank of an index is updated, every bank of that index is blocked
+for ACT, and while any decrement is outstanding no RFM is requested. Reset and
+a change of either threshold make the block compare every count again, which
+takes 32 cycles in the same way, with every bank blocked and no RFM requested
+meanwhile.
 
 A bank whose count is at or above ``ROW_HAMMER0.RFM_THRESH`` requests refresh
 management. With ``ROW_HAMMER0.RFM_SAME_BANK`` set the controller sends RFMSB to the

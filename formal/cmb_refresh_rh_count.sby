@@ -1,7 +1,7 @@
-# Activation counts against a reference and never past the blocking threshold, thresholds up to 31 (unbounded, k-induction at depth 6)
+# Activation counts against a reference and never past the blocking threshold, thresholds up to 31, ACTs to four banks (unbounded, k-induction at depth 14, deep enough for a fault to show in the base case after the compare walk that follows reset)
 [options]
 mode prove
-depth 6
+depth 14
 
 [engines]
 smtbmc yices

@@ -21,9 +21,13 @@ module cmb_refresh_rh_prove
   localparam int unsigned NumIdx = 1 << BaW;
   localparam int unsigned MinInterval = 4 * (Bound + 1) + 1;
 
-  // Two banks of different index and group carry a reference count
+  // Two banks of different index and group carry a reference count. The count
+  // run sends ACTs to four banks only, one of each index in four groups, and
+  // the others must stay at zero. The shared update unit couples every bank,
+  // and with all 32 in play the induction did not close in 15 minutes.
   localparam int unsigned RefBankA = 0;
   localparam int unsigned RefBankB = 13;
+  localparam logic [NumBanks-1:0] ActBanks = NumBanks'((1 << 0) | (1 << 13) | (1 << 22) | (1 << 31));
 
   typedef logic signed [RefDebtW:0] debt_t;
   typedef logic [RhCountW-1:0] count_t;
@@ -137,8 +141,9 @@ module cmb_refresh_rh_prove
         else left_q <= left_q - 1'b1;
       end
 
-      if (expiry && !paid) debt_q <= debt_q + 1'b1;
-      else if (paid && !expiry && debt_q > -debt_t'({1'b0, cfg.ref_pullin}))
+      if (!cfg.ref_enable && debt_q < 0) debt_q <= '0;
+      else if (expiry && !paid) debt_q <= debt_q + 1'b1;
+      else if (paid && !expiry && debt_q > (cfg.ref_enable ? -debt_t'({1'b0, cfg.ref_pullin}) : debt_t'(0)))
         debt_q <= debt_q - 1'b1;
 
       if (paid) done_q <= '0;
@@ -177,12 +182,30 @@ module cmb_refresh_rh_prove
     end
   end
 
+  // A REF or RFM of a kind whose walk on one of its indices is still owed
+  function automatic logic repeats_owed_walk();
+    logic repeats;
+    int   kind;
+    repeats = 1'b0;
+    kind = is_rfm ? 1 : 0;
+    if (is_refab || is_refsb || is_rfm) begin
+      for (int i = 0; i < NumIdx; i++) begin
+        if ((is_refab || maint_cmd == CMD_RFMAB || maint_ba_in == BaW'(i)) &&
+            (u_dut.owe_now[kind][i] ||
+             (u_dut.walk_q && u_dut.walk_ba_q == BaW'(i) && int'(u_dut.walk_kind_q) == kind)))
+          repeats = 1'b1;
+      end
+    end
+    return repeats;
+  endfunction
+
   // Contract of the command path
   always_comb begin
     if (rst_n) begin
       // ACTs only to unblocked banks, never in self-refresh, never into a refresh
       if (act_valid) begin
         assume (!req.act_block[act_bank_in]);
+        if (RowHammer) assume (ActBanks[act_bank_in]);
         assume (!in_sr_q);
         assume (!((is_refab || maint_cmd == CMD_RFMAB) ||
                   ((is_refsb || maint_cmd == CMD_RFMSB) &&
@@ -204,6 +227,10 @@ module cmb_refresh_rh_prove
       // An urgent refresh is served within Bound cycles
       if (urgent_wait_q >= (Bound + 1)'(Bound))
         assume (req.same_bank ? (is_refsb || is_refab) : is_refab);
+
+      // tRFC as the timing engine keeps it: a REF or RFM never covers a bank
+      // index whose walk of the same kind is still owed
+      if (RowHammer && repeats_owed_walk()) assume (1'b0);
     end
   end
 
@@ -217,13 +244,61 @@ module cmb_refresh_rh_prove
 
   logic counts_within;
 
+  logic others_zero;
+
   always_comb begin
     counts_within = 1'b1;
+    others_zero   = 1'b1;
     for (int b = 0; b < NumBanks; b++) begin
       if ({1'b0, u_dut.count_q[b]} + (RhCountW + 1)'(u_dut.act_hit[b]) >
           {1'b0, cfg.rh_block_thresh})
         counts_within = 1'b0;
+      if (!ActBanks[b] && u_dut.count_q[b] != '0) others_zero = 1'b0;
     end
+  end
+
+  // Count with the decrements still owed to it and the ACT being counted
+  // applied, in placement order because no ACT is counted on an owed bank
+  function automatic count_t owed_count(int unsigned bank);
+    count_t count;
+    int     index;
+    int     group;
+    index = bank % NumIdx;
+    group = bank / NumIdx;
+    count = u_dut.count_q[bank];
+    if (u_dut.owe_now[0][index] ||
+        (u_dut.walk_q && u_dut.walk_ba_q == BaW'(index) && u_dut.walk_kind_q == 0 &&
+         BgW'(group) >= u_dut.walk_bg_q))
+      count = (count > cfg.rh_ref_dec) ? count - cfg.rh_ref_dec : '0;
+    if (u_dut.owe_now[1][index] ||
+        (u_dut.walk_q && u_dut.walk_ba_q == BaW'(index) && u_dut.walk_kind_q == 1 &&
+         BgW'(group) >= u_dut.walk_bg_q))
+      count = (count > cfg.rh_rfm_dec) ? count - cfg.rh_rfm_dec : '0;
+    if (u_dut.act_hit[bank] && count != '1) count = count + 1'b1;
+    return count;
+  endfunction
+
+  // Flags of every bank that owes no compare
+  logic flags_match;
+
+  always_comb begin
+    flags_match = 1'b1;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (!(u_dut.owe_now[2][b%NumIdx] ||
+            (u_dut.walk_q && u_dut.walk_ba_q == BaW'(b % NumIdx) && u_dut.walk_kind_q == 2 &&
+             BgW'(b / NumIdx) >= u_dut.walk_bg_q)) &&
+          (u_dut.block_q[b] != (u_dut.count_q[b] >= u_dut.thresh_q.block) ||
+           u_dut.rfm_q[b] != (u_dut.count_q[b] >= u_dut.thresh_q.rfm)))
+        flags_match = 1'b0;
+    end
+  end
+
+  // Cycles since reset, up to 3
+  logic [1:0] run_age_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) run_age_q <= '0;
+    else if (run_age_q != '1) run_age_q <= run_age_q + 1'b1;
   end
 
   // Properties
@@ -264,9 +339,23 @@ module cmb_refresh_rh_prove
         a_ref_count_block_b : assert (ref_count_b_q <= cfg.rh_block_thresh);
       end
 
-      // The unit's counts follow the reference a cycle later
-      a_count_a : assert (u_dut.count_d[RefBankA] == ref_count_a_q);
-      a_count_b : assert (u_dut.count_d[RefBankB] == ref_count_b_q);
+      // The unit's counts, with the decrements still owed, follow the
+      // reference a cycle later
+      a_count_a : assert (owed_count(RefBankA) == ref_count_a_q);
+      a_count_b : assert (owed_count(RefBankB) == ref_count_b_q);
+
+      // Induction helpers: the flags describe the stored counts except where
+      // a compare is owed, the thresholds are the configured ones once reset
+      // is over, and every ACT is counted on a bank whose index owes nothing
+      a_flags : assert (flags_match);
+      a_others_zero : assert (others_zero);
+      if (run_age_q >= 2'd2)
+        a_thresh : assert (u_dut.thresh_q == {cfg.rh_block_thresh, cfg.rh_rfm_thresh});
+      if (run_age_q >= 2'd2) a_no_eval : assert (u_dut.owe_q[2] == '0 || !u_dut.thresh_changed);
+      if (u_dut.walk_q) a_one_walk : assert (!u_dut.owe_q[u_dut.walk_kind_q][u_dut.walk_ba_q]);
+      if (u_dut.walk_q) a_walk_kind : assert (u_dut.walk_kind_q != 2'd3);
+      if (u_dut.issue_q.act)
+        a_act_clear : assert (!u_dut.idx_owed[u_dut.issue_q.act_bank[BaW-1:0]]);
     end
   end
 

@@ -2,6 +2,7 @@
 // unit of debt at each expiry, and a REFab or a whole same-bank round of four
 // REFsb pays one back. Each bank keeps a rolling activation count from the
 // placed commands, requests an RFM at one threshold and blocks ACTs at a second.
+// One shared unit updates one count a cycle and stores its threshold flags.
 module cmb_refresh_rh
   import cmb_pkg::*;
 (
@@ -168,13 +169,21 @@ module cmb_refresh_rh
   debt_t debt_floor;
   debt_t debt_limit;
 
-  assign ref_paid   = refab_issued || round_complete;
-  assign debt_floor = -debt_t'({1'b0, cfg.ref_pullin});
-  assign debt_limit = debt_t'({1'b0, cfg.ref_postpone});
+  logic  credit_drop;
 
+  assign ref_paid    = refab_issued || round_complete;
+  assign debt_floor  = cfg.ref_enable ? -debt_t'({1'b0, cfg.ref_pullin}) : '0;
+  assign debt_limit  = debt_t'({1'b0, cfg.ref_postpone});
+  assign credit_drop = !cfg.ref_enable && (debt_q < debt_t'(0));
+
+  // Refresh off
+  // Credit from pulled-in refreshes is dropped when refresh is turned off, so
+  // the count starts again from zero at the next enable whatever PULLIN says
+  // then. Owed refreshes are kept.
   always_comb begin
     debt_d = debt_q;
-    if (interval_expired && !ref_paid) begin
+    if (credit_drop) debt_d = '0;
+    else if (interval_expired && !ref_paid) begin
       if (debt_q != DebtMax) debt_d = debt_q + debt_t'(1);
     end else if (ref_paid && !interval_expired) begin
       if (debt_q > debt_floor) debt_d = debt_q - debt_t'(1);
@@ -183,7 +192,7 @@ module cmb_refresh_rh
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) debt_q <= '0;
-    else if (interval_expired || ref_paid) debt_q <= debt_d;
+    else if (interval_expired || ref_paid || credit_drop) debt_q <= debt_d;
   end
 
   // ---------------------------------------------------------------------------
@@ -191,7 +200,7 @@ module cmb_refresh_rh
   // ---------------------------------------------------------------------------
 
   // Placed commands, registered
-  // The counts are updated one cycle after placement to keep the 32 adders off
+  // The counts are updated one cycle after placement to keep the update off
   // the packer's path. A bank is blocked in the cycle its ACT is counted, which
   // no legal ACT sequence notices because tRC is far longer.
   typedef struct packed {
@@ -217,71 +226,200 @@ module cmb_refresh_rh
     end
   end
 
-  // Shared decrement
-  // A bank adds 1 for an ACT or subtracts the decrement of a REF or RFM that
-  // covers it, never both in one cycle, because the device forbids an ACT and a
-  // refresh of the same bank that close together.
+  // Count updates
+  // One update unit, with one adder and the two threshold compares, rewrites
+  // one count a cycle. The cycle's ACT takes it first. In other cycles it walks
+  // the banks of each REF or RFM one bank group at a time, so a same-bank
+  // command takes eight free cycles and an all-bank one 32, well inside tRFC.
+  // The stored flags always describe the stored count. Every bank of an index
+  // with a walk owed is blocked, so no ACT is counted ahead of an owed
+  // decrement, and its flags take no part in RFM decisions until the walk is
+  // done.
+  typedef enum logic [1:0] {
+    OWE_REF  = 2'd0,
+    OWE_RFM  = 2'd1,
+    OWE_EVAL = 2'd2
+  } owe_e;
+
+  localparam int unsigned NumOwe = 3;
+  localparam int unsigned NumGroups = NumBanks / NumIdx;
+
+  logic                  maint_valid;
+  logic   [NumBanks-1:0] act_hit;
+
+  count_t [NumBanks-1:0] count_q;
+  logic   [NumBanks-1:0] block_q;
+  logic   [NumBanks-1:0] rfm_q;
+
+  assign maint_valid = issue_q.ref_cmd || issue_q.rfm_cmd;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      act_hit[b] = issue_q.act && (issue_q.act_bank == BankW'(b));
+    end
+  end
+
+  // Threshold change
+  // Firmware changes a threshold only while traffic is off. Every flag is then
+  // compared again by a walk over all banks with nothing to subtract, and reset
+  // starts the same walk.
+  typedef struct packed {
+    count_t block;
+    count_t rfm;
+  } thresh_t;
+
+  thresh_t thresh_q;
+  logic    thresh_changed;
+
+  assign thresh_changed = (thresh_q != {cfg.rh_block_thresh, cfg.rh_rfm_thresh});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) thresh_q <= '0;
+    else if (thresh_changed) thresh_q <= {cfg.rh_block_thresh, cfg.rh_rfm_thresh};
+  end
+
+  // Owed walks, one per bank index and kind
+  logic [NumOwe-1:0][NumIdx-1:0] owe_q;
+  logic [NumOwe-1:0][NumIdx-1:0] owe_now;
+
+  always_comb begin
+    owe_now = owe_q;
+    for (int i = 0; i < NumIdx; i++) begin
+      if (maint_valid && (issue_q.all_bank || (issue_q.ba == BaW'(i)))) begin
+        if (issue_q.ref_cmd) owe_now[OWE_REF][i] = 1'b1;
+        else owe_now[OWE_RFM][i] = 1'b1;
+      end
+      if (thresh_changed) owe_now[OWE_EVAL][i] = 1'b1;
+    end
+  end
+
+  // Walk
+  logic           walk_q;
+  logic [BaW-1:0] walk_ba_q;
+  owe_e           walk_kind_q;
+  logic [BgW-1:0] walk_bg_q;
+
+  logic           start;
+  logic [BaW-1:0] start_ba;
+  owe_e           start_kind;
+  logic           step;
+  logic [BaW-1:0] step_ba;
+  owe_e           step_kind;
+  logic [BgW-1:0] step_bg;
+
+  // Refreshes first, then RFMs, then compares, each lowest index first
+  always_comb begin
+    start_ba   = '0;
+    start_kind = OWE_REF;
+    for (int k = NumOwe - 1; k >= 0; k--) begin
+      for (int i = NumIdx - 1; i >= 0; i--) begin
+        if (owe_now[k][i]) begin
+          start_ba   = BaW'(i);
+          start_kind = owe_e'(k);
+        end
+      end
+    end
+  end
+
+  assign start     = !walk_q && (owe_now != '0) && !issue_q.act;
+  assign step      = (walk_q || start) && !issue_q.act;
+  assign step_ba   = walk_q ? walk_ba_q : start_ba;
+  assign step_kind = walk_q ? walk_kind_q : start_kind;
+  assign step_bg   = walk_q ? walk_bg_q : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owe_q           <= '0;
+      owe_q[OWE_EVAL] <= '1;
+      walk_q          <= 1'b0;
+      walk_ba_q       <= '0;
+      walk_kind_q     <= OWE_REF;
+      walk_bg_q       <= '0;
+    end else begin
+      owe_q <= owe_now;
+      if (start) owe_q[start_kind][start_ba] <= 1'b0;
+
+      if (step) begin
+        walk_q      <= (step_bg != '1);
+        walk_ba_q   <= step_ba;
+        walk_kind_q <= step_kind;
+        walk_bg_q   <= step_bg + 1'b1;
+      end
+    end
+  end
+
+  // Bank indices with a walk owed or under way, whose banks are blocked
+  logic [NumIdx-1:0] idx_owed;
+
+  always_comb begin
+    for (int i = 0; i < NumIdx; i++) begin
+      idx_owed[i] = owe_now[OWE_REF][i] || owe_now[OWE_RFM][i] || owe_now[OWE_EVAL][i] ||
+          (walk_q && (walk_ba_q == BaW'(i)));
+    end
+  end
+
+  // Update unit
   localparam int unsigned SumW = RhCountW + 1;
 
   typedef logic [SumW-1:0] sum_t;
 
-  logic   maint_valid;
-  count_t dec;
-  sum_t   add_dec;
+  logic   [BankW-1:0] walk_bank;
+  logic   [BankW-1:0] unit_bank;
+  count_t             unit_dec;
+  sum_t               unit_sum;
+  count_t             unit_count;
+  logic               unit_block_flag;
+  logic               unit_rfm_flag;
 
-  assign maint_valid = issue_q.ref_cmd || issue_q.rfm_cmd;
-  assign dec         = issue_q.ref_cmd ? cfg.rh_ref_dec : cfg.rh_rfm_dec;
-  assign add_dec     = -sum_t'(dec);
-
-  count_t [NumBanks-1:0] count_q;
-  count_t [NumBanks-1:0] count_d;
-  logic   [NumBanks-1:0] act_hit;
-  logic   [NumBanks-1:0] maint_hit;
+  assign walk_bank = {step_bg, step_ba};
+  assign unit_bank = issue_q.act ? issue_q.act_bank : walk_bank;
 
   always_comb begin
-    for (int b = 0; b < NumBanks; b++) begin
-      sum_t addend;
-      sum_t sum;
-
-      // A full count takes no more ACTs, so the sum never passes CountMax
-      act_hit[b]   = issue_q.act && (issue_q.act_bank == BankW'(b)) && (count_q[b] != CountMax);
-      maint_hit[b] = maint_valid && (issue_q.all_bank || (issue_q.ba == BaW'(b % NumIdx)));
-
-      if (maint_hit[b]) addend = add_dec;
-      else addend = sum_t'(act_hit[b]);
-
-      sum = {1'b0, count_q[b]} + addend;
-
-      // Floor at zero when the decrement was larger than the count
-      if (maint_hit[b] && sum[SumW-1]) count_d[b] = '0;
-      else count_d[b] = sum[RhCountW-1:0];
+    unit_dec = '0;
+    if (!issue_q.act) begin
+      unique case (step_kind)
+        OWE_REF: unit_dec = cfg.rh_ref_dec;
+        OWE_RFM: unit_dec = cfg.rh_rfm_dec;
+        default: unit_dec = '0;
+      endcase
     end
   end
 
+  // A full count takes no more ACTs, and a decrement stops at zero
+  assign unit_sum = {1'b0, count_q[unit_bank]} + (issue_q.act ? sum_t'(1) : -sum_t'(unit_dec));
+  assign unit_count = unit_sum[SumW-1] ? (issue_q.act ? CountMax : '0) : unit_sum[RhCountW-1:0];
+  assign unit_block_flag = (unit_count >= cfg.rh_block_thresh);
+  assign unit_rfm_flag = (unit_count >= cfg.rh_rfm_thresh);
+
+  // Counts and flags
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) count_q <= '0;
-    else begin
+    if (!rst_n) begin
+      count_q <= '0;
+      block_q <= '0;
+      rfm_q   <= '0;
+    end else begin
       for (int b = 0; b < NumBanks; b++) begin
-        if (act_hit[b] || maint_hit[b]) count_q[b] <= count_d[b];
+        if ((issue_q.act || step) && (unit_bank == BankW'(b))) begin
+          count_q[b] <= unit_count;
+          block_q[b] <= unit_block_flag;
+          rfm_q[b]   <= unit_rfm_flag;
+        end
       end
     end
   end
 
   // Thresholds
+  // While any walk is owed no RFM is requested, and a bank still owed one
+  // counts as not wanting an RFM.
   logic                block_on;
   logic                rfm_on;
-  logic [NumBanks-1:0] block;
+  logic                settling;
   logic [NumBanks-1:0] rfm_want;
 
   assign block_on = (cfg.rh_block_thresh != '0);
   assign rfm_on   = (cfg.rh_rfm_thresh != '0);
-
-  always_comb begin
-    for (int b = 0; b < NumBanks; b++) begin
-      block[b]    = block_on && (count_q[b] >= cfg.rh_block_thresh);
-      rfm_want[b] = rfm_on && (count_q[b] >= cfg.rh_rfm_thresh);
-    end
-  end
+  assign settling = walk_q || (owe_now != '0);
+  assign rfm_want = {NumBanks{rfm_on}} & rfm_q & ~{NumGroups{idx_owed}};
 
   // ---------------------------------------------------------------------------
   // Requests
@@ -301,8 +439,7 @@ module cmb_refresh_rh
   // An owed refresh whose banks include one that wants an RFM goes first and is
   // urgent at once, because the RFM would stop that bank's queued requests and
   // a refresh that is not urgent waits for them. The RFM is re-evaluated on the
-  // lowered count. In the cycle after a REF or RFM the flags still show the old
-  // counts, so nothing is decided from them then.
+  // lowered count once the walk has passed the bank.
   logic              owed;
   logic              pull_in;
   logic              ref_same_bank;
@@ -317,7 +454,7 @@ module cmb_refresh_rh
 
   always_comb begin
     idx_held = '0;
-    if (owed && !maint_valid) begin
+    if (owed) begin
       if (ref_same_bank) idx_held[round_next] = idx_want[round_next];
       else idx_held = idx_want;
     end
@@ -330,8 +467,9 @@ module cmb_refresh_rh
     end
   end
 
-  // Urgency is held back while the command list runs, because the list issues
-  // its own refreshes.
+  // The command list owns the DRAM while it runs, so urgency waits for it. The
+  // debt keeps counting, and the register block raises the debt interrupt from
+  // the reported debt whatever holds the refresh.
   always_comb begin
     ref_sched_req = '0;
     ref_sched_req.pending = (owed || pull_in || round_partial) && !self_refresh_q;
@@ -343,8 +481,8 @@ module cmb_refresh_rh
     ref_sched_req.rfm_ba = cfg.rh_rfm_same_bank ? rfm_ba : '0;
     if (cfg.rh_rfm_same_bank) ref_sched_req.rfm_pending = |idx_ready;
     else ref_sched_req.rfm_pending = (idx_want != '0) && !ref_first;
-    ref_sched_req.rfm_pending &= !maint_valid && !self_refresh_q;
-    ref_sched_req.act_block = block | (act_hit & {NumBanks{block_on}});
+    ref_sched_req.rfm_pending &= !settling && !self_refresh_q;
+    ref_sched_req.act_block = {NumGroups{idx_owed}} | ({NumBanks{block_on}} & (block_q | act_hit));
   end
 
   assign ref_regs_debt  = owed ? debt_q[RefDebtW-1:0] : '0;

@@ -28,9 +28,13 @@ module cmb_refresh_rh_chk
     input logic         [     BaW-1:0]               round_next,
     input logic         [NumBanks-1:0][RhCountW-1:0] count_q,
     input logic         [NumBanks-1:0]               act_hit,
-    input logic         [NumBanks-1:0]               maint_hit,
     input logic         [NumBanks-1:0]               rfm_want,
-    input logic                                      maint_valid
+    input logic                                      maint_valid,
+    input logic                                      settling,
+    input logic         [(1<<BaW)-1:0]               idx_owed,
+    input logic                                      update_act,
+    input logic                                      update_step,
+    input logic         [     BaW-1:0]               update_ba
 );
 
   logic signed [RefDebtW:0] debt_limit;
@@ -40,9 +44,14 @@ module cmb_refresh_rh_chk
   assign debt_floor = -{1'b0, ref_pullin};
 
   // Refresh debt
-  // The debt never passes its limit once the command list has let go
+  // Only a hold (the command list) can take the debt past its limit, and it
+  // never grows there without one
   a_debt_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_ref_hold |-> (debt_q <= debt_limit));
+  assert property (@(posedge clk) disable iff (!rst_n) (debt_q > debt_limit) |-> ($past(
+      init_ref_hold
+  ) || (debt_q <= $past(
+      debt_q
+  ))));
   // A credited refresh never pulls in past the floor. The floor may be raised
   // by firmware above a debt that is already lower, which is not a fault.
   a_debt_floor :
@@ -113,8 +122,26 @@ module cmb_refresh_rh_chk
   assert property (@(posedge clk) disable iff (!rst_n) act_count <= 3'd1);
   a_one_maint :
   assert property (@(posedge clk) disable iff (!rst_n) maint_count <= 3'd1);
+  // No ACT goes into a refresh or RFM of its own bank in the same cycle
+  logic           maint_all_now;
+  logic [BaW-1:0] maint_ba_now;
+
+  always_comb begin
+    maint_all_now = 1'b0;
+    maint_ba_now  = '0;
+    for (int i = 0; i < NumPicks; i++) begin
+      if (pack_issue_s3[i].valid) begin
+        if (pack_issue_s3[i].cmd inside {CMD_REFAB, CMD_RFMAB}) maint_all_now = 1'b1;
+        if (pack_issue_s3[i].cmd inside {CMD_REFSB, CMD_RFMSB}) maint_ba_now = pack_issue_s3[i].ba;
+      end
+    end
+  end
+
   a_act_apart_from_maint :
-  assert property (@(posedge clk) disable iff (!rst_n) (act_hit & maint_hit) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (act_issued && maint_count != '0) |->
+      !(maint_all_now || (maint_ba_now == act_bank[BaW-1:0])));
+
 
   // Activate block
   // A bank is also blocked in the cycle its own ACT is being counted.
@@ -130,7 +157,8 @@ module cmb_refresh_rh_chk
     a_block_only_near :
     assert property (@(posedge clk) disable iff (!rst_n)
         ref_sched_req.act_block[b] |->
-        (rh_block_thresh != '0 && (act_hit[b] || count_q[b] >= rh_block_thresh)));
+        (idx_owed[b%(1<<BaW)] ||
+         (rh_block_thresh != '0 && (act_hit[b] || count_q[b] >= rh_block_thresh))));
   end
 
   // Firmware changes the thresholds only while traffic is disabled
@@ -173,6 +201,18 @@ module cmb_refresh_rh_chk
       (act_issued && !init_ref_hold && thresh_stable && (&thresh_stable_q)) |->
       !act_block_q2[act_bank]);
 
+  // Count updates
+  // One count a cycle, the ACT first, and no ACT counted on a bank whose index
+  // still owes a walk
+  a_update_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(update_act && update_step));
+  a_act_not_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (update_act && thresh_stable && (&thresh_stable_q)) |->
+      !idx_owed[update_ba]);
+  a_walk_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) (settling && !update_act) |-> update_step);
+
   // Refresh before RFM
   logic [(1<<BaW)-1:0] idx_want;
 
@@ -195,7 +235,7 @@ module cmb_refresh_rh_chk
       (debt_q > 0 && !ref_sched_req.same_bank) |-> !ref_sched_req.rfm_pending);
   a_rfm_needed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ref_sched_req.rfm_pending |-> (idx_want != '0) && !maint_valid && !self_refresh_q);
+      ref_sched_req.rfm_pending |-> (idx_want != '0) && !settling && !self_refresh_q);
   a_rfm_index :
   assert property (@(posedge clk) disable iff (!rst_n)
       (ref_sched_req.rfm_pending && ref_sched_req.rfm_same_bank) |->
@@ -228,7 +268,11 @@ bind cmb_refresh_rh cmb_refresh_rh_chk u_refresh_rh_chk (
     .round_next      (round_next),
     .count_q         (count_q),
     .act_hit         (act_hit),
-    .maint_hit       (maint_hit),
     .rfm_want        (rfm_want),
-    .maint_valid     (maint_valid)
+    .maint_valid     (maint_valid),
+    .settling        (settling),
+    .idx_owed        (idx_owed),
+    .update_act      (issue_q.act),
+    .update_step     (step),
+    .update_ba       (unit_bank[BaW-1:0])
 );

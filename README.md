@@ -121,7 +121,7 @@ Cells, SRAM and register-file macros excluded. Budgets are per instance.
 | queues and scheduler | 36,000 / 16,000 | 47,056 (own Yosys script, see known issues) | about 36,000 | `make synth-edge` |
 | timing engine | 8,000 | 10,668 | 10,856 | `make synth-server` (earlier copy), `make synth-edge` |
 | slot packer | 2,500 | 2,141 | 2,205 | as above |
-| refresh and row hammer | 4,000 | 4,584 | 4,492 | `make synth-unit UNIT=cmb_refresh_rh`, `make synth-edge` |
+| refresh and row hammer | 4,000 | 3,302 | 3,302 | `make synth-unit UNIT=cmb_refresh_rh`, with `BUILD_KIND=edge` for the edge build |
 | data path with ECC and merge buffers | 14,000 / 13,000 | 11,040 | 9,527 | flow synthesis of the unit, `make synth-edge` |
 | patrol scrub (one) | part of the data path | 1,294 | 1,232 | as above |
 | registers, error log, interrupts, init and power | 8,000 | 7,952 | 7,283 | `make synth-unit UNIT=cmb_regs`, `UNIT=cmb_init_power`, `make synth-edge` |
@@ -145,8 +145,8 @@ Misses against the requirements.
   about 6,400 and a 512-bit register with an enable costs about three cells a
   bit in this flow), the queues and scheduler (47,056 server, about 36,000
   edge, against 36,000 and 16,000; the payload that only the issued entry reads
-  is still in flops), the timing engine (about 10,700 against 8,000, of which
-  1,330 is the open-row store) and the refresh manager (4,584 against 4,000).
+  is still in flops) and the timing engine (about 10,700 against 8,000, of which
+  1,330 is the open-row store).
   This was the second attempt at the limits, so the miss is listed here.
   The scheduler figure was taken with the designer's own Yosys and ABC script
   on the slow-corner library, which gave 58,764 for the earlier scheduler,
@@ -176,9 +176,12 @@ Failing tests, each listed in `dv/tests/known_failures.txt`.
   list returns SLVERR where the reference model expects OKAY. This test passed
   before this release, and the cause (design, or the reference model's view of
   a partial write cut by the reset) has not been traced.
-- `rh_rfm_block`: no RFM is seen and the DIMM's highest activation count stays
-  at 2 against a threshold of 12. Not traced yet. `ref_rh_corner`, which
-  exercises RFM at the threshold with a refresh due, passes.
+- `rh_rfm_block`: the test's hammer keeps many reads to two
+  alternating rows of one bank queued. The scheduler serves the reads to the
+  open row as row hits, up to `HIT_CAP` + 3 per ACT as the specification
+  allows, so 120 reads make far fewer than the 68 ACTs that the eight expected
+  RFMs need, and the DIMM model's count stays low. The design counts every ACT
+  it sends. The test needs a hammer that keeps one read outstanding at a time.
 - `arb_qos`, `arb_aging`: the tests measure AR-to-R waits end to end,
   while the specification orders grants at the arbiter only and the scheduler
   does not order by QoS. The expectation is not settled.
@@ -216,8 +219,9 @@ Open checks and weaknesses.
 - A controller reset clears the activation counters while the DRAM keeps its
   own, so a bank can pass the blocking threshold in the device's true count
   after a reset.
-- Activate blocking is proven at thresholds up to 31 only, and the refresh
-  proofs leave the command list's own refreshes out. The port same-ID proof is
+- Activate blocking is proven at thresholds up to 31 only and with ACTs to
+  four of the 32 banks, and the refresh proofs leave the command list's own
+  refreshes out. The port same-ID proof is
   bounded at 12 cycles.
 - Mutants m06 (`cmb_burst_split.sv`) and m30 (`cmb_refresh_rh.sv`) survive
   the top-level tests and need a test or a proof. Rows whose lines were
