@@ -20,6 +20,8 @@ class cmb_apb_driver;
   // Set once a write that enables traffic has been issued (register or list start)
   bit                traffic_may_start = 1'b0;
   bit                list_running = 1'b0;
+  // Set once patrol scrub has been enabled, so that the PHY monitor expects scrub traffic
+  bit                scrub_seen = 1'b0;
   longint            last_idle_read = -1;
 
   function new(virtual cmb_apb_if vif, cmb_tb_cfg cfg);
@@ -82,6 +84,7 @@ class cmb_apb_driver;
     access(1'b1, addr, data, strb, rdata, slverr);
     if (slverr) error($sformatf("PSLVERR on write of 0x%03h", addr));
     if (addr == RegCtrl && data[0] && strb[0]) traffic_may_start = 1'b1;
+    if (addr == RegScrubCtrl && data[0] && strb[0]) scrub_seen = 1'b1;
   endtask
 
   task read(int unsigned addr, output int unsigned data);

@@ -30,6 +30,7 @@ module cmb_dimm_model #(
     int unsigned key;
     int unsigned id;
     bit          reset_seen;
+    bit          scrub;
   } write_rec_t;
 
   typedef struct {
@@ -93,6 +94,7 @@ module cmb_dimm_model #(
   longint group_wr[NumBg];
   longint last_rd = Never;
   longint last_srx = Never;
+  longint srx_hold_end = Never;
   longint last_pdx = Never;
   longint faw_window[$];
   power_e power = Awake;
@@ -127,6 +129,9 @@ module cmb_dimm_model #(
   int unsigned write_refs[int unsigned];
   word_t write_words[int unsigned];
   int unsigned next_write_id = 0;
+  word_t last_read_word[int unsigned];
+  int unsigned scrub_expect[int unsigned];
+  int unsigned scrub_writes_checked = 0;
   flip_rec_t flips[$];
   bit device_stuck[NumDevices];
   byte unsigned device_value[NumDevices];
@@ -291,6 +296,36 @@ module cmb_dimm_model #(
       mem[flips[f].key] = word;
     end
     flips.delete();
+  endfunction
+
+  // A WR that the monitor found to be a scrub: its word must be the corrected data of the
+  // last RD returned for the line, with fresh check symbols. The monitor sees a slot at the
+  // falling edge before this model takes it, so the mark waits for the WR here.
+  function void expect_scrub_write(int unsigned bg, int unsigned ba, int unsigned row,
+                                   int unsigned col);
+    int unsigned key;
+    key = line_key(bg, ba, row, col);
+    if (scrub_expect.exists(key)) scrub_expect[key]++;
+    else scrub_expect[key] = 1;
+  endfunction
+
+  function void check_scrub_word(int unsigned key, word_t word);
+    scrub_writes_checked++;
+    if (!last_read_word.exists(key)) begin
+      violate("SCRUB_NO_RD", $sformatf("scrub word in cycle %0d for a line never read", cycle));
+      return;
+    end
+    for (int k = 0; k < 8; k++) begin
+      if (cmb_tb_pkg::cmb_tb_ecc::classify(Edge, word, k) != cmb_tb_pkg::CW_CLEAN)
+        violate("SCRUB_CW", $sformatf("scrub word in cycle %0d: codeword %0d not clean", cycle, k));
+      for (int j = 2; j < 10; j++)
+        if (cmb_tb_pkg::cmb_tb_ecc::symbol(Edge, word, k, j)
+            != cmb_tb_pkg::cmb_tb_ecc::corrected_symbol(Edge, last_read_word[key], k, j))
+          violate("SCRUB_DATA", $sformatf(
+                  "scrub word in cycle %0d: codeword %0d position %0d is 0x%02h, corrected read gave 0x%02h",
+                  cycle, k, j, cmb_tb_pkg::cmb_tb_ecc::symbol(Edge, word, k, j),
+                  cmb_tb_pkg::cmb_tb_ecc::corrected_symbol(Edge, last_read_word[key], k, j)));
+    end
   endfunction
 
   function bit line_written(int unsigned bg, int unsigned ba, int unsigned row, int unsigned col);
@@ -657,6 +692,11 @@ module cmb_dimm_model #(
       rec.key = key;
       rec.id = next_write_id++;
       rec.reset_seen = (dram_reset_n !== 1'b1);
+      rec.scrub = scrub_expect.exists(key);
+      if (rec.scrub) begin
+        scrub_expect[key]--;
+        if (scrub_expect[key] == 0) scrub_expect.delete(key);
+      end
       write_q.push_back(rec);
       write_pending_id[key] = rec.id;
     end
@@ -736,6 +776,8 @@ module cmb_dimm_model #(
       CMD_SRX: begin
         power = Awake;
         last_srx = tck;
+        srx_hold_end = cycle + ((t_xs + tck_t'(SlotsPerCycle) - 1) / tck_t'(SlotsPerCycle) > 1 ?
+                                (t_xs + tck_t'(SlotsPerCycle) - 1) / tck_t'(SlotsPerCycle) : 1);
       end
       CMD_PDX: begin
         power = Awake;
@@ -769,6 +811,7 @@ module cmb_dimm_model #(
       write_rec_t rec;
       rec = write_q.pop_front();
       if (rec.due == cycle && !taken && phy_wrdata_valid === 1'b1) begin
+        if (rec.scrub) check_scrub_word(rec.key, phy_wrdata);
         store_line(rec, phy_wrdata, 1'b0);
         taken = 1'b1;
       end else begin
@@ -817,6 +860,7 @@ module cmb_dimm_model #(
       end
     end
     word = apply_device_faults(word);
+    last_read_word[rec.key] = word;
     return 1'b1;
   endfunction
 
@@ -856,10 +900,11 @@ module cmb_dimm_model #(
       do_command(slot, k);
     end
 
-    // Debt grows one per interval, and is frozen from SRE until tXS after SRX, when the
-    // controller's interval counter restarts. Power-down does not freeze it.
+    // Debt grows one per interval, and is frozen from the SRE cycle up to and including cycle
+    // q + max(1, ceil(tXS / 8)) for an SRX in cycle q, when the hold is released. Power-down
+    // does not freeze it.
     if (ref_check && power != SelfRefresh && ref_interval != 0
-        && (last_srx == Never || cycle * tck_t'(SlotsPerCycle) >= last_srx + t_xs)) begin
+        && (srx_hold_end == Never || cycle > srx_hold_end)) begin
       ref_count_cycles++;
       if (ref_count_cycles >= tck_t'(ref_interval)) begin
         ref_count_cycles = 0;

@@ -239,6 +239,7 @@ module cmb_tb_top #(
   longint            mon_cas_count = 0;
   longint            mon_rd_count = 0;
   longint            mon_both_rdata = 0;
+  longint            mon_scrub_wr_count = 0;
   int unsigned       mon_errors = 0;
 
   function void mon_error(string msg);
@@ -270,15 +271,37 @@ module cmb_tb_top #(
             key = cmb_tb_cfg::dram_key(s, slot.bg, slot.ba, mon_row[s][{slot.bg, slot.ba}],
                                        slot.addr[10:4]);
             mon_cas_count++;
+            if (mon_addr_check && !mon_touched.exists(key)) begin
+              // With patrol scrub on, a line no AXI burst addressed is read by the scrub, and
+              // written only as a scrub: after a RD of the line with no WR since, storing the
+              // corrected data of that RD, which the DIMM model checks when the word arrives.
+              if (apb != null && apb.scrub_seen) begin
+                if (slot.cmd == CMD_WR) begin
+                  if (!mon_rd_time.exists(key)
+                      || (mon_wr_time.exists(key) && mon_wr_time[key] >= mon_rd_time[key]))
+                    mon_error($sformatf(
+                        "sc%0d scrub WR to bg%0d ba%0d row 0x%0h col %0d with no RD of the line since its last WR",
+                        s, slot.bg, slot.ba, mon_row[s][{slot.bg, slot.ba}], slot.addr[10:4]));
+                  if (s == 0)
+                    u_dimm0.expect_scrub_write(32'(slot.bg), 32'(slot.ba),
+                                               32'(mon_row[s][{slot.bg, slot.ba}]),
+                                               32'(slot.addr[10:4]));
+                  else
+                    u_dimm1.expect_scrub_write(32'(slot.bg), 32'(slot.ba),
+                                               32'(mon_row[s][{slot.bg, slot.ba}]),
+                                               32'(slot.addr[10:4]));
+                  mon_scrub_wr_count++;
+                end
+              end else
+                mon_error($sformatf(
+                    "sc%0d %s to bg%0d ba%0d row 0x%0h col %0d, which no AXI line maps to", s,
+                    slot.cmd == CMD_RD ? "RD" : "WR", slot.bg, slot.ba,
+                    mon_row[s][{slot.bg, slot.ba}], slot.addr[10:4]));
+            end
             if (slot.cmd == CMD_RD) begin
               mon_rd_count++;
               mon_rd_time[key] = cycle;
             end else mon_wr_time[key] = cycle;
-            if (mon_addr_check && !mon_touched.exists(key))
-              mon_error($sformatf(
-                  "sc%0d %s to bg%0d ba%0d row 0x%0h col %0d, which no AXI line maps to", s,
-                  slot.cmd == CMD_RD ? "RD" : "WR", slot.bg, slot.ba,
-                  mon_row[s][{slot.bg, slot.ba}], slot.addr[10:4]));
           end
           CMD_PRE, CMD_PREA, CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB, CMD_SRE, CMD_SRX, CMD_PDE,
               CMD_PDX: ;
