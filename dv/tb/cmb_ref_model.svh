@@ -24,6 +24,9 @@ class cmb_ref_model;
   cmb_frag hist[longint unsigned][$];
   cmb_write_rec writes_by_seq[int unsigned];
   bit line_bad[longint unsigned];
+  // Lines that a reset may have cut a write short on. The whole line is then undefined in the
+  // DRAM, check symbols included, so it may read as uncorrectable until a full write.
+  bit line_cut[longint unsigned];
 
   // Completed writes waiting until no open read can still see what they supersede
   cmb_write_rec prune_q[$];
@@ -68,6 +71,7 @@ class cmb_ref_model;
       full = 1'b0;
       foreach (b.wline[j]) if (b.wline[j] == line && b.wline_mask[j] == '1) full = 1'b1;
       if (full && line_bad.exists(line)) line_bad.delete(line);
+      if (full && line_cut.exists(line)) line_cut.delete(line);
     end
     return w;
   endfunction
@@ -86,6 +90,7 @@ class cmb_ref_model;
         if (f.w.aw_time > durable_before && !f.w.undef) begin
           cmb_write_rec u;
           cmb_frag g;
+          line_cut[line] = 1'b1;
           u = new();
           u.seq = next_seq++;
           u.port = -1;
@@ -156,6 +161,7 @@ class cmb_ref_model;
 
   // Some byte of the line is undefined after a reset
   function bit line_has_undef(longint unsigned line);
+    if (line_cut.exists(line)) return 1'b1;
     if (!hist.exists(line)) return 1'b0;
     foreach (hist[line][k]) if (hist[line][k].w.undef) return 1'b1;
     return 1'b0;
