@@ -8,6 +8,8 @@ class cmb_axi_master;
 
   // Stimulus knobs (percent)
   int unsigned       aw_gap_pct = 0;
+  // AxQOS of every new burst when set, a random value per burst otherwise
+  int                qos_fixed = -1;
   int unsigned       w_gap_pct = 0;
   int unsigned       ar_gap_pct = 0;
   int unsigned       bready_pct = 100;
@@ -133,6 +135,7 @@ class cmb_axi_master;
     b.burst = burst;
     b.id = id;
     b.qos = 4'($urandom_range(15));
+    if (qos_fixed >= 0) b.qos = 4'(qos_fixed);
     b.cache = 4'($urandom_range(15));
     b.prot = 3'($urandom_range(7));
     b.lock = ($urandom_range(99) < 3);

@@ -679,6 +679,8 @@ task automatic test_ecc();
   int unsigned after_counts[4];
   int unsigned log0;
   int unsigned log1;
+  int unsigned slverr_before;
+  longint unsigned merge_line;
   cmb_dram_addr_t a;
   cfg.set_reference_refresh();
   bring_up();
@@ -705,8 +707,10 @@ task automatic test_ecc();
                   log0, a.sc, a.bg, a.ba, a.col));
   check(log1 == a.row, $sformatf("ERR_LOG1 0x%08h, expected row 0x%0h", log1, a.row));
 
-  // One symbol in every codeword, and the check symbols
+  // One symbol in every codeword at eight different positions, and the check symbols. The
+  // server's line check makes the first line uncorrectable, the edge build corrects it.
   for (int k = 0; k < 8; k++) inject_symbol(lines[0], k, (k + 3) % 10, 8'(8'h11 * (k + 1)));
+  if (!Edge) sb.mem.line_bad[lines[0]] = 1'b1;
   inject_symbol(lines[2], 7, 0, 8'hFF);
   inject_symbol(lines[3], 3, 1, 8'h01);
   inject_symbol(lines[4], 5, 9, 8'h80);
@@ -717,21 +721,60 @@ task automatic test_ecc();
   drain();
   err_counts(status, after_counts);
   check(status[0], "ERR_STATUS.corrected not set");
-  check(after_counts[0] >= 5, $sformatf("corrected counter %0d after five corrected lines", after_counts[0]));
-  check(status[1] == 0 && after_counts[1] == 0, "uncorrectable error reported for single-symbol errors");
+  if (Edge) begin
+    check(after_counts[0] >= 5, $sformatf("corrected counter %0d after five corrected lines",
+                                          after_counts[0]));
+    check(status[1] == 0 && after_counts[1] == 0,
+          "uncorrectable error reported for single-symbol errors");
+  end else begin
+    check(after_counts[0] >= 4, $sformatf("corrected counter %0d after four corrected lines",
+                                          after_counts[0]));
+    check(status[1] && after_counts[1] >= 1,
+          "server: line corrected at eight positions not reported uncorrectable");
+  end
+  check(sb.n_slverr_lines == (Edge ? 0 : 1),
+        $sformatf("%0d SLVERR lines after the single-symbol reads, expected %0d",
+                  sb.n_slverr_lines, Edge ? 0 : 1));
   apb.write(RegErrStatus, 32'hF);
 
-  // A partial write whose merge read is corrected stores clean codewords
-  send(0, partial_write(0, lines[0], 64'h00FF_0000_0000_FF00, 8'h3));
+  // A partial write whose merge read is corrected stores clean codewords. The server merges
+  // a line with one corrected codeword, because its eight-position line is uncorrectable.
+  merge_line = Edge ? lines[0] : lines[2];
+  send(0, partial_write(0, merge_line, 64'h00FF_0000_0000_FF00, 8'h3));
   drain();
-  send(0, line_read(0, lines[0], 8'h3));
+  send(0, line_read(0, merge_line, 8'h3));
   drain();
-  check(count_class(peek(lines[0]), CW_CLEAN) == 8, "merge of a corrected line not stored clean");
+  check(count_class(peek(merge_line), CW_CLEAN) == 8, "merge of a corrected line not stored clean");
 
   // Undo the flips still stored, so a failed device is the only error
   u_dimm0.clear_faults();
   u_dimm1.clear_faults();
+  sb.mem.line_bad.delete(lines[0]);
   foreach (lines[i]) check(count_class(peek(lines[i]), CW_CLEAN) == 8, "line not clean after clear_faults");
+
+  // One failed device in one line: the same position in every codeword is corrected in both
+  // builds. Position 5 is data device 3 in the server build and DQ byte 3 in the edge build.
+  for (int k = 0; k < 8; k++) inject_symbol(lines[5], k, 5, 8'(8'h5A ^ (8'h13 * k)));
+  check(count_class(peek(lines[5]), CW_CORRECTABLE) == 8, "failed-device line not correctable");
+  apb.write(RegErrLog0, 0);
+  apb.write(RegErrStatus, 32'hF);
+  slverr_before = sb.n_slverr_lines;
+  send(2 % NumPorts, line_read(2 % NumPorts, lines[5], 8'h5));
+  drain();
+  a = cfg.map_line(lines[5]);
+  apb.read(RegErrLog0, log0);
+  apb.read(RegErrStatus, status);
+  check(sb.n_slverr_lines == slverr_before, "failed-device line returned SLVERR");
+  check(status[0] && status[1] == 0,
+        $sformatf("ERR_STATUS 0x%0h after a failed-device line, expected corrected only", status));
+  check(log0 == (32'h8000_0000 | (a.sc << 24) | (3 << 16) | (a.bg << 10) | (a.ba << 8) | a.col),
+        $sformatf("ERR_LOG0 0x%08h after the failed-device line on sc%0d bg%0d ba%0d col %0d, expected corrected device 3",
+                  log0, a.sc, a.bg, a.ba, a.col));
+  u_dimm0.clear_faults();
+  u_dimm1.clear_faults();
+  check(count_class(peek(lines[5]), CW_CLEAN) == 8, "failed-device line not clean after clear_faults");
+  apb.write(RegErrStatus, 32'hF);
+  slverr_before = sb.n_slverr_lines;
 
   // A whole failed device on each subchannel in turn
   for (int s = 0; s < NumSc; s++) begin
@@ -758,8 +801,9 @@ task automatic test_ecc();
   err_counts(status, after_counts);
   if (Edge) check(status[1], "edge: failed x8 device not reported uncorrectable");
   else check(status[1] == 0, "server: failed x4 device reported uncorrectable");
-  check(sb.n_slverr_lines == (Edge ? 8 : 0), $sformatf("%0d SLVERR lines, expected %0d",
-                                                      sb.n_slverr_lines, Edge ? 8 : 0));
+  check(sb.n_slverr_lines - slverr_before == (Edge ? 8 : 0),
+        $sformatf("%0d SLVERR lines under a failed device, expected %0d",
+                  sb.n_slverr_lines - slverr_before, Edge ? 8 : 0));
 endtask
 
 // Both subchannels delivering to one port in one cycle
@@ -894,8 +938,10 @@ localparam int unsigned PerfWindow = 50_000;
 
 // Reference conditions: same-bank refresh at the fine-granularity interval and patrol scrub
 // on. Until the block has those registers the runs fall back to all-bank refresh without scrub,
-// and say so.
-localparam int unsigned PerfScrubInterval = 32768;
+// and say so. The scrub interval is one pass a day over a 32 GiB channel (2^29 lines), and
+// every port uses one AxQOS, because the targets are for traffic of equal priority.
+localparam int unsigned PerfScrubInterval = 53_600;
+localparam int unsigned PerfQos = 0;
 
 task automatic perf_setup();
   int unsigned rdata;
@@ -913,13 +959,13 @@ task automatic perf_setup();
     cfg.set_reference_refresh();
     enable_refresh();
   end else program_refresh_mode(1'b1, 650, 2, 2);
-  if (!scrub_missing) begin
-    mon_addr_check = 1'b0;
-    apb.write(RegScrubCtrl, 1 | (PerfScrubInterval << 16));
-  end
+  if (!scrub_missing) apb.write(RegScrubCtrl, 1 | (PerfScrubInterval << 16));
+  for (int p = 0; p < MaxPorts; p++) master[p].qos_fixed = PerfQos;
   mode = same_bank_missing ? "all-bank" : "same-bank";
-  scrub = scrub_missing ? "off (no SCRUB_CTRL register)" : $sformatf("on, interval %0d", PerfScrubInterval);
-  $display("perf conditions: %s refresh every %0d cycles, patrol scrub %s", mode, cfg.ref_interval, scrub);
+  scrub = scrub_missing ? "off (no SCRUB_CTRL register)" :
+      $sformatf("on, interval %0d (one pass a day over 2^29 lines)", PerfScrubInterval);
+  $display("perf conditions: %s refresh every %0d cycles, patrol scrub %s, AxQOS %0d on every port",
+           mode, cfg.ref_interval, scrub, PerfQos);
   apb.write(RegPage, 32'h0000_FFFF, 4'b0011);
   backpressure(0, 100);
   sb.max_reports = 10;
