@@ -140,20 +140,23 @@ module cmb_ddrc
   cmb_power_state_e                                init_regs_power;
   logic                                            init_regs_sr_pending;
 
+  logic                                            init_scrub_pause;
+
   // Patrol scrub
   cmb_port_req_t    [     NumSc-1:0]               scrub_arb_req;
   logic             [     NumSc-1:0]               scrub_arb_valid;
   logic             [     NumSc-1:0]               arb_scrub_ready;
 
   cmb_scrub u_scrub (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .cfg            (regs_cfg),
-      .scrub_arb_req  (scrub_arb_req),
-      .scrub_arb_valid(scrub_arb_valid),
-      .arb_scrub_ready(arb_scrub_ready),
-      .scrub_regs_addr(scrub_regs_addr),
-      .scrub_regs_pass(scrub_regs_pass)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .cfg             (regs_cfg),
+      .init_scrub_pause(init_scrub_pause),
+      .scrub_arb_req   (scrub_arb_req),
+      .scrub_arb_valid (scrub_arb_valid),
+      .arb_scrub_ready (arb_scrub_ready),
+      .scrub_regs_addr (scrub_regs_addr),
+      .scrub_regs_pass (scrub_regs_pass)
   );
 
   cmb_reset_sync u_reset_sync (
@@ -333,6 +336,7 @@ module cmb_ddrc
       .init_ref_freeze     (init_ref_freeze),
       .ref_init_due        (ref_init_due),
       .ref_init_sr_ok      (ref_init_sr_ok),
+      .init_scrub_pause    (init_scrub_pause),
       .dram_reset_n        (dram_reset_n)
   );
 
