@@ -309,6 +309,47 @@ module cmb_dimm_model #(
     else scrub_expect[key] = 1;
   endfunction
 
+  // RS(10,8) arithmetic over GF(2^8) with polynomial 0x11D, kept here so that the model
+  // stands alone in its self-test
+  function automatic byte unsigned gf_mul(byte unsigned a, byte unsigned b);
+    byte unsigned p;
+    p = 0;
+    for (int i = 0; i < 8; i++) begin
+      if (b[i]) p ^= a;
+      a = a[7] ? byte'((a << 1) ^ 8'h1D) : byte'(a << 1);
+    end
+    return p;
+  endfunction
+
+  function automatic byte unsigned word_symbol(word_t word, int unsigned k, int unsigned j);
+    byte unsigned s;
+    for (int i = 0; i < 8; i++) s[i] = word[symbol_bit(k, j, i)];
+    return s;
+  endfunction
+
+  // Codeword k of the word with a single-symbol error corrected, and whether it read clean
+  function automatic void correct_codeword(word_t word, int unsigned k, output byte unsigned c[10],
+                                           output bit clean);
+    byte unsigned s0;
+    byte unsigned s1;
+    byte unsigned alpha;
+    s0 = 0;
+    s1 = 0;
+    alpha = 1;
+    for (int j = 0; j < 10; j++) begin
+      c[j] = word_symbol(word, k, j);
+      s0 ^= c[j];
+      s1 ^= gf_mul(c[j], alpha);
+      alpha = gf_mul(alpha, 8'h02);
+    end
+    clean = (s0 == 0 && s1 == 0);
+    alpha = 1;
+    for (int j = 0; j < 10; j++) begin
+      if (s0 != 0 && s1 == gf_mul(alpha, s0)) c[j] ^= s0;
+      alpha = gf_mul(alpha, 8'h02);
+    end
+  endfunction
+
   function void check_scrub_word(int unsigned key, word_t word);
     scrub_writes_checked++;
     if (!last_read_word.exists(key)) begin
@@ -316,15 +357,19 @@ module cmb_dimm_model #(
       return;
     end
     for (int k = 0; k < 8; k++) begin
-      if (cmb_tb_pkg::cmb_tb_ecc::classify(Edge, word, k) != cmb_tb_pkg::CW_CLEAN)
+      byte unsigned written[10];
+      byte unsigned expected[10];
+      bit clean;
+      bit read_clean;
+      correct_codeword(word, k, written, clean);
+      correct_codeword(last_read_word[key], k, expected, read_clean);
+      if (!clean)
         violate("SCRUB_CW", $sformatf("scrub word in cycle %0d: codeword %0d not clean", cycle, k));
       for (int j = 2; j < 10; j++)
-        if (cmb_tb_pkg::cmb_tb_ecc::symbol(Edge, word, k, j)
-            != cmb_tb_pkg::cmb_tb_ecc::corrected_symbol(Edge, last_read_word[key], k, j))
+        if (word_symbol(word, k, j) != expected[j])
           violate("SCRUB_DATA", $sformatf(
                   "scrub word in cycle %0d: codeword %0d position %0d is 0x%02h, corrected read gave 0x%02h",
-                  cycle, k, j, cmb_tb_pkg::cmb_tb_ecc::symbol(Edge, word, k, j),
-                  cmb_tb_pkg::cmb_tb_ecc::corrected_symbol(Edge, last_read_word[key], k, j)));
+                  cycle, k, j, word_symbol(word, k, j), expected[j]));
     end
   endfunction
 

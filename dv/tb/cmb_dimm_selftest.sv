@@ -1098,6 +1098,40 @@ module cmb_dimm_selftest;
     edge_dimm.clear_faults();
     end_case(0, "");
 
+    // Scrub writes. The flip 0x05 at server position 6 of codeword 3 is the low nibble of beat
+    // 6 on DQ[19:16], which is edge position 4 of that codeword, so both models store the same
+    // word and read one correctable symbol.
+    begin_case("scrub word of a corrected read");
+    act(0, 1, 3, 71);
+    wr(20, 1, 3, 1, '0);
+    wait_until(base + 10);
+    server_dimm.inject_symbol(1, 3, 71, 1, 3, 6, 8'h05);
+    edge_dimm.inject_symbol(1, 3, 71, 1, 3, 4, 8'h05);
+    server_dimm.peek_line(1, 3, 71, 1, server_word);
+    edge_dimm.peek_line(1, 3, 71, 1, edge_word);
+    expect_true(server_word == edge_word && server_word != '0,
+                "scrub case flips one shared symbol");
+    rd(96, 1, 3, 1, 1'b0, server_word, edge_word);
+    server_dimm.expect_scrub_write(1, 3, 71, 1);
+    edge_dimm.expect_scrub_write(1, 3, 71, 1);
+    wr(112, 1, 3, 1, '0);
+    end_case(0, "");
+
+    begin_case("scrub word left uncorrected");
+    act(0, 1, 3, 72);
+    wr(20, 1, 3, 2, '0);
+    wait_until(base + 10);
+    server_dimm.inject_symbol(1, 3, 72, 2, 3, 6, 8'h05);
+    edge_dimm.inject_symbol(1, 3, 72, 2, 3, 4, 8'h05);
+    server_dimm.peek_line(1, 3, 72, 2, server_word);
+    rd(96, 1, 3, 2, 1'b0, server_word, server_word);
+    server_dimm.expect_scrub_write(1, 3, 72, 2);
+    edge_dimm.expect_scrub_write(1, 3, 72, 2);
+    wr(112, 1, 3, 2, server_word);
+    end_case(2, "SCRUB_CW SCRUB_DATA");
+    server_dimm.clear_faults();
+    edge_dimm.clear_faults();
+
     expect_true(server_dimm.command_count(32'(CMD_REFAB)) == server_dimm.refresh_count() &&
                 server_dimm.refresh_count() == 22, "REFAB count");
     repeat (20) @(negedge clk);

@@ -57,23 +57,6 @@ class cmb_tb_ecc;
     return CW_BAD;
   endfunction
 
-  // Symbol j of codeword k after single-symbol correction, or as read when not correctable
-  static function byte unsigned corrected_symbol(bit edge_build, logic [639:0] word, int k, int j);
-    byte unsigned s0;
-    byte unsigned s1;
-    byte unsigned c;
-    s0 = 0;
-    s1 = 0;
-    for (int i = 0; i < 10; i++) begin
-      c = symbol(edge_build, word, k, i);
-      s0 ^= c;
-      s1 ^= gf_mul(c, alpha_pow(i));
-    end
-    c = symbol(edge_build, word, k, j);
-    if (s0 != 0 && s1 == gf_mul(alpha_pow(j), s0)) c ^= s0;
-    return c;
-  endfunction
-
   // Line byte i sits in beat i/4, DQ byte i mod 4
   static function bit [511:0] line_data(logic [639:0] word);
     bit [511:0] d;
