@@ -25,8 +25,10 @@ class cmb_ref_model;
   cmb_write_rec writes_by_seq[int unsigned];
   bit line_bad[longint unsigned];
   // Lines that a reset may have cut a write short on. The whole line is then undefined in the
-  // DRAM, check symbols included, so it may read as uncorrectable until a full write.
+  // DRAM, check symbols included, so it may read as uncorrectable until a full write. Only a
+  // read whose AR comes after that write's B is sure to see it, so the B time is kept.
   bit line_cut[longint unsigned];
+  longint line_cut_cleared[longint unsigned];
 
   // Completed writes waiting until no open read can still see what they supersede
   cmb_write_rec prune_q[$];
@@ -71,13 +73,18 @@ class cmb_ref_model;
       full = 1'b0;
       foreach (b.wline[j]) if (b.wline[j] == line && b.wline_mask[j] == '1) full = 1'b1;
       if (full && line_bad.exists(line)) line_bad.delete(line);
-      if (full && line_cut.exists(line)) line_cut.delete(line);
     end
     return w;
   endfunction
 
   function void complete_write(cmb_write_rec w, longint now);
     w.b_time = now;
+    foreach (w.burst.wline[k]) begin
+      longint unsigned line;
+      line = w.burst.wline[k];
+      if (w.burst.wline_mask[k] == '1 && line_cut.exists(line) && !line_cut_cleared.exists(line))
+        line_cut_cleared[line] = now;
+    end
     prune_q.push_back(w);
   endfunction
 
@@ -91,6 +98,7 @@ class cmb_ref_model;
           cmb_write_rec u;
           cmb_frag g;
           line_cut[line] = 1'b1;
+          line_cut_cleared.delete(line);
           u = new();
           u.seq = next_seq++;
           u.port = -1;
@@ -159,9 +167,11 @@ class cmb_ref_model;
     return s;
   endfunction
 
-  // Some byte of the line is undefined after a reset
-  function bit line_has_undef(longint unsigned line);
-    if (line_cut.exists(line)) return 1'b1;
+  // Some byte of the line is undefined after a reset, for a read with this AR time
+  function bit line_has_undef(longint unsigned line, longint ar_time);
+    if (line_cut.exists(line)
+        && !(line_cut_cleared.exists(line) && line_cut_cleared[line] < ar_time))
+      return 1'b1;
     if (!hist.exists(line)) return 1'b0;
     foreach (hist[line][k]) if (hist[line][k].w.undef) return 1'b1;
     return 1'b0;

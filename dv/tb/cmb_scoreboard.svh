@@ -146,7 +146,7 @@ class cmb_scoreboard;
       da = cfg.map_line(line);
       if (mem.line_bad.exists(line) || sc_slverr[da.sc]) expect_resp = RESP_SLVERR;
       else expect_resp = RESP_OKAY;
-      any_resp = mem.line_has_undef(line);
+      any_resp = mem.line_has_undef(line, b.addr_time);
     end
     if (resp != expect_resp && !(any_resp && resp == RESP_SLVERR))
       error($sformatf("p%0d RRESP %0d, expected %0d, beat %0d line 0x%0h of %s", p, resp,
