@@ -23,6 +23,7 @@ class cmb_scoreboard;
   int unsigned  n_wr_bursts = 0;
   int unsigned  n_r_beats = 0;
   int unsigned  n_slverr_lines = 0;
+  int unsigned  n_bad_lines_expected = 0;  // line reads the reference model answers SLVERR
   int unsigned  n_decerr_lines = 0;
   int unsigned  n_decerr_b = 0;
   longint       last_r_time[MaxPorts];
@@ -152,6 +153,7 @@ class cmb_scoreboard;
       error($sformatf("p%0d RRESP %0d, expected %0d, beat %0d line 0x%0h of %s", p, resp,
                       expect_resp, n, line, b.describe()));
     if (n == b.piece_last_beat[piece]) begin
+      if (expect_resp == RESP_SLVERR) n_bad_lines_expected++;
       if (resp == RESP_SLVERR) n_slverr_lines++;
       if (resp == RESP_DECERR) n_decerr_lines++;
     end

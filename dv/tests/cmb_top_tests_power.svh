@@ -14,6 +14,7 @@ longint          pwr_wake_times[NumSc][$];
 int unsigned     pwr_round_pos[NumSc];
 logic [RowW-1:0] pwr_row[NumSc][NumBanks];
 int unsigned     pwr_wr_count[longint unsigned];
+int unsigned     pwr_rd_count[longint unsigned];
 longint          pwr_pde_after_handshake = -1;  // shortest PDE distance from the last handshake
 longint          pwr_first_arready[MaxPorts];
 longint          pwr_first_awready[MaxPorts];
@@ -51,6 +52,12 @@ always @(negedge clk) begin
           key = cmb_tb_cfg::dram_key(s, slot.bg, slot.ba, pwr_row[s][{slot.bg, slot.ba}],
                                      slot.addr[10:4]);
           pwr_wr_count[key] = pwr_wr_count.exists(key) ? pwr_wr_count[key] + 1 : 1;
+        end
+        CMD_RD: begin
+          longint unsigned key;
+          key = cmb_tb_cfg::dram_key(s, slot.bg, slot.ba, pwr_row[s][{slot.bg, slot.ba}],
+                                     slot.addr[10:4]);
+          pwr_rd_count[key] = pwr_rd_count.exists(key) ? pwr_rd_count[key] + 1 : 1;
         end
 
         // Same-bank rounds go 0, 1, 2, 3, and a REFAB ends a partly done round
@@ -548,18 +555,68 @@ task automatic scrub_wait_passes(int unsigned passes, int unsigned max_polls = 2
   check(1'b0, $sformatf("scrub made %0d of %0d passes", (now_pass - start) & 16'hFFFF, passes));
 endtask
 
+// Stop the scrubber and wait until its last read has been decoded and counted
+task automatic scrub_stop();
+  apb.write(RegScrubCtrl, 2 << 16);
+  settle();
+  wait_cycles(cfg.rd_lat + 16);
+endtask
+
+// RDs of the given lines seen on the slots so far
+function int unsigned phy_reads_of(longint unsigned lines[$]);
+  int unsigned n;
+  n = 0;
+  foreach (lines[i])
+  if (pwr_rd_count.exists(cfg.line_key(lines[i]))) n += pwr_rd_count[cfg.line_key(lines[i])];
+  return n;
+endfunction
+
+// A scrub's read of an uncorrectable line is counted like a port read, so over a window with
+// no writes to the bad lines the counter must rise by the port reads the reference model
+// answers SLVERR plus the scrub reads, which are the RDs of those lines beyond the port reads
+task automatic check_uncorr_count(longint unsigned bad[$], int unsigned rd_before,
+                                  int unsigned port_before, int unsigned count_before,
+                                  int unsigned count_after, int unsigned min_scrub_reads,
+                                  string what);
+  int unsigned port_reads;
+  int unsigned scrub_reads;
+  int unsigned phy_reads;
+  port_reads = sb.n_bad_lines_expected - port_before;
+  phy_reads = phy_reads_of(bad) - rd_before;
+  check(phy_reads >= port_reads, $sformatf(
+        "%s: %0d RDs of the uncorrectable lines for %0d port reads of them", what, phy_reads,
+        port_reads));
+  scrub_reads = phy_reads - port_reads;
+  check(scrub_reads >= min_scrub_reads, $sformatf(
+        "%s: %0d scrub reads of the uncorrectable lines, expected at least %0d", what,
+        scrub_reads, min_scrub_reads));
+  check(count_after - count_before == port_reads + scrub_reads, $sformatf(
+        "%s: %0d uncorrectable reads counted, expected %0d port and %0d scrub reads", what,
+        count_after - count_before, port_reads, scrub_reads));
+  $display("%s: %0d uncorrectable reads counted, %0d by ports and %0d by the scrub", what,
+           count_after - count_before, port_reads, scrub_reads);
+endtask
+
 // Injected faults over a small capacity: corrected lines are rewritten and read clean,
 // uncorrectable lines are logged, left as they are and still return SLVERR, and a scrub
 // never overwrites a port's newer write
 task automatic test_scrub();
   longint unsigned cap;
   longint unsigned lines[$];
+  longint unsigned bad[$];
   logic [639:0] bad_word[2];
   int unsigned status;
+  int unsigned irq_status;
   int unsigned counts_before[4];
   int unsigned counts[4];
   int unsigned wr_before;
+  int unsigned rd_before;
+  int unsigned port_before;
+  int unsigned log0;
+  int unsigned log1;
+  bit overflow;
   longint unsigned key;
+  cmb_dram_addr_t a;
   cycle_budget = 150_000;
   cap = 64;
   cfg.capacity = cap;
@@ -570,6 +627,7 @@ task automatic test_scrub();
   durable_block(0, cap);
   settle();
   apb.write(RegErrStatus, 32'hF);
+  apb.write(RegIrqStatus, 32'h3F);
 
   // Single symbols in eight lines, two symbols of one codeword in two more
   for (int i = 0; i < 8; i++) inject_symbol(lines[3+7*i], i, (i + 2) % 10, 8'(8'h21 + i));
@@ -579,20 +637,26 @@ task automatic test_scrub();
   inject_symbol(lines[40], 6, 9, 8'h42);
   sb.mem.line_bad[lines[5]] = 1'b1;
   sb.mem.line_bad[lines[40]] = 1'b1;
+  bad = {lines[5], lines[40]};
   bad_word[0] = peek(lines[5]);
   bad_word[1] = peek(lines[40]);
   err_counts(status, counts_before);
+  rd_before = phy_reads_of(bad);
+  port_before = sb.n_bad_lines_expected;
 
+  // Two passes with no port traffic
   apb.write(RegScrubCtrl, (2 << 16) | 1);
   scrub_wait_passes(2);
-  apb.write(RegScrubCtrl, 2 << 16);
-  wait_cycles(50);
+  scrub_stop();
   err_counts(status, counts);
   check(counts[0] - counts_before[0] == 8, $sformatf(
         "scrub counted %0d corrected lines over two passes, expected 8",
         counts[0] - counts_before[0]));
-  check(counts[1] - counts_before[1] >= 2, $sformatf(
-        "scrub counted %0d uncorrectable lines, expected at least 2", counts[1] - counts_before[1]));
+  check_uncorr_count(bad, rd_before, port_before, counts_before[1], counts[1], 4, "two passes");
+  apb.read(RegIrqStatus, irq_status);
+  check(irq_status[1] && status[1], $sformatf(
+        "scrub reads of uncorrectable lines left IRQ_STATUS 0x%0h and ERR_STATUS 0x%0h",
+        irq_status, status));
   for (int i = 0; i < 8; i++)
   check(count_class(peek(lines[3+7*i]), CW_CLEAN) == 8, $sformatf(
         "line %0d not rewritten clean by the scrub", lines[3+7*i]));
@@ -601,11 +665,51 @@ task automatic test_scrub();
 
   // Read back: the rewritten lines read clean, the bad ones still SLVERR
   err_counts(status, counts_before);
+  rd_before = phy_reads_of(bad);
+  port_before = sb.n_bad_lines_expected;
   read_block(0, cap);
+  settle();
   err_counts(status, counts);
   check(counts[0] == counts_before[0], "a scrubbed line still reads corrected");
-  check(counts[1] - counts_before[1] == 2, $sformatf(
-        "%0d uncorrectable reads, expected 2", counts[1] - counts_before[1]));
+  check(sb.n_bad_lines_expected - port_before == 2, $sformatf(
+        "read-back made %0d port reads of uncorrectable lines, expected 2",
+        sb.n_bad_lines_expected - port_before));
+  check_uncorr_count(bad, rd_before, port_before, counts_before[1], counts[1], 0, "read-back");
+
+  // One uncorrectable line left: one pass logs it as the first event, with its interrupt
+  send(0, line_write(0, lines[5], 8'h7));
+  drain();
+  settle();
+  bad = {lines[40]};
+  apb.write(RegErrStatus, 32'hF);
+  apb.write(RegIrqStatus, 32'h3F);
+  apb.write(RegErrLog0, 0);
+  err_counts(status, counts_before);
+  rd_before = phy_reads_of(bad);
+  port_before = sb.n_bad_lines_expected;
+  apb.write(RegScrubCtrl, (2 << 16) | 1);
+  scrub_wait_passes(2);
+  scrub_stop();
+  err_counts(status, counts);
+  check(counts[0] == counts_before[0] && counts[2] == counts_before[2], $sformatf(
+        "one bad line: %0d corrected and %0d poisoned reads counted, expected none",
+        counts[0] - counts_before[0], counts[2] - counts_before[2]));
+  check_uncorr_count(bad, rd_before, port_before, counts_before[1], counts[1], 2, "one bad line");
+
+  // Every later event finds the log full, so OVERFLOW is set
+  a = cfg.map_line(lines[40]);
+  apb.read(RegErrLog0, log0);
+  apb.read(RegErrLog1, log1);
+  apb.read(RegIrqStatus, irq_status);
+  overflow = counts[1] - counts_before[1] > 1;
+  check(log0 == (32'h9000_0000 | (32'(overflow) << 30) | (a.sc << 24)
+                 | (a.bg << 10) | (a.ba << 8) | a.col), $sformatf(
+        "ERR_LOG0 0x%08h after %0d scrubs of the uncorrectable line on sc%0d bg%0d ba%0d col %0d",
+        log0, counts[1] - counts_before[1], a.sc, a.bg, a.ba, a.col));
+  check(log1 == a.row, $sformatf("ERR_LOG1 0x%08h, expected row 0x%0h", log1, a.row));
+  check(status == 32'h2 && irq_status[3:0] == 4'h2, $sformatf(
+        "one bad line: ERR_STATUS 0x%0h and IRQ_STATUS 0x%0h, expected the uncorrectable bit alone",
+        status, irq_status));
   u_dimm0.clear_faults();
   u_dimm1.clear_faults();
   sb.mem.line_bad.delete();
