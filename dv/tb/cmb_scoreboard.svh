@@ -23,6 +23,7 @@ class cmb_scoreboard;
   int unsigned  n_wr_bursts = 0;
   int unsigned  n_r_beats = 0;
   int unsigned  n_slverr_lines = 0;
+  int unsigned  n_bad_lines_expected = 0;  // line reads the reference model answers SLVERR
   int unsigned  n_decerr_lines = 0;
   int unsigned  n_decerr_b = 0;
   longint       last_r_time[MaxPorts];
@@ -146,12 +147,13 @@ class cmb_scoreboard;
       da = cfg.map_line(line);
       if (mem.line_bad.exists(line) || sc_slverr[da.sc]) expect_resp = RESP_SLVERR;
       else expect_resp = RESP_OKAY;
-      any_resp = mem.line_has_undef(line);
+      any_resp = mem.line_has_undef(line, b.addr_time);
     end
     if (resp != expect_resp && !(any_resp && resp == RESP_SLVERR))
       error($sformatf("p%0d RRESP %0d, expected %0d, beat %0d line 0x%0h of %s", p, resp,
                       expect_resp, n, line, b.describe()));
     if (n == b.piece_last_beat[piece]) begin
+      if (expect_resp == RESP_SLVERR) n_bad_lines_expected++;
       if (resp == RESP_SLVERR) n_slverr_lines++;
       if (resp == RESP_DECERR) n_decerr_lines++;
     end
