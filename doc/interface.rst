@@ -229,6 +229,38 @@ it is aged. Port 1's write is aged and port 0's read is not, so port 1's write
 wins, although its QoS is lower. In the next cycle port 0's read wins, unless
 another head has become aged meanwhile.
 
+What the ports see
+~~~~~~~~~~~~~~~~~~
+
+The arbiter orders only the entry of lines into the queues. Once queued, lines
+of every QoS and age are scheduled alike (see Scheduling), so QoS and aging show
+at the ports only while a queue is full and heads wait for it.
+
+Under that load QoS decides each port's share of the lines. Take every port
+reading one subchannel with the same random pattern, fast enough to keep its
+read queue full, with aging and caps off. Each entry that frees goes to the
+waiting head of highest QoS, so every port completes at least as many lines as
+any port of lower QoS, and the port of highest QoS completes more than an even
+share (a quarter in the server build, half in the edge build). Ports of lower
+QoS still get the entries that free while no higher head waits, because each
+port has at most 32 reads outstanding.
+
+Aging bounds the wait for a grant, not the time in the queue after it. When
+every waiting head is of one direction, grants happen only in cycles in which
+an aged head of that direction may go, so those cycles need not be consecutive.
+The aged head is then granted in one of the first 2 x ``NumPorts`` + 1 cycles in
+which it may go. Every WR of a subchannel frees one write entry, and B follows
+the insertion of a burst's last line, so a write shows the bound at its port. A
+write line with no line ahead of it in its port and its W beats sent without
+gaps reaches the head of its FIFO within 8 cycles of its AW handshake, and
+while BREADY is high its B handshake comes within 8 cycles of the entry it
+takes being freed. For example, with ``AGE_LIMIT`` = 128, a single-line write
+at QoS 0 behind a write queue that ports at QoS 15 keep full gets its B at most
+8 + 128 cycles after its AW handshake, plus the time until the subchannel has
+sent 2 x ``NumPorts`` + 1 more WR commands, plus 8. A read's time from AR to R
+adds its time in the queue, which the scheduling bounds limit only in the cases
+they name.
+
 Bandwidth caps
 ~~~~~~~~~~~~~~
 
@@ -249,6 +281,13 @@ cap of port p off. Over n whole windows port p therefore gets at most n x
 cycles at most 2 x ``LINES[p]``. Lines the port has already accepted wait in
 its FIFOs, so a capped port stops accepting new bursts only when its return
 slots, write buffer or FIFOs fill.
+
+A cap holds back only its own port. The other ports are granted as if the
+capped port offered no more than the lines it is granted, so together they
+take what the subchannels leave, up to what they reach with the capped port
+idle. Their own limits still apply. In the edge build, for example, port 1 with
+port 0 capped takes no more than its 32 outstanding reads allow on its own,
+which is less than the channel peak.
 
 Scheduling
 ----------

@@ -48,6 +48,10 @@ int unsigned wr_run_max[NumSc];
 longint      window_rd[NumSc];
 longint      window_wr[NumSc];
 
+// WR commands per subchannel, by cycle
+bit          wr_log_on = 1'b0;
+longint      wr_log[NumSc][$];
+
 // Last ACT per bank, with its row
 longint      act_time[NumSc][NumBanks];
 int unsigned act_row [NumSc][NumBanks];
@@ -178,6 +182,7 @@ always begin
             owed_refresh_met_rfm++;
         end
         CMD_WR: begin
+          if (wr_log_on) wr_log[s].push_back(cycle);
           if (wr_run_on) begin
             window_wr[s]++;
             wr_run[s]++;
@@ -601,6 +606,96 @@ task automatic test_rh_rfm_block();
   check(rfm_seen[0] == rfm_before, "RFM sent with RFM_THRESH 0");
 endtask
 
+// One read outstanding at a time, alternating two rows of one bank, so every read needs its own
+// ACT whatever the scheduler reorders and the ACTs come at least a row cycle apart
+task automatic hammer_serial(int p, int unsigned sc, int unsigned bg, int unsigned ba,
+                             int unsigned reads);
+  for (int i = 0; i < int'(reads); i++) begin
+    send(p, line_read(p, cfg.line_of(sc, bg, ba, 17'h140 + i % 2, i % row_lines()), 8'h2));
+    drain(20_000);
+  end
+endtask
+
+// An RFM request stops new ACTs to its bank within three cycles, so under serial ACTs the count
+// reaches RFM_THRESH and never passes it, and enough RFMs go out to pay for every ACT beyond it
+task automatic rfm_hammer_phase(int unsigned sc, int unsigned bg, int unsigned ba, bit same_bank,
+                                int unsigned reads);
+  localparam int unsigned RfmThresh = 12;
+  localparam int unsigned RefDec = 4;
+  localparam int unsigned RfmDec = 8;
+  int unsigned bank;
+  int unsigned acts;
+  int unsigned rfms;
+  int unsigned wrong_rfms;
+  int unsigned refs;
+  int unsigned peak;
+  int unsigned acts_before;
+  int unsigned rfms_before;
+  int unsigned wrong_before;
+  longint refs_before;
+  cmb_cmd_e rfm_cmd;
+  cmb_cmd_e other_cmd;
+  bank = bank_of(bg, ba);
+  rfm_cmd = same_bank ? CMD_RFMSB : CMD_RFMAB;
+  other_cmd = same_bank ? CMD_RFMAB : CMD_RFMSB;
+  program_row_hammer(RfmThresh, 20, RefDec, RfmDec, same_bank);
+  acts_before = (sc == 0) ? u_dimm0.total_acts(bank) : u_dimm1.total_acts(bank);
+  rfms_before = (sc == 0) ? u_dimm0.command_count(rfm_cmd) : u_dimm1.command_count(rfm_cmd);
+  wrong_before = (sc == 0) ? u_dimm0.command_count(other_cmd) : u_dimm1.command_count(other_cmd);
+  refs_before = refab_seen[sc] + refsb_seen[sc];
+  hammer_serial(0, sc, bg, ba, reads);
+  wait_cycles(100);
+  acts = ((sc == 0) ? u_dimm0.total_acts(bank) : u_dimm1.total_acts(bank)) - acts_before;
+  rfms = ((sc == 0) ? u_dimm0.command_count(rfm_cmd) : u_dimm1.command_count(rfm_cmd)) - rfms_before;
+  wrong_rfms = ((sc == 0) ? u_dimm0.command_count(other_cmd) : u_dimm1.command_count(other_cmd))
+      - wrong_before;
+  refs = int'(refab_seen[sc] + refsb_seen[sc] - refs_before);
+  peak = (sc == 0) ? u_dimm0.max_act_count(bank) : u_dimm1.max_act_count(bank);
+  $display("sc%0d bg%0d ba%0d, %s: %0d reads, %0d ACT, %0d RFM, %0d refreshes, highest count %0d (RFM_THRESH %0d)",
+           sc, bg, ba, same_bank ? "RFMSB" : "RFMAB", reads, acts, rfms, refs, peak, RfmThresh);
+  check(acts >= reads, $sformatf("scenario not reached: %0d ACT for %0d reads", acts, reads));
+  check(peak == RfmThresh, $sformatf("highest activation count %0d, RFM_THRESH %0d", peak, RfmThresh));
+  check(rfms * RfmDec + refs * RefDec + RfmThresh >= acts, $sformatf(
+        "%0d RFM and %0d refreshes cannot pay for %0d ACT under RFM_THRESH %0d", rfms, refs, acts, RfmThresh));
+  check(rfms > 0, "no RFM");
+  check(wrong_rfms == 0, $sformatf("%0d RFM of the other form, RFM_SAME_BANK %0d", wrong_rfms, same_bank));
+endtask
+
+task automatic test_rh_rfm_hammer();
+  localparam int unsigned BlockThresh = 16;
+  int unsigned bank;
+  int unsigned acts_before;
+  longint refs_before;
+  longint rfm_before;
+  mirror_row_hammer_reset();
+  cfg.set_reference_refresh();
+  bring_up();
+
+  // RFMSB in close-page mode, RFMAB with pages left open
+  apb.write(RegPage, 64 | (8 << 16) | (1 << 24));
+  rfm_hammer_phase(0, 5, 1, 1'b1, 60);
+  program_page(0, 8);
+  rfm_hammer_phase(1, 2, 3, 1'b0, 60);
+
+  // RFM off: the count stops at BLOCK_THRESH until refreshes take REF_DEC off
+  apb.write(RegPage, 64 | (8 << 16) | (1 << 24));
+  program_row_hammer(0, BlockThresh, 8, 0, 1'b0);
+  bank = bank_of(6, 2);
+  acts_before = u_dimm0.total_acts(bank);
+  refs_before = refab_seen[0];
+  rfm_before = rfm_seen[0];
+  hammer_serial(0, 0, 6, 2, 36);
+  wait_cycles(100);
+  $display("blocking phase: %0d ACT, highest count %0d (BLOCK_THRESH %0d), %0d REFAB, %0d RH_BLOCK violations",
+           u_dimm0.total_acts(bank) - acts_before, u_dimm0.max_act_count(bank), BlockThresh,
+           refab_seen[0] - refs_before, u_dimm0.violations_of("RH_BLOCK"));
+  check(u_dimm0.total_acts(bank) - acts_before >= 36, "scenario not reached: too few ACT");
+  check(u_dimm0.max_act_count(bank) == BlockThresh, $sformatf(
+        "highest activation count %0d, BLOCK_THRESH %0d", u_dimm0.max_act_count(bank), BlockThresh));
+  check(u_dimm0.violations_of("RH_BLOCK") == 0, "ACT to a bank at BLOCK_THRESH");
+  check(rfm_seen[0] == rfm_before, "RFM sent with RFM_THRESH 0");
+endtask
+
 // The customer's corner case: a refresh falls due in the cycle a page-hit stream takes the
 // bank's count to RFM_THRESH. The crossing ACT is placed exactly at each cycle from 30 before
 // to 4 after the refresh of an idle controller, whose due cycle lies a few pipeline cycles
@@ -746,92 +841,145 @@ endtask
 // Arbiter
 // ---------------------------------------------------------------------------
 
-// Every port saturates one subchannel with reads at its own QoS. With aging off, the read
-// latency must fall as QoS rises.
+// A random line of subchannel 0 in one of 64 rows from row_base
+function longint unsigned random_sc0_line(int unsigned row_base);
+  return cfg.line_of(0, $urandom_range(7), $urandom_range(3), row_base + $urandom_range(63),
+                     $urandom_range(row_lines() - 1));
+endfunction
+
+// Every port reads subchannel 0 with the same random pattern, enough to keep its read queue
+// full, each at its own QoS with aging and caps off. QoS only orders the grants into the
+// queue, so a port completes at least as many lines as every port of lower QoS, and the
+// top-QoS port more than an even share.
 task automatic test_arb_qos();
+  localparam int unsigned Warmup = 1000;
+  localparam int unsigned Window = 6000;
   int unsigned caps[MaxPorts];
-  longint lat_sum[MaxPorts];
-  int unsigned lat_n[MaxPorts];
-  cmb_axi_burst sent[$];
-  real avg[MaxPorts];
+  int unsigned start_count[MaxPorts];
+  int unsigned done[MaxPorts];
+  int unsigned total;
   cfg.set_reference_refresh();
   bring_up();
   foreach (caps[p]) caps[p] = 0;
   program_arbiter(0, 0, caps);
-  for (int c = 0; c < 6000; c++) begin
+  for (int c = 0; c < int'(Warmup + Window); c++) begin
+    if (c == int'(Warmup)) for (int p = 0; p < MaxPorts; p++) start_count[p] = sb.rd_done[p];
     for (int p = 0; p < int'(NumPorts); p++)
-    if (master[p].ar_q.size() < 4) begin
-      cmb_axi_burst b;
-      b = qos_read(p, cfg.line_of(0, $urandom_range(7), $urandom_range(3), 17'h400 + $urandom_range(63),
-                                  $urandom_range(row_lines() - 1)), 4'(4 * p + 3), 8'($urandom_range(7)));
-      sent.push_back(b);
-      send(p, b);
-    end
+    if (master[p].ar_q.size() < 4)
+      send(p, qos_read(p, random_sc0_line(17'h400), 4'(4 * p + 3), 8'($urandom_range(7))));
     @(posedge clk);
   end
-  drain(400_000);
-  foreach (lat_sum[p]) begin
-    lat_sum[p] = 0;
-    lat_n[p] = 0;
-  end
-  foreach (sent[i]) begin
-    if (sent[i].addr_time < 0 || sent[i].first_r_time < 0) continue;
-    lat_sum[sent[i].port] += sent[i].first_r_time - sent[i].addr_time;
-    lat_n[sent[i].port]++;
-  end
+  total = 0;
   for (int p = 0; p < int'(NumPorts); p++) begin
-    avg[p] = lat_n[p] == 0 ? 0.0 : real'(lat_sum[p]) / real'(lat_n[p]);
-    $display("port %0d QoS %0d: %0d reads, mean AR to first R %0.1f cycles", p, 4 * p + 3, lat_n[p], avg[p]);
+    done[p] = sb.rd_done[p] - start_count[p];
+    total += done[p];
   end
+  drain(400_000);
+  for (int p = 0; p < int'(NumPorts); p++)
+  $display("port %0d QoS %0d: %0d of %0d lines in %0d cycles (%0.1f%%)", p, 4 * p + 3, done[p],
+           total, Window, 100.0 * real'(done[p]) / real'(total + 1));
+  check(total > Window / 4, $sformatf("only %0d lines in %0d cycles", total, Window));
+  check(done[0] * NumPorts < total, "scenario not reached: the lowest-QoS port was not held back");
   for (int p = 1; p < int'(NumPorts); p++)
-  check(avg[p] < avg[p-1], $sformatf("port %0d at QoS %0d waits %0.1f cycles, port %0d at QoS %0d %0.1f",
-                                     p, 4 * p + 3, avg[p], p - 1, 4 * p - 1, avg[p-1]));
+  check(done[p] >= done[p-1], $sformatf("port %0d at QoS %0d completed %0d lines, port %0d at QoS %0d %0d",
+                                        p, 4 * p + 3, done[p], p - 1, 4 * p - 1, done[p-1]));
+  check(done[NumPorts-1] * NumPorts > total, $sformatf(
+        "top-QoS port completed %0d of %0d lines, no more than an even share", done[NumPorts-1], total));
 endtask
 
-// A QoS 0 port against top-QoS ports saturating one subchannel. Without aging it waits while
-// they run; with AGE_LIMIT it is granted within the stated bound of cycles in which it may go,
-// which under this load keeps its worst read latency within AGE_LIMIT plus a few hundred cycles.
-task automatic arb_starve_phase(int unsigned age_limit, output longint worst);
+// Port 0 writes one line at a time at QoS 0 while the other ports keep the write queue of
+// subchannel 0 full at QoS 15. B follows the insertion of the line, so it shows the grant.
+// With aging on, the head is aged AGE_LIMIT cycles after it reaches the head of its FIFO and is
+// granted within the next 2 x NumPorts + 1 cycles in which a write entry is free. Only writes
+// wait, and every WR on the subchannel frees an entry, so the grant comes by the
+// (2 x NumPorts + 1)th WR after the head is aged.
+localparam int unsigned AgeToHead = 8;  // AW handshake to the head of the FIFO, allowance
+localparam int unsigned AgeGrantToB = 8;  // entry freed to B handshake, allowance
+
+task automatic arb_age_phase(int unsigned age_limit, int unsigned cycles, output longint worst,
+                             output int unsigned judged);
   int unsigned caps[MaxPorts];
   cmb_axi_burst low[$];
+  cmb_axi_burst current;
+  longint excess;
   foreach (caps[p]) caps[p] = 0;
   program_arbiter(age_limit, 0, caps);
-  for (int c = 0; c < 5000; c++) begin
+  wr_log[0].delete();
+  wr_log_on = 1'b1;
+  current = null;
+  for (int c = 0; c < int'(cycles); c++) begin
     for (int p = 1; p < int'(NumPorts); p++)
-    if (master[p].ar_q.size() < 4)
-      send(p, qos_read(p, cfg.line_of(0, $urandom_range(7), $urandom_range(3), 17'h500 + $urandom_range(63),
-                                      $urandom_range(row_lines() - 1)), 4'hF, 8'($urandom_range(7))));
-    if (c % 50 == 0) begin
+    if (master[p].aw_q.size() < 4) begin
       cmb_axi_burst b;
-      b = qos_read(0, cfg.line_of(0, $urandom_range(7), $urandom_range(3), 17'h600 + $urandom_range(63),
-                                  $urandom_range(row_lines() - 1)), 4'h0, 8'h1);
-      low.push_back(b);
-      send(0, b);
+      b = line_write(p, random_sc0_line(17'h500), 8'($urandom_range(7)));
+      b.qos = 4'hF;
+      send(p, b);
+    end
+    // Stop well before the end, so every judged write waits behind a full queue
+    if ((current == null || current.b_time >= 0) && c < int'(cycles) - 1000) begin
+      current = line_write(0, random_sc0_line(17'h600), 8'h1);
+      current.qos = 4'h0;
+      low.push_back(current);
+      send(0, current);
     end
     @(posedge clk);
   end
   drain(400_000);
+  wr_log_on = 1'b0;
+
   worst = 0;
-  foreach (low[i]) if (low[i].first_r_time - low[i].addr_time > worst) worst = low[i].first_r_time - low[i].addr_time;
+  judged = 0;
+  excess = 0;
+  foreach (low[i]) begin
+    longint aged;
+    longint limit;
+    int unsigned frees;
+    if (low[i].b_time < 0) continue;
+    if (low[i].b_time - low[i].addr_time > worst) worst = low[i].b_time - low[i].addr_time;
+    if (age_limit == 0) continue;
+    aged = low[i].addr_time + AgeToHead + age_limit;
+    limit = -1;
+    frees = 0;
+    foreach (wr_log[0][j])
+    if (wr_log[0][j] >= aged) begin
+      frees++;
+      if (frees == 2 * NumPorts + 1) begin
+        limit = wr_log[0][j] + AgeGrantToB;
+        break;
+      end
+    end
+    if (limit < 0) continue;
+    judged++;
+    if (low[i].b_time > limit) begin
+      if (low[i].b_time - limit > excess) excess = low[i].b_time - limit;
+      check(1'b0, $sformatf("QoS 0 write AW at %0d got B at %0d, bound %0d (AGE_LIMIT %0d, %0d WR)",
+                            low[i].addr_time, low[i].b_time, limit, age_limit, 2 * NumPorts + 1));
+    end
+  end
+  $display("AGE_LIMIT %0d: %0d QoS 0 writes, worst AW to B %0d cycles, %0d judged, worst excess over the bound %0d",
+           age_limit, low.size(), worst, judged, excess);
 endtask
 
 task automatic test_arb_aging();
   localparam int unsigned AgeLimit = 128;
   longint worst_off;
   longint worst_on;
+  int unsigned judged_off;
+  int unsigned judged_on;
   cfg.set_reference_refresh();
   bring_up();
-  arb_starve_phase(0, worst_off);
-  arb_starve_phase(AgeLimit, worst_on);
-  $display("QoS 0 port worst read latency: %0d cycles without aging, %0d with AGE_LIMIT %0d",
-           worst_off, worst_on, AgeLimit);
-  check(worst_on <= AgeLimit + 400, $sformatf("aged port waited %0d cycles with AGE_LIMIT %0d", worst_on, AgeLimit));
-  check(worst_off > worst_on, "scenario not reached: the QoS 0 port was not held back without aging");
+  arb_age_phase(0, 5000, worst_off, judged_off);
+  arb_age_phase(AgeLimit, 5000, worst_on, judged_on);
+  check(judged_on >= 10, $sformatf("scenario not reached: only %0d writes judged", judged_on));
+  check(worst_off > 2 * AgeLimit, $sformatf(
+        "scenario not reached: without aging the QoS 0 port waited at most %0d cycles", worst_off));
 endtask
 
-// Every port saturates both subchannels with reads. A cap of CAP_LINES per window on port 0
-// holds it to that rate while the other ports take the rest; with caps off it recovers.
-task automatic arb_cap_phase(int unsigned window, int unsigned lines0, int cycles,
+// Every port reads random lines of both subchannels at one QoS. A cap on port 0 holds it to
+// CAP_LINES per window. It holds back only port 0, so the other ports take what is left, up
+// to what they reach with port 0 idle (in the edge build one port, whose 32 outstanding reads
+// limit it). With caps off port 0 recovers.
+task automatic arb_cap_phase(int unsigned window, int unsigned lines0, bit port0_on, int cycles,
                              output int unsigned done[MaxPorts]);
   int unsigned caps[MaxPorts];
   int unsigned start_count[MaxPorts];
@@ -840,7 +988,7 @@ task automatic arb_cap_phase(int unsigned window, int unsigned lines0, int cycle
   program_arbiter(0, window, caps);
   for (int p = 0; p < MaxPorts; p++) start_count[p] = sb.rd_done[p];
   for (int c = 0; c < cycles; c++) begin
-    for (int p = 0; p < int'(NumPorts); p++)
+    for (int p = port0_on ? 0 : 1; p < int'(NumPorts); p++)
     if (master[p].ar_q.size() < 4)
       send(p, qos_read(p, {$urandom(), $urandom()} % 64'h100_0000, 4'h8, 8'($urandom_range(7))));
     @(posedge clk);
@@ -849,37 +997,48 @@ task automatic arb_cap_phase(int unsigned window, int unsigned lines0, int cycle
   drain(400_000);
 endtask
 
+function int unsigned others_sum(int unsigned done[MaxPorts]);
+  int unsigned sum;
+  sum = 0;
+  for (int p = 1; p < int'(NumPorts); p++) sum += done[p];
+  return sum;
+endfunction
+
 task automatic test_arb_cap();
   localparam int unsigned Window = 256;
-  localparam int unsigned Cycles = 10_240;
+  localparam int unsigned Cycles = 7680;
   int unsigned free_run[MaxPorts];
   int unsigned capped[MaxPorts];
+  int unsigned alone[MaxPorts];
   int unsigned again[MaxPorts];
   int unsigned cap_lines;
   int unsigned total_free;
-  int unsigned total_capped;
+  int unsigned rest;
+  int unsigned expected;
   cfg.set_reference_refresh();
   bring_up();
-  arb_cap_phase(0, 0, Cycles, free_run);
+  arb_cap_phase(0, 0, 1'b1, Cycles, free_run);
   // A quarter of what port 0 took uncapped
   cap_lines = free_run[0] * Window / Cycles / 4;
   if (cap_lines < 2) cap_lines = 2;
-  arb_cap_phase(Window, cap_lines, Cycles, capped);
-  arb_cap_phase(0, 0, Cycles, again);
-  total_free = 0;
-  total_capped = 0;
-  for (int p = 0; p < int'(NumPorts); p++) begin
-    total_free += free_run[p];
-    total_capped += capped[p];
-    $display("port %0d reads: %0d uncapped, %0d with port 0 capped at %0d per %0d cycles, %0d caps off",
-             p, free_run[p], capped[p], cap_lines, Window, again[p]);
-  end
+  arb_cap_phase(Window, cap_lines, 1'b1, Cycles, capped);
+  arb_cap_phase(0, 0, 1'b0, Cycles, alone);
+  arb_cap_phase(0, 0, 1'b1, Cycles, again);
+  total_free = free_run[0] + others_sum(free_run);
+  for (int p = 0; p < int'(NumPorts); p++)
+  $display("port %0d reads: %0d uncapped, %0d with port 0 capped at %0d per %0d cycles, %0d with port 0 idle, %0d caps off",
+           p, free_run[p], capped[p], cap_lines, Window, alone[p], again[p]);
+  rest = total_free > capped[0] ? total_free - capped[0] : 0;
+  expected = others_sum(alone) < rest ? others_sum(alone) : rest;
+  $display("other ports with port 0 capped: %0d lines, expected at least 90%% of %0d (the rest %0d, alone %0d)",
+           others_sum(capped), expected, rest, others_sum(alone));
   check(capped[0] <= (Cycles / Window + 2) * cap_lines, $sformatf(
         "capped port 0 got %0d lines, at most %0d allowed", capped[0], (Cycles / Window + 2) * cap_lines));
   check(capped[0] * 10 >= (Cycles / Window) * cap_lines * 8, $sformatf(
         "capped port 0 got %0d lines, far below its cap of %0d", capped[0], (Cycles / Window) * cap_lines));
-  check(total_capped * 10 >= total_free * 9, $sformatf(
-        "the other ports did not take the rest: %0d lines capped, %0d uncapped", total_capped, total_free));
+  check(others_sum(capped) * 10 >= expected * 9, $sformatf(
+        "the other ports took %0d lines with port 0 capped, expected at least 90%% of %0d",
+        others_sum(capped), expected));
   check(again[0] * 10 >= free_run[0] * 8, "port 0 did not recover with caps off");
 endtask
 
@@ -937,6 +1096,7 @@ task automatic sched_dispatch();
     "sched_watermark_share": test_sched_watermark_share();
     "ref_same_bank": test_ref_same_bank();
     "rh_rfm_block": test_rh_rfm_block();
+    "rh_rfm_hammer": test_rh_rfm_hammer();
     "ref_rh_corner": test_ref_rh_corner();
     "ref_act_same_cycle": test_ref_act_same_cycle();
     "arb_qos": test_arb_qos();
