@@ -6,6 +6,7 @@
   run ID [--timeout S]        apply into build/mutants/ID, build and run its test, then
                               try the row's equivalence proof (dv/mutants/ID.eqy) if it survived
   report [--target T]         summary of the results in build/mutants
+  record [ID ...]             copy those results into the table's result column
   ids [--target T]            the ids of the table, for make
 """
 
@@ -781,6 +782,13 @@ SETUP_PATTERNS = {
     "regs": r"unknown operation",
     "top": r"no such test|unknown test",
 }
+# The first message of the check that failed, for the table
+CHECK_PATTERNS = {
+    "ecc": r"^.*(mismatch|MISMATCH|expected|Assertion failed|watchdog).*$",
+    "sched": r"^(sched_tb: cycle \d+: .*|timing: .*|.*Assertion failed.*)$",
+    "regs": r"^(FAIL .*|.*Assertion failed.*|regs: watchdog.*)$",
+    "top": r"^.*(SB ERROR|PHY MONITOR ERROR|APB ERROR|WATCHDOG:|Assertion failed|dimm sc\d).*$",
+}
 PASS_PATTERNS = {
     "ecc": r"^ecc: [1-9]\d* passed, 0 failed$",
     "sched": r"^RESULT: PASS",
@@ -797,17 +805,14 @@ def verdict_logs(copy, target, row, builds=None):
         return sorted(p for p in (build / "sched").glob("*.log") if not p.name.endswith(".build.log"))
     if target == "regs":
         return [build / "regs" / b / "run.log" for b in ("server", "edge")]
-    tests = re.search(r"TB_TESTS=(\S+)", row["test"]).group(1).split("+")
-    return [build / "tb" / "run" / f"{b}.{t}.log" for t in tests for b in (builds or TOP_BUILDS)]
+    return [build / "tb" / "run" / f"{b}.{t}.log" for b in (builds or TOP_BUILDS) for t in runnable_tests(row, b)]
 
 
 def make_command(copy, target, row, jobs, build=None):
     """The row's test in the copy; -k so one build's verdict is not lost to the other's."""
     command = ["make", "-k", "-C", str(copy), f"BUILD={copy / 'build'}", f"JOBS={jobs}", f"test-{target}"]
-    match = re.search(r"TB_TESTS=(\S+)", row["test"])
-    if match:
-        command.append("TB_TESTS=" + " ".join(match.group(1).split("+")))
     if build:
+        command.append("TB_TESTS=" + " ".join(runnable_tests(row, build)))
         command += [f"TB_BUILDS={build}", f"TB_JOBS={max(1, jobs)}"]
         # MUTANT_TB_OPT=-O0 trades simulation speed for a build several times shorter
         if os.environ.get("MUTANT_TB_OPT"):
@@ -836,12 +841,22 @@ def run_limited(command, log, deadline):
             return None
 
 
-def known_failures(tests):
+def row_tests(row):
+    match = re.search(r"TB_TESTS=(\S+)", row["test"])
+    return match.group(1).split("+") if match else []
+
+
+def known_failures():
     path = REPO / "dv" / "tests" / "known_failures.txt"
     if not path.exists():
-        return []
-    listed = {raw.split()[0] for raw in path.read_text().split("\n") if raw.strip() and not raw.startswith("#")}
-    return [t for t in tests if t in listed or f"server.{t}" in listed or f"edge.{t}" in listed]
+        return set()
+    return {raw.split()[0] for raw in path.read_text().split("\n") if raw.strip() and not raw.startswith("#")}
+
+
+def runnable_tests(row, build):
+    """The row's top-level tests that pass on this build without the fault."""
+    listed = known_failures()
+    return [t for t in row_tests(row) if t not in listed and f"{build}.{t}" not in listed]
 
 
 def classify_run(copy, target, row, status, builds=None):
@@ -858,7 +873,8 @@ def classify_run(copy, target, row, status, builds=None):
         text = log.read_text(errors="replace") if log.exists() else ""
         hit = kill.search(text)
         if hit:
-            return "killed", f"{log.name}: {hit.group(0).strip()[:80]}"
+            check = re.search(CHECK_PATTERNS[target], text, re.M) or hit
+            return "killed", f"{log.name}: {check.group(0).strip()[:100]}"
     if status is None:
         return "timeout", "wall-clock limit reached"
     missing = [log.name for log in logs if not log.exists() or not passed.search(log.read_text(errors="replace"))]
@@ -893,17 +909,21 @@ def command_run(args):
 
     if apply_row(row, copy) == EXIT_LINE_GONE:
         return finish("line gone", f"{row['unit']}:{row['line']} no longer matches", EXIT_LINE_GONE)
-    tests = re.search(r"TB_TESTS=(\S+)", row["test"])
-    listed = known_failures(tests.group(1).split("+")) if tests else []
-    if listed:
-        return finish("error", f"{', '.join(listed)} already fails without the fault", EXIT_ERROR)
+    # A test that already fails without the fault cannot kill it, so it is left out
+    # on that build and the table says so
+    builds = [b for b in TOP_BUILDS if runnable_tests(row, b)] if target == "top" else []
+    skipped = [f"{b}.{t}" for b in TOP_BUILDS for t in row_tests(row) if t not in runnable_tests(row, b)]
+    if skipped:
+        moved += f"{', '.join(skipped)} left out as known failures; "
+    if target == "top" and not builds:
+        return finish("error", "every test of the row already fails without the fault", EXIT_ERROR)
 
     # A build error is never a kill, and neither is a time-out
     if target == "top":
         state, detail = "error", "no build was run"
-        for index, build in enumerate(TOP_BUILDS):
+        for build in builds:
             status = run_limited(make_command(copy, target, row, args.jobs, build), log, deadline)
-            if not (copy / BINARIES[target][index]).exists():
+            if not (copy / BINARIES[target][TOP_BUILDS.index(build)]).exists():
                 if status is None:
                     return finish("timeout", f"wall-clock limit reached while building ({build})", EXIT_TIMEOUT)
                 return finish("no build", f"the mutant copy does not compile ({build})", EXIT_NO_BUILD)
@@ -911,7 +931,7 @@ def command_run(args):
             if state != "survived":
                 break
         if state == "survived":
-            detail = f"{len(verdict_logs(copy, target, row))} runs passed"
+            detail = f"{len(verdict_logs(copy, target, row, builds))} runs passed"
     else:
         status = run_limited(make_command(copy, target, row, args.jobs), log, deadline)
         built = all((copy / binary).exists() for binary in BINARIES[target])
@@ -978,6 +998,24 @@ def command_report(args):
     return 0 if counts["survived"] == 0 and counts["other"] == 0 else 1
 
 
+def command_record(args):
+    """Copy the results under build/mutants into the table's result column."""
+    header, rows = read_table()
+    recorded = 0
+    for row in rows:
+        if args.ids and row["id"] not in args.ids:
+            continue
+        result = build_root() / row["id"] / "result"
+        if not result.exists():
+            continue
+        _, state, seconds, detail = result.read_text().rstrip("\n").split("\t", 3)
+        row["result"] = f"{state} in {seconds} s" + (f": {detail}" if detail else "")
+        recorded += 1
+    write_table(header, rows)
+    print(f"mutants: {recorded} results recorded in {TABLE.relative_to(REPO)}")
+    return 0
+
+
 def command_ids(args):
     for row in read_table()[1]:
         if not args.target or target_of(row) == args.target:
@@ -1000,11 +1038,13 @@ def main():
     run.add_argument("--jobs", type=int, default=1)
     report = sub.add_parser("report")
     report.add_argument("--target", choices=sorted(BINARIES))
+    record = sub.add_parser("record")
+    record.add_argument("ids", nargs="*")
     ids = sub.add_parser("ids")
     ids.add_argument("--target", choices=sorted(BINARIES))
     args = parser.parse_args()
     handler = {"draw": command_draw, "apply": command_apply, "run": command_run,
-               "report": command_report, "ids": command_ids}[args.command]
+               "report": command_report, "record": command_record, "ids": command_ids}[args.command]
     return handler(args) or 0
 
 
