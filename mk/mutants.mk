@@ -6,6 +6,10 @@ MUTANT_TIMEOUT ?= 2400
 # Make jobs inside one row's copy
 MUTANT_JOBS    ?= 1
 MUTANT_TARGET   = $(patsubst test-%,%,$(UNIT))
+# Optimization of the copies' testbench builds, e.g. -O0, which changes speed only
+MUTANT_TB_OPT   ?=
+MUTANT_UNIT_OPT ?=
+export MUTANT_TB_OPT MUTANT_UNIT_OPT
 
 .PHONY: mutants mutants-unit
 

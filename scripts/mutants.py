@@ -802,7 +802,8 @@ def verdict_logs(copy, target, row, builds=None):
     if target == "ecc":
         return [build / "ecc" / "test.log"]
     if target == "sched":
-        return sorted(p for p in (build / "sched").glob("*.log") if not p.name.endswith(".build.log"))
+        logs = [p for p in (build / "sched").glob("*.log") if not p.name.endswith(".build.log")]
+        return sorted(logs, key=lambda p: (not p.name.startswith("server."), p.name))
     if target == "regs":
         return [build / "regs" / b / "run.log" for b in ("server", "edge")]
     return [build / "tb" / "run" / f"{b}.{t}.log" for b in (builds or TOP_BUILDS) for t in runnable_tests(row, b)]
@@ -817,11 +818,31 @@ def make_command(copy, target, row, jobs, build=None):
         # MUTANT_TB_OPT=-O0 trades simulation speed for a build several times shorter
         if os.environ.get("MUTANT_TB_OPT"):
             command.append(f"TB_OPT={os.environ['MUTANT_TB_OPT']}")
+    # MUTANT_UNIT_OPT=-O0 does the same for the unit benches through Verilator's own make
+    if target != "top" and os.environ.get("MUTANT_UNIT_OPT"):
+        option = os.environ["MUTANT_UNIT_OPT"]
+        command += [f"OPT_FAST={option}", "OPT_SLOW=-O0", f"OPT_GLOBAL={option}"]
     return command
 
 
-def run_limited(command, log, deadline):
-    """Run under the wall-clock deadline; returns the exit status or None on a time-out."""
+STOPPED = -1000
+
+
+def signal_session(session, number):
+    """Signal every process of the run's session, since timeout(1) puts each test in a
+    process group of its own."""
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+            if int(fields[3]) == session:
+                os.kill(int(stat.parent.name), number)
+        except (OSError, IndexError, ValueError):
+            continue
+
+
+def run_limited(command, log, deadline, stop=None):
+    """Run under the wall-clock deadline; returns the exit status, None on a time-out, or
+    STOPPED when stop() turned true first."""
     environment = {k: v for k, v in os.environ.items()
                    if k not in ("TOP", "BUILD", "JOBS", "MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
     with open(log, "a") as out:
@@ -829,16 +850,22 @@ def run_limited(command, log, deadline):
         out.flush()
         process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, env=environment,
                                    start_new_session=True)
-        try:
-            return process.wait(timeout=max(1.0, deadline - time.monotonic()))
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGTERM)
+        status = None
+        while time.monotonic() < deadline:
             try:
-                process.wait(timeout=30)
+                return process.wait(timeout=max(1.0, min(10.0, deadline - time.monotonic())))
             except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-            return None
+                if stop is not None and stop():
+                    status = STOPPED
+                    break
+        signal_session(process.pid, signal.SIGTERM)
+        try:
+            process.wait(timeout=30)
+        except subprocess.TimeoutExpired:
+            signal_session(process.pid, signal.SIGKILL)
+            process.wait()
+        signal_session(process.pid, signal.SIGKILL)
+        return status
 
 
 def row_tests(row):
@@ -857,6 +884,19 @@ def runnable_tests(row, build):
     """The row's top-level tests that pass on this build without the fault."""
     listed = known_failures()
     return [t for t in row_tests(row) if t not in listed and f"{build}.{t}" not in listed]
+
+
+def kill_seen(copy, target, row, builds=None):
+    """True once a log of the run shows a kill, so the remaining tests need not run."""
+    kill = re.compile(KILL_PATTERNS[target], re.M)
+    setup = re.compile(SETUP_PATTERNS[target], re.M)
+    for log in verdict_logs(copy, target, row, builds):
+        text = log.read_text(errors="replace") if log.exists() else ""
+        if setup.search(text):
+            return False
+        if kill.search(text):
+            return True
+    return False
 
 
 def classify_run(copy, target, row, status, builds=None):
@@ -922,7 +962,8 @@ def command_run(args):
     if target == "top":
         state, detail = "error", "no build was run"
         for build in builds:
-            status = run_limited(make_command(copy, target, row, args.jobs, build), log, deadline)
+            status = run_limited(make_command(copy, target, row, args.jobs, build), log, deadline,
+                                 lambda: kill_seen(copy, target, row, [build]))
             if not (copy / BINARIES[target][TOP_BUILDS.index(build)]).exists():
                 if status is None:
                     return finish("timeout", f"wall-clock limit reached while building ({build})", EXIT_TIMEOUT)
@@ -933,7 +974,8 @@ def command_run(args):
         if state == "survived":
             detail = f"{len(verdict_logs(copy, target, row, builds))} runs passed"
     else:
-        status = run_limited(make_command(copy, target, row, args.jobs), log, deadline)
+        status = run_limited(make_command(copy, target, row, args.jobs), log, deadline,
+                             lambda: kill_seen(copy, target, row))
         built = all((copy / binary).exists() for binary in BINARIES[target])
         if not built:
             if status is None:
