@@ -197,6 +197,56 @@ is looked up like the pick of its kind, which is empty while the list runs.
 Refresh, RFM, SRE, PREA and PRESB wait until the bank counters they cover are
 zero, which may cost one cycle against an exact slot.
 
+Stage three in one cycle
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stage three is the longest path of the block. In one cycle the engine looks up
+the banks of the picks and works out each pick's earliest slot, the packer
+places the four picks one after the other, and the engine loads its counters
+from the slots used. We keep the path inside 3 ns as follows, and legality
+stays exact throughout.
+
+* The engine and the packer read the timing and occupancy registers through a
+  register of their own, which also holds the derived spans (tRAS raised for
+  tRC, CWL + 8 + tWR, tRTP + tRP and the like). A new register value reaches
+  them two cycles after its APB write. Nothing is placed in the first cycle
+  after reset, before that register has been loaded.
+* The engine chooses the bank it looks up from the command fields of the
+  picks, never from their valid bits, because the scheduler can still clear a
+  registered pick late in stage three (read tag FIFO full, command list hold,
+  activate block). A bank command on the maintenance pick therefore gets no
+  slot while the pick of its kind holds a command of that kind, valid or not.
+  The scheduler never produces that case, since it fills in the command of a
+  pick only when the pick is valid and picks no traffic while the list runs.
+* The packer places each pick by its command alone and uses the valid bit only
+  to report the placement. A pick cleared late keeps its slots for the cycle,
+  and the picks after it do not move into them. For example, when a RD is
+  placed in slots 0 and 1 and cleared because the tag FIFO has just filled,
+  the ACT of the same cycle still goes to slot 2 and slots 0 and 1 stay empty.
+  This only happens in the first cycle of such a stop, because stage two picks
+  no RD while the FIFO is full, nothing while the list holds the scheduler and
+  no ACT to a blocked bank.
+* The 32 bank counters take a cycle's commands one cycle late. The new wait of
+  each kind (after an ACT, a CAS or a PRE) is registered together with the
+  banks the command covers, and in the next cycle each counter takes its own
+  value from there, so the exact wait of every bank is always known. The packer
+  lookups read the bank counters directly, which skips that step and is exact
+  for every bank that no command covered in the previous cycle. A pick to a
+  bank that the previous cycle's ACT, RD, WR, PRE, PREA or PRESB covered gets
+  no slot. For example, a RD to bank 5 placed in cycle t makes a PRE to bank 5
+  wait at least until cycle t + 2. With the reference timings no such pair of
+  cycles is legal except two CAS commands to one bank (tCCD_L is 14 tCK), and
+  stage two never picks those, because it masks the bank group of the CAS in
+  stage three. The group and subchannel counters, the open and first-CAS bits
+  and the refresh and exit counters still take the commands at the end of
+  their own cycle.
+* The counter updates work out everything that does not depend on the placed
+  slot before the slot is known. A new constraint from slot s is its span with
+  s added to the three low bits. Where a running counter may outlast the new
+  constraint (a CAS against the bank's PRE wait, a WR against tWTR, a RD
+  against the read-to-write turnaround), the subtraction is done early and
+  only a three-bit compare with s waits for the slot.
+
 Each queue entry holds its line request and its scheduling state: the row-hit
 and late bits, the dependency, and the merge buffer of a partial write. An age
 matrix per queue gives the oldest entry of any request

@@ -7,9 +7,11 @@ data delays, the address map, the scheduler, refresh, row-hammer, arbiter,
 scrub and power settings, the error log and counters, the interrupt
 registers, and a window onto the command list. The units read the
 configuration as one struct, so a new value takes effect in the cycle after
-the write. Timing and delay registers must only be changed while traffic
-is disabled, while the command list holds the schedulers or while the DRAM is
-in self-refresh (STATUS.POWER 2, with no traffic queued). The block enforces
+the write. The timing engine and the packer register the timings and slot
+occupancies once more, so those take effect one cycle later there. Timing
+and delay registers must only be changed while traffic is disabled, while the
+command list holds the schedulers or while the DRAM is in self-refresh
+(STATUS.POWER 2, with no traffic queued). The block enforces
 its own rule for the address map and CAPACITY, given below. Software sees the same
 map in ``include/cmb_ddrc_regs.h``.
 

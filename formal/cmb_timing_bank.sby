@@ -7,7 +7,7 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang --top cmb_timing_prove cmb_pkg.sv cmb_bank_timing.sv cmb_slot_packer.sv cmb_timing_prove.sv
+read_slang --top cmb_timing_prove cmb_pkg.sv cmb_timing_spans.sv cmb_timing_ready.sv cmb_timing_query.sv cmb_bank_timing.sv cmb_slot_packer.sv cmb_timing_prove.sv
 prep -top cmb_timing_prove
 # Case tables become ROMs, which k-induction would read as free state
 memory_map
@@ -15,6 +15,9 @@ delete c:a_trrd_l c:a_trrd_s c:a_tccd_l c:a_tccd_s c:a_twtr_l c:a_twtr_s c:a_trt
 
 [files]
 ../rtl/cmb_pkg.sv
+../rtl/cmb_timing_spans.sv
+../rtl/cmb_timing_ready.sv
+../rtl/cmb_timing_query.sv
 ../rtl/cmb_bank_timing.sv
 ../rtl/cmb_slot_packer.sv
 cmb_timing_prove.sv

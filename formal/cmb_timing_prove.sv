@@ -120,33 +120,33 @@ module cmb_timing_prove
     pick[PICK_MAINT].valid = 1'b0;
   end
 
-  cmb_slot_t       [NumPicks-1:0]      query;
-  logic            [NumPicks-1:0][3:0] earliest;
-  cmb_issue_t      [NumPicks-1:0]      issue;
-  cmb_slot_vec_t                       phy_slot;
-  cmb_bank_ready_t                     ready;
-  cmb_open_row_t                       open_row;
+  cmb_slot_t       [NumPicks-1:0]                    query;
+  logic            [NumPicks-1:0][SlotsPerCycle-1:0] legal;
+  cmb_issue_t      [NumPicks-1:0]                    issue;
+  cmb_slot_vec_t                                     phy_slot;
+  cmb_bank_ready_t                                   ready;
+  cmb_open_row_t                                     open_row;
 
   cmb_slot_packer u_packer (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .cfg                    (cfg),
-      .sched_pack_pick_s3     (pick),
-      .pack_timing_query_s3   (query),
-      .timing_pack_earliest_s3(earliest),
-      .pack_issue_s3          (issue),
-      .phy_slot_q             (phy_slot)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg                 (cfg),
+      .sched_pack_pick_s3  (pick),
+      .pack_timing_query_s3(query),
+      .timing_pack_legal_s3(legal),
+      .pack_issue_s3       (issue),
+      .phy_slot_q          (phy_slot)
   );
 
   cmb_bank_timing u_timing (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .cfg                    (cfg),
-      .pack_issue_s3          (issue),
-      .timing_sched_ready     (ready),
-      .timing_sched_open_row  (open_row),
-      .pack_timing_query_s3   (query),
-      .timing_pack_earliest_s3(earliest)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg                  (cfg),
+      .pack_issue_s3        (issue),
+      .timing_sched_ready   (ready),
+      .timing_sched_open_row(open_row),
+      .pack_timing_query_s3 (query),
+      .timing_pack_legal_s3 (legal)
   );
 
   // Reference tracker: tCK from each bank's last ACT, PRE, RD and WR to the

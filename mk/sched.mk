@@ -8,6 +8,9 @@ SCHED_RTL := rtl/cmb_pkg.sv \
              rtl/cmb_sched_elig.sv \
              rtl/cmb_sched_turn.sv \
              rtl/cmb_sched.sv \
+             rtl/cmb_timing_spans.sv \
+             rtl/cmb_timing_ready.sv \
+             rtl/cmb_timing_query.sv \
              rtl/cmb_bank_timing.sv \
              rtl/cmb_slot_packer.sv \
              rtl/chk/cmb_txn_queue_chk.sv \

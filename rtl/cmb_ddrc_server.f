@@ -10,6 +10,9 @@ rtl/cmb_txn_queue.sv
 rtl/cmb_sched_elig.sv
 rtl/cmb_sched_turn.sv
 rtl/cmb_sched.sv
+rtl/cmb_timing_spans.sv
+rtl/cmb_timing_ready.sv
+rtl/cmb_timing_query.sv
 rtl/cmb_bank_timing.sv
 rtl/cmb_slot_packer.sv
 rtl/cmb_refresh_rh.sv

@@ -14,9 +14,9 @@ module cmb_slot_packer
     input cmb_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input  cmb_slot_t [NumPicks-1:0]      sched_pack_pick_s3,
-    output cmb_slot_t [NumPicks-1:0]      pack_timing_query_s3,
-    input  logic      [NumPicks-1:0][3:0] timing_pack_earliest_s3,
+    input  cmb_slot_t [NumPicks-1:0]                    sched_pack_pick_s3,
+    output cmb_slot_t [NumPicks-1:0]                    pack_timing_query_s3,
+    input  logic      [NumPicks-1:0][SlotsPerCycle-1:0] timing_pack_legal_s3,
 
     output cmb_issue_t    [NumPicks-1:0] pack_issue_s3,
     output cmb_slot_vec_t                phy_slot_q
@@ -64,6 +64,21 @@ module cmb_slot_packer
     endcase
   endfunction
 
+  // Occupancies pass through a register to keep the configuration out of the
+  // placement path. Nothing is placed until it has been loaded once after reset.
+  logic [NumCmdCodes-1:0][OccW-1:0] occ_q;
+  logic                             occ_loaded_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occ_q        <= '0;
+      occ_loaded_q <= 1'b0;
+    end else begin
+      occ_q        <= cfg.occ;
+      occ_loaded_q <= 1'b1;
+    end
+  end
+
   // Static per-pick attributes, from the registered picks only
   // The timing engine gives no slot to a command outside its pick's kind, so the
   // occupancy of the first three picks is read for their own commands only.
@@ -76,15 +91,15 @@ module cmb_slot_packer
   always_comb begin
     cmb_cmd_e maint_cmd;
     maint_cmd = sched_pack_pick_s3[PICK_MAINT].cmd;
-    pick_occ[PICK_CAS] = (sched_pack_pick_s3[PICK_CAS].cmd == CMD_WR) ? cfg.occ[CMD_WR] :
-        cfg.occ[CMD_RD];
-    pick_occ[PICK_ACT] = cfg.occ[CMD_ACT];
+    pick_occ[PICK_CAS] = (sched_pack_pick_s3[PICK_CAS].cmd == CMD_WR) ? occ_q[CMD_WR] :
+        occ_q[CMD_RD];
+    pick_occ[PICK_ACT] = occ_q[CMD_ACT];
     unique case (sched_pack_pick_s3[PICK_PRE].cmd)
-      CMD_PREA:  pick_occ[PICK_PRE] = cfg.occ[CMD_PREA];
-      CMD_PRESB: pick_occ[PICK_PRE] = cfg.occ[CMD_PRESB];
-      default:   pick_occ[PICK_PRE] = cfg.occ[CMD_PRE];
+      CMD_PREA:  pick_occ[PICK_PRE] = occ_q[CMD_PREA];
+      CMD_PRESB: pick_occ[PICK_PRE] = occ_q[CMD_PRESB];
+      default:   pick_occ[PICK_PRE] = occ_q[CMD_PRE];
     endcase
-    if (int'(maint_cmd) < NumCmdCodes) pick_occ[PICK_MAINT] = cfg.occ[maint_cmd];
+    if (int'(maint_cmd) < NumCmdCodes) pick_occ[PICK_MAINT] = occ_q[maint_cmd];
     else pick_occ[PICK_MAINT] = '0;
 
     for (int i = 0; i < NumPicks; i++) begin
@@ -118,7 +133,11 @@ module cmb_slot_packer
 
   // Sequential placement
   // Each pick sees the slots taken and the picks placed before it, handed down
-  // the chain of placement blocks.
+  // the chain of placement blocks. A pick is placed by its command alone, and its
+  // valid bit, which the scheduler may clear late in the cycle, only gates the
+  // report. A cancelled pick therefore keeps its slots for the cycle. The
+  // scheduler only fills in the command of a valid pick, so this costs slots only
+  // in the cycle a registered pick is cancelled.
   logic [NumPicks-1:0]               placed;
   logic [NumPicks-1:0][SlotIdxW-1:0] placed_slot;
 
@@ -126,7 +145,10 @@ module cmb_slot_packer
     slot_mask_t                used_before;
     logic       [NumPicks-1:0] placed_before;
     logic                      blocked;
+    slot_mask_t                start_allowed;
     slot_mask_t                start_ok;
+    slot_mask_t                first;
+    slot_mask_t                taken;
     logic                      fit;
     logic       [SlotIdxW-1:0] slot;
 
@@ -138,31 +160,42 @@ module cmb_slot_packer
       assign placed_before = g_place[i-1].g_next.placed_after;
     end
 
+    // Start slots allowed by timing and by the end of the cycle
     always_comb begin
-      blocked = (pick_kind[i] == KIND_NONE) || !sched_pack_pick_s3[i].valid ||
-          ((placed_before & pick_clash[i]) != '0);
-
       for (int k = 0; k < SlotsPerCycle; k++) begin
         logic [OccW:0] end_slot;
         end_slot = (OccW + 1)'(k) + (OccW + 1)'(pick_occ[i]);
-        start_ok[k] = (4'(k) >= timing_pack_earliest_s3[i]) &&
-            (end_slot <= (OccW + 1)'(SlotsPerCycle)) &&
-            ((used_before & (pick_fill[i] << k)) == '0);
+        start_allowed[k] = timing_pack_legal_s3[i][k] && (end_slot <= (OccW + 1)'(SlotsPerCycle));
+      end
+    end
+
+    // First free run, kept one-hot so the slots it takes need no decode
+    always_comb begin
+      blocked = (pick_kind[i] == KIND_NONE) || !occ_loaded_q ||
+          ((placed_before & pick_clash[i]) != '0);
+
+      for (int k = 0; k < SlotsPerCycle; k++) begin
+        start_ok[k] = start_allowed[k] && ((used_before & (pick_fill[i] << k)) == '0);
       end
 
-      slot = '0;
-      for (int k = SlotsPerCycle - 1; k >= 0; k--) if (start_ok[k]) slot = SlotIdxW'(k);
+      taken = '0;
+      slot  = '0;
+      for (int k = 0; k < SlotsPerCycle; k++) begin
+        first[k] = start_ok[k] && ((start_ok & ((slot_mask_t'(1) << k) - 1'b1)) == '0);
+        taken |= (pick_fill[i] << k) & {SlotsPerCycle{first[k]}};
+        slot |= SlotIdxW'(k) & {SlotIdxW{first[k]}};
+      end
       fit = !blocked && (start_ok != '0);
     end
 
     if (i + 1 < NumPicks) begin : g_next
       slot_mask_t                used_after;
       logic       [NumPicks-1:0] placed_after;
-      assign used_after   = used_before | (fit ? (pick_fill[i] << slot) : '0);
+      assign used_after   = used_before | (blocked ? '0 : taken);
       assign placed_after = placed_before | (NumPicks'(fit) << i);
     end
 
-    assign placed[i] = fit;
+    assign placed[i] = fit && sched_pack_pick_s3[i].valid;
     assign placed_slot[i] = slot;
   end
 

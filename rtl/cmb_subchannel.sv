@@ -55,28 +55,28 @@ module cmb_subchannel
 );
 
   // Arbiter to queue
-  cmb_line_req_t                        arb_sched_ins_req_s2;
-  logic                                 arb_sched_ins_valid_s2;
-  logic            [  QueueIdxW:0]      sched_arb_rd_free;
-  logic            [  QueueIdxW:0]      sched_arb_wr_free;
+  cmb_line_req_t                                      arb_sched_ins_req_s2;
+  logic                                               arb_sched_ins_valid_s2;
+  logic            [  QueueIdxW:0]                    sched_arb_rd_free;
+  logic            [  QueueIdxW:0]                    sched_arb_wr_free;
 
   // Scheduler, timing and packer
-  cmb_bank_ready_t                      timing_sched_ready;
-  cmb_open_row_t                        timing_sched_open_row;
-  cmb_ref_req_t                         ref_sched_req;
-  cmb_slot_t       [ NumPicks-1:0]      sched_pack_pick_s3;
-  cmb_slot_t       [ NumPicks-1:0]      pack_timing_query_s3;
-  logic            [ NumPicks-1:0][3:0] timing_pack_earliest_s3;
-  cmb_issue_t      [ NumPicks-1:0]      pack_issue_s3;
+  cmb_bank_ready_t                                    timing_sched_ready;
+  cmb_open_row_t                                      timing_sched_open_row;
+  cmb_ref_req_t                                       ref_sched_req;
+  cmb_slot_t       [ NumPicks-1:0]                    sched_pack_pick_s3;
+  cmb_slot_t       [ NumPicks-1:0]                    pack_timing_query_s3;
+  logic            [ NumPicks-1:0][SlotsPerCycle-1:0] timing_pack_legal_s3;
+  cmb_issue_t      [ NumPicks-1:0]                    pack_issue_s3;
 
   // Scheduler to data path
-  cmb_rd_tag_t                          sched_dp_rd_tag;
-  cmb_wr_issue_t                        sched_dp_wr_issue;
-  logic                                 dp_sched_tag_full;
-  logic            [MergeBufs-1:0]      dp_sched_mbuf_ready;
-  logic            [MergeBufs-1:0]      dp_sched_mbuf_release;
-  logic                                 dp_sched_scrub_drop;
-  logic            [MergeBufW-1:0]      dp_sched_scrub_drop_mbuf;
+  cmb_rd_tag_t                                        sched_dp_rd_tag;
+  cmb_wr_issue_t                                      sched_dp_wr_issue;
+  logic                                               dp_sched_tag_full;
+  logic            [MergeBufs-1:0]                    dp_sched_mbuf_ready;
+  logic            [MergeBufs-1:0]                    dp_sched_mbuf_release;
+  logic                                               dp_sched_scrub_drop;
+  logic            [MergeBufW-1:0]                    dp_sched_scrub_drop_mbuf;
 
   cmb_port_arb #(
       .NumPorts  (NumPorts),
@@ -133,25 +133,25 @@ module cmb_subchannel
   );
 
   cmb_bank_timing u_bank_timing (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .cfg                    (cfg),
-      .pack_issue_s3          (pack_issue_s3),
-      .timing_sched_ready     (timing_sched_ready),
-      .timing_sched_open_row  (timing_sched_open_row),
-      .pack_timing_query_s3   (pack_timing_query_s3),
-      .timing_pack_earliest_s3(timing_pack_earliest_s3)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg                  (cfg),
+      .pack_issue_s3        (pack_issue_s3),
+      .timing_sched_ready   (timing_sched_ready),
+      .timing_sched_open_row(timing_sched_open_row),
+      .pack_timing_query_s3 (pack_timing_query_s3),
+      .timing_pack_legal_s3 (timing_pack_legal_s3)
   );
 
   cmb_slot_packer u_slot_packer (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .cfg                    (cfg),
-      .sched_pack_pick_s3     (sched_pack_pick_s3),
-      .pack_timing_query_s3   (pack_timing_query_s3),
-      .timing_pack_earliest_s3(timing_pack_earliest_s3),
-      .pack_issue_s3          (pack_issue_s3),
-      .phy_slot_q             (phy_slot)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg                 (cfg),
+      .sched_pack_pick_s3  (sched_pack_pick_s3),
+      .pack_timing_query_s3(pack_timing_query_s3),
+      .timing_pack_legal_s3(timing_pack_legal_s3),
+      .pack_issue_s3       (pack_issue_s3),
+      .phy_slot_q          (phy_slot)
   );
 
   cmb_refresh_rh u_refresh_rh (

@@ -33,7 +33,7 @@ module cmb_sched_tb;
   logic                                 sched_init_cmd_done;
   cmb_slot_t       [ NumPicks-1:0]      sched_pack_pick_s3;
   cmb_slot_t       [ NumPicks-1:0]      pack_timing_query_s3;
-  logic            [ NumPicks-1:0][3:0] timing_pack_earliest_s3;
+  logic            [ NumPicks-1:0][SlotsPerCycle-1:0] timing_pack_legal_s3;
   cmb_issue_t      [ NumPicks-1:0]      pack_issue_s3;
   cmb_slot_vec_t                        phy_slot;
   cmb_rd_tag_t                          sched_dp_rd_tag;
@@ -82,7 +82,7 @@ module cmb_sched_tb;
       .timing_sched_ready     (timing_sched_ready),
       .timing_sched_open_row  (timing_sched_open_row),
       .pack_timing_query_s3   (pack_timing_query_s3),
-      .timing_pack_earliest_s3(timing_pack_earliest_s3)
+      .timing_pack_legal_s3   (timing_pack_legal_s3)
   );
 
   cmb_slot_packer u_slot_packer (
@@ -91,7 +91,7 @@ module cmb_sched_tb;
       .cfg                    (cfg),
       .sched_pack_pick_s3     (sched_pack_pick_s3),
       .pack_timing_query_s3   (pack_timing_query_s3),
-      .timing_pack_earliest_s3(timing_pack_earliest_s3),
+      .timing_pack_legal_s3   (timing_pack_legal_s3),
       .pack_issue_s3          (pack_issue_s3),
       .phy_slot_q             (phy_slot)
   );

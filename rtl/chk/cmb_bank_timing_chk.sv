@@ -7,18 +7,18 @@ module cmb_bank_timing_chk
 #(
     parameter int unsigned FawW = 7
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input cmb_issue_t      [NumPicks-1:0]           pack_issue_s3,
-    input cmb_bank_ready_t                          timing_sched_ready,
-    input logic            [NumPicks-1:0][     3:0] timing_pack_earliest_s3,
-    input logic            [NumBanks-1:0]           bank_open_q,
-    input logic            [         3:0][FawW-1:0] faw_q,
-    input logic                                     self_refresh_q,
-    input logic                                     power_down_q,
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input cmb_issue_t      [NumPicks-1:0]                    pack_issue_s3,
+    input cmb_bank_ready_t                                   timing_sched_ready,
+    input logic            [NumPicks-1:0][SlotsPerCycle-1:0] timing_pack_legal_s3,
+    input logic            [NumBanks-1:0]                    bank_open_q,
+    input logic            [         3:0][         FawW-1:0] faw_q,
+    input logic                                              self_refresh_q,
+    input logic                                              power_down_q,
     // The tracker reads the bank timings only
     /* verilator lint_off UNUSEDSIGNAL */
-    input cmb_timing_cfg_t                          tim
+    input cmb_timing_cfg_t                                   tim
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -92,9 +92,12 @@ module cmb_bank_timing_chk
     a_sre_closed :
     assert property (@(posedge clk) disable iff (!rst_n)
         (is_power[i] && (pack_issue_s3[i].cmd == CMD_SRE)) |-> (bank_open_q == '0));
-    a_earliest_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        timing_pack_earliest_s3[i] <= 4'(SlotsPerCycle));
+    // A command that may start at a slot may also start at every later one
+    for (genvar k = 0; k + 1 < SlotsPerCycle; k++) begin : g_slot
+      a_legal_to_end :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          timing_pack_legal_s3[i][k] |-> timing_pack_legal_s3[i][k+1]);
+    end
 
     for (genvar j = i + 1; j < NumPicks; j++) begin : g_other
       a_banks_disjoint :
@@ -420,14 +423,14 @@ endmodule
 bind cmb_bank_timing cmb_bank_timing_chk #(
     .FawW(FawW)
 ) u_bank_timing_chk (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .pack_issue_s3          (pack_issue_s3),
-    .timing_sched_ready     (timing_sched_ready),
-    .timing_pack_earliest_s3(timing_pack_earliest_s3),
-    .bank_open_q            (bank_open_q),
-    .faw_q                  (faw_q),
-    .self_refresh_q         (self_refresh_q),
-    .power_down_q           (power_down_q),
-    .tim                    (cfg.tim)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .pack_issue_s3       (pack_issue_s3),
+    .timing_sched_ready  (timing_sched_ready),
+    .timing_pack_legal_s3(timing_pack_legal_s3),
+    .bank_open_q         (bank_open_q),
+    .faw_q               (faw_q),
+    .self_refresh_q      (self_refresh_q),
+    .power_down_q        (power_down_q),
+    .tim                 (cfg.tim)
 );

@@ -5,13 +5,13 @@
 module cmb_slot_packer_chk
   import cmb_pkg::*;
 (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic          [NumCmdCodes-1:0][OccW-1:0] occ,
-    input cmb_slot_t     [   NumPicks-1:0]           sched_pack_pick_s3,
-    input logic          [   NumPicks-1:0][     3:0] timing_pack_earliest_s3,
-    input cmb_issue_t    [   NumPicks-1:0]           pack_issue_s3,
-    input cmb_slot_vec_t                             phy_slot_q
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic          [NumCmdCodes-1:0][         OccW-1:0] occ,
+    input cmb_slot_t     [   NumPicks-1:0]                    sched_pack_pick_s3,
+    input logic          [   NumPicks-1:0][SlotsPerCycle-1:0] timing_pack_legal_s3,
+    input cmb_issue_t    [   NumPicks-1:0]                    pack_issue_s3,
+    input cmb_slot_vec_t                                      phy_slot_q
 );
 
   typedef logic [SlotsPerCycle-1:0] slot_mask_t;
@@ -49,9 +49,9 @@ module cmb_slot_packer_chk
         (sched_pack_pick_s3[i].valid && (pack_issue_s3[i].cmd == sched_pack_pick_s3[i].cmd) &&
          (pack_issue_s3[i].bg == sched_pack_pick_s3[i].bg) &&
          (pack_issue_s3[i].ba == sched_pack_pick_s3[i].ba)));
-    a_not_before_earliest :
+    a_legal_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pack_issue_s3[i].valid |-> (4'(pack_issue_s3[i].slot) >= timing_pack_earliest_s3[i]));
+        pack_issue_s3[i].valid |-> timing_pack_legal_s3[i][pack_issue_s3[i].slot]);
     a_inside_cycle :
     assert property (@(posedge clk) disable iff (!rst_n)
         pack_issue_s3[i].valid |-> (issue_end[i] <= 5'(SlotsPerCycle)));
@@ -101,11 +101,11 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 
 bind cmb_slot_packer cmb_slot_packer_chk u_slot_packer_chk (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .occ                    (cfg.occ),
-    .sched_pack_pick_s3     (sched_pack_pick_s3),
-    .timing_pack_earliest_s3(timing_pack_earliest_s3),
-    .pack_issue_s3          (pack_issue_s3),
-    .phy_slot_q             (phy_slot_q)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .occ                 (occ_q),
+    .sched_pack_pick_s3  (sched_pack_pick_s3),
+    .timing_pack_legal_s3(timing_pack_legal_s3),
+    .pack_issue_s3       (pack_issue_s3),
+    .phy_slot_q          (phy_slot_q)
 );
