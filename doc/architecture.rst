@@ -164,7 +164,8 @@ Scheduling takes three stages. Stage one registers per-entry eligibility from
 the registered bank and timing state. Stage two picks one CAS, one ACT, one PRE
 and one maintenance command. Stage three is the packer, which places them into
 the slots that go out on ``phy_slot`` in the next cycle, and the timing engine
-updates its counters from the exact slots used at the end of that cycle.
+takes the exact slots used into its counters (the bank counters one cycle
+later, as described under Stage three in one cycle).
 Eligibility therefore lags issue by two cycles. Stage two masks every bank
 picked in the two previous cycles (and the bank group, for CAS and ACT), and
 the packer has the last word. It checks every pick against the timing state

@@ -82,7 +82,7 @@ where a row says otherwise. The top-level runs used the testbench built with
 | Register test through the C header (DPI-C), both builds, with interrupts and power states | 1,567 passed, 0 failed each | `make test-regs` |
 | DIMM model self-test | 118 passed, 0 failed | `make test-dimm` |
 | Top-level tests, 41 per build | see below | `make test-top` |
-| SymbiYosys proofs (queues, scheduler, per-bank and group timing, port same-ID order bounded at 12 cycles, refresh debt, activation counts) | 6 of 7 passed within 300 s on a loaded machine; the per-bank timing proof passed in 671 s in an earlier run on the same RTL, and the limit is now 900 s | `make formal` |
+| SymbiYosys proofs (queues, scheduler, per-bank and group timing, port same-ID order bounded at 12 cycles, refresh debt, activation counts) | 6 of 7 passed within 300 s on a loaded machine; the per-bank timing proof passed in 671 s in an earlier run on the same RTL, and the limit is now 900 s. On the reworked timing engine and packer the per-bank and group timing proofs were run again and pass (52 s and 19 s), and the formal mutant of each is caught | `make formal`, `make formal-mutants` |
 | Murphi models (port 5,863 states, pipeline 109,599, starvation 215,853; last run before this round) | no error, no deadlock | `make model` |
 | Mutants of the scheduler testbench's units | 7 of 8 killed, m19 proven equivalent by eqy (run before the scheduler, timing engine and packer were rewritten; not rerun) | `make mutants-unit UNIT=sched` |
 | Mutants checked by top-level tests (server build, run before integration) | 10 of 12 killed, m06 and m30 survive | `make mutants-unit UNIT=top` |
@@ -119,8 +119,8 @@ Cells, SRAM and register-file macros excluded. Budgets are per instance.
 | port arbiter without its mapper | 2,500 / 1,500 | 2,123 | 1,043 | `make synth-unit UNIT=cmb_port_arb` |
 | bandwidth caps (one) | none | 699 | | `make synth-unit UNIT=cmb_bw_cap` |
 | queues and scheduler | 36,000 / 16,000 | 47,056 (own Yosys script, see known issues) | about 36,000 | `make synth-edge` |
-| timing engine | 8,000 | 10,668 | 10,856 | `make synth-server` (earlier copy), `make synth-edge` |
-| slot packer | 2,500 | 2,141 | 2,205 | as above |
+| timing engine | 8,000 | 14,258 | 13,910 | `make synth-unit UNIT=cmb_subchannel` (and `BUILD_KIND=edge`) |
+| slot packer | 2,500 | 2,373 | 2,385 | as above |
 | refresh and row hammer | 4,000 | 4,584 | 4,492 | `make synth-unit UNIT=cmb_refresh_rh`, `make synth-edge` |
 | data path with ECC and merge buffers | 14,000 / 13,000 | 11,040 | 9,527 | flow synthesis of the unit, `make synth-edge` |
 | patrol scrub (one) | part of the data path | 1,294 | 1,232 | as above |
@@ -132,7 +132,20 @@ path from the power sequencer's state through the scheduler hold and the
 CAS pick into a bank counter of the timing engine. The server build, on the
 earlier copy named in the known issues, gave -835.5 ps on the same kind of path
 starting at the read tag FIFO. Worst hold slack was +56.6 ps (edge, earlier
-copy) and +67.2 ps (server, earlier copy). Timing at 333 MHz is not met.
+copy) and +67.2 ps (server, earlier copy). These whole-build figures predate
+the timing engine and packer of this release and were not run again.
+
+One subchannel alone, with the port constraints of `syn/constraints.sdc` on
+its ports (`make synth-unit UNIT=cmb_subchannel` then `make sta-unit
+UNIT=cmb_subchannel`, and the same with `BUILD_KIND=edge`):
+
+| build | worst setup slack | total negative slack | worst hold slack |
+|---|---|---|---|
+| server, before this release's timing engine and packer | -1,445.7 ps | -1,448,430.6 ps | +56.7 ps |
+| server | -252.5 ps | -2,723.6 ps | +56.7 ps |
+| edge | -346.2 ps | -5,068.4 ps | +56.7 ps |
+
+Timing at 333 MHz is not met.
 
 ## Known issues
 
@@ -145,17 +158,25 @@ Misses against the requirements.
   about 6,400 and a 512-bit register with an enable costs about three cells a
   bit in this flow), the queues and scheduler (47,056 server, about 36,000
   edge, against 36,000 and 16,000; the payload that only the issued entry reads
-  is still in flops), the timing engine (about 10,700 against 8,000, of which
-  1,330 is the open-row store) and the refresh manager (4,584 against 4,000).
+  is still in flops), the timing engine (14,258 server and 13,910 edge
+  against 8,000, up from about 10,700 in the earlier copy, see the timing item
+  below) and the refresh manager (4,584 against 4,000).
   This was the second attempt at the limits, so the miss is listed here.
   The scheduler figure was taken with the designer's own Yosys and ABC script
   on the slow-corner library, which gave 58,764 for the earlier scheduler,
   close to the flow's figure.
-- Timing at 333 MHz is not met. The edge build's worst setup slack is -890.2 ps (`make sta-edge`), and the server build gave -835.5 ps on the earlier copy. The worst path runs from the read
-  tag FIFO's state through the CAS pick's valid bit, the timing engine's bank
-  lookup and the packer's four placements back into the bank counter update.
-  The planned fix selects the lookup bank by command type alone and adds a
-  register stage between placement and the counter update.
+- Timing at 333 MHz is not met. One subchannel alone has a worst setup
+  slack of -252.5 ps (server) and -346.2 ps (edge), against -1,445.7 ps before
+  the timing engine and packer were reworked (table above). Both worst paths
+  start at the scheduler's stage-three pick register, whose fan-out takes about
+  0.3 ns, then take about 1.0 ns in the timing engine's bank lookup and 1.0 ns
+  in the packer's four placements, and end in the scheduler: at
+  `sched_init_cmd_done`, which is combinational from the maintenance pick's
+  placement and meets a 900 ps output budget, and, 46 ps short, at the queue
+  entries that the placements update. No path ends in the timing engine's
+  counters any longer. The rework costs cells: the registered timing spans,
+  the one-cycle-late bank counters and the module boundaries that keep the
+  engine file short put the engine at about 14,300 cells against 8,000.
 - The 2:1 read-write mix reaches 54.2% against 55% (server).
 - `dram_reset_n` goes low on every controller reset, because its flop is reset
   by `rst_n`. A real DIMM seeing that pulse loses its mode registers and
