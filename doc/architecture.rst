@@ -235,8 +235,8 @@ stays exact throughout.
   for every bank that no command covered in the previous cycle. A pick to a
   bank that the previous cycle's ACT, RD, WR, PRE, PREA or PRESB covered gets
   no slot. For example, a RD to bank 5 placed in cycle t makes a PRE to bank 5
-  wait at least until cycle t + 2. With the reference timings no such pair of
-  cycles is legal except two CAS commands to one bank (tCCD_L is 14 tCK), and
+  wait at least until cycle t + 2. With the reference timings only two CAS
+  commands to one bank could otherwise be that close (tCCD_L is 14 tCK), and
   stage two never picks those, because it masks the bank group of the CAS in
   stage three. The group and subchannel counters, the open and first-CAS bits
   and the refresh and exit counters still take the commands at the end of

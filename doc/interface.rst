@@ -301,8 +301,9 @@ covers its bank (ACT, RD, WR, PRE, PREA or PRESB), even where the timings would
 allow it. For example, after a RD to bank group 1, bank 2 in slot 0 of cycle t,
 a second RD to that bank would meet tCCD_L = 14 tCK in slot 6 of cycle t + 1,
 but it is placed in cycle t + 2 at the earliest. With the reference timing set
-no other such pair is legal. New values of the timing and occupancy registers
-apply to commands placed from the second cycle after their APB write.
+only two CAS commands to one bank could otherwise be that close. New values of
+the timing and occupancy registers apply to commands placed from the second
+cycle after their APB write.
 
 PHY interface
 -------------
