@@ -191,7 +191,7 @@ from the register ranges in :doc:`registers`.
 The engine answers two questions. For the scheduler it gives per-bank
 readiness of ACT, RD, WR and PRE, and readiness of REFab and of REFsb per bank
 index, each at the last slot where the command still fits in the cycle. For
-the packer it gives the exact earliest slot of each pick. The first three
+the packer it gives the exact legal start slots of each pick. The first three
 picks carry only a CAS, an ACT and a PRE (or PREA, PRESB). The maintenance pick
 carries refresh, RFM, power and command list entries, and a bank command there
 is looked up like the pick of its kind, which is empty while the list runs.
