@@ -40,19 +40,19 @@ module cmb_axi_port_chk
     input cmb_ret_t       [NumSc-1:0] dp_port_ret,
 
     // Return slots
-    input logic [ReturnSlots-1:0]      slot_busy,
-    input logic [ReturnSlots-1:0]      slot_ready,
-    input logic [ReturnSlots-1:0][3:0] slot_key,
-    input logic [ReturnSlots-1:0]      slot_head,
-    input logic [ReturnSlots-1:0]      handoff,
-    input logic                        alloc_fire,
-    input logic [ReturnSlotW-1:0]      alloc_idx,
-    input logic [     AxiIdW-1:0]      alloc_id,
-    input logic                        leave_valid,
-    input logic [ReturnSlotW-1:0]      leave_idx,
-    input logic                        out_valid,
-    input logic [ReturnSlotW-1:0]      out_slot,
-    input logic                        out_pop,
+    input logic [ReturnSlots-1:0]               slot_busy,
+    input logic [ReturnSlots-1:0]               slot_ready,
+    input logic [ReturnSlots-1:0][AxiIdW/2-1:0] slot_key,
+    input logic [ReturnSlots-1:0]               slot_head,
+    input logic [ReturnSlots-1:0]               handoff,
+    input logic                                 alloc_fire,
+    input logic [ReturnSlotW-1:0]               alloc_idx,
+    input logic [     AxiIdW-1:0]               alloc_id,
+    input logic                                 leave_valid,
+    input logic [ReturnSlotW-1:0]               leave_idx,
+    input logic                                 out_valid,
+    input logic [ReturnSlotW-1:0]               out_slot,
+    input logic                                 out_pop,
 
     // Internal FIFOs and write buffer
     input logic [        NumSc-1:0] rd_fifo_push,
@@ -235,7 +235,7 @@ module cmb_axi_port_chk
   assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |=> slot_key[$past(
       alloc_idx
   )] == $past(
-      alloc_id[7:4] ^ alloc_id[3:0]
+      alloc_id[AxiIdW-1:AxiIdW/2] ^ alloc_id[AxiIdW/2-1:0]
   ));
 
   // Every ID key with a waiting line has exactly one head, counting a
