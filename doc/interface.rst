@@ -686,16 +686,6 @@ RFMAB, RFMSB                minus ``ROW_HAMMER1.RFM_DEC``, not below 0
 A REFAB or RFMAB covers all 32 banks, and a REFSB or RFMSB with index i covers
 bank i of every bank group. Self-refresh leaves the counts as they are.
 
-The counts are updated one at a time, with the ACT of each cycle first. The
-decrement of a REF or RFM is applied to its banks one bank group per cycle in
-cycles without an ACT to count, so it takes at least 8 cycles for a same-bank
-command and 32 for an all-bank command, normally well inside tRFC. Until the
-last covered bank of an index is updated, every bank of that index is blocked
-for ACT, and while any decrement is outstanding no RFM is requested. Reset and
-a change of either threshold make the block compare every count again, which
-takes 32 cycles in the same way, with every bank blocked and no RFM requested
-meanwhile.
-
 A bank whose count is at or above ``ROW_HAMMER0.RFM_THRESH`` requests refresh
 management. With ``ROW_HAMMER0.RFM_SAME_BANK`` set the controller sends RFMSB to the
 lowest bank index that has such a bank and is not held back (see below), and
@@ -725,6 +715,16 @@ is not urgent would wait for those same requests. For example, with
 bank 5 to 40 is followed by the urgent REFAB. The count falls to 24 and no RFM
 is sent. RFMs and refreshes that do not meet on a bank in this way are
 independent, and their order on the slots is free.
+
+The counts are updated one at a time, with the ACT of each cycle first. The
+decrement of a REF or RFM is applied to its banks one bank group per cycle in
+cycles without an ACT to count, so it takes at least 8 cycles for a same-bank
+command and 32 for an all-bank command, normally well inside tRFC. Until the
+last covered bank of an index is updated, every bank of that index is blocked
+for ACT, and while any decrement is outstanding no RFM is requested. Reset and
+a change of either threshold make the block compare every count again in the
+same way, which takes 32 cycles. The banks of each index stay blocked until
+their compare is done, and no RFM is requested meanwhile.
 
 Registers
 ---------
