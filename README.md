@@ -185,9 +185,13 @@ Failing tests, each listed in `dv/tests/known_failures.txt`.
 - `arb_qos`, `arb_aging`: the tests measure AR-to-R waits end to end,
   while the specification orders grants at the arbiter only and the scheduler
   does not order by QoS. The expectation is not settled.
-- `irq`: the refresh-debt interrupt is not raised when a command list
-  holds refresh past its limit, and the DIMM flags that debt. The refresh
-  manager holds urgency back while the list runs.
+- `irq`: the refresh-debt interrupt was not raised while a command list held
+  refresh, and the DIMM model flagged the debt. The cause was not the list:
+  bring-up leaves the controller two pulled-in refreshes ahead, the test turns
+  refresh off and on with `PULLIN` = 0 and restarts the DIMM model's count at
+  zero, and the controller kept its credit, so by its own count it never owed
+  a refresh in the test's window. Clearing `REF_EN` now drops the credit, as
+  the specification states. The test has not been rerun on that RTL.
 - `power_sr_debt` (edge): the slot monitor was not told about same-bank mode
   by this test and flagged every REFSB. The fixed test passes on the server
   build, and the edge build has not been run again.
