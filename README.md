@@ -255,6 +255,13 @@ Failing tests, each listed in `dv/tests/known_failures.txt`.
   its restart, which fits a controller debt of -2 at the restart (server
   build, seed 1). The specification does not yet say what clearing REF_EN does
   to the debt.
+- `irq`: the refresh-debt interrupt was not raised while a command list held
+  refresh, and the DIMM model flagged the debt. The cause was not the list:
+  bring-up leaves the controller two pulled-in refreshes ahead, the test turns
+  refresh off and on with `PULLIN` = 0 and restarts the DIMM model's count at
+  zero, and the controller kept its credit, so by its own count it never owed
+  a refresh in the test's window. Clearing `REF_EN` now drops the credit, as
+  the specification states. The test has not been rerun on that RTL.
 - `power_sr_debt` (edge): the slot monitor was not told about same-bank mode
   by this test and flagged every REFSB. The fixed test passes on the server
   build, and the edge build has not been run again.
