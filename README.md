@@ -177,20 +177,23 @@ Failing tests, each listed in `dv/tests/known_failures.txt`.
   before this release, and the cause (design, or the reference model's view of
   a partial write cut by the reset) has not been traced.
 - `rh_rfm_block`: no RFM is seen and the DIMM's highest activation count stays
-  at 2 against a threshold of 12. Not traced yet. `ref_rh_corner`, which
-  exercises RFM at the threshold with a refresh due, passes.
-- `arb_qos`, `arb_aging`: the tests measure AR-to-R waits end to end,
-  while the specification orders grants at the arbiter only and the scheduler
-  does not order by QoS. The expectation is not settled.
+  at 2 against a threshold of 12. Its reads keep up to 32 requests for two rows
+  of one bank queued, so the scheduler may serve each row's queued hits under
+  one ACT, and the hit-cap bound then asks for only about five ACTs for its 120
+  reads. The count of 12 is therefore not implied by the specification. The test
+  is kept as written, and `rh_rfm_hammer` checks both thresholds with one read
+  outstanding at a time.
+- `arb_qos`, `arb_aging`, `arb_cap`: rewritten to check what the
+  specification now states the ports see (Port arbitration and Bandwidth caps),
+  which is each port's share of the lines under a full read queue, the B of an
+  aged write, and the other ports' rate beside a capped port. Not yet run.
+- `rh_rfm_hammer`: new, not yet run.
 - `irq`: the refresh-debt interrupt is not raised when a command list
   holds refresh past its limit, and the DIMM flags that debt. The refresh
   manager holds urgency back while the list runs.
 - `power_sr_debt` (edge): the slot monitor was not told about same-bank mode
   by this test and flagged every REFSB. The fixed test passes on the server
   build, and the edge build has not been run again.
-- `arb_cap` (edge): with port 0 capped, the other port took 5,906 lines
-  against 9,589 uncapped, below the test's expectation that the other ports
-  take the rest. Whether that holds with one other port is not settled.
 - `scrub` (server): three uncorrectable reads are counted where the test
   expects two. The specification does not say whether a scrub's own read of an
   uncorrectable line is counted.
