@@ -914,7 +914,7 @@ def classify_run(copy, target, row, status, builds=None):
         hit = kill.search(text)
         if hit:
             check = re.search(CHECK_PATTERNS[target], text, re.M) or hit
-            return "killed", f"{log.name}: {check.group(0).strip()[:100]}"
+            return "killed", f"{log.name}: {check.group(0).strip()[:160]}"
     if status is None:
         return "timeout", "wall-clock limit reached"
     missing = [log.name for log in logs if not log.exists() or not passed.search(log.read_text(errors="replace"))]
@@ -954,7 +954,7 @@ def command_run(args):
     builds = [b for b in TOP_BUILDS if runnable_tests(row, b)] if target == "top" else []
     skipped = [f"{b}.{t}" for b in TOP_BUILDS for t in row_tests(row) if t not in runnable_tests(row, b)]
     if skipped:
-        moved += f"{', '.join(skipped)} left out as known failures; "
+        moved += f"known failures left out: {', '.join(skipped)}; "
     if target == "top" and not builds:
         return finish("error", "every test of the row already fails without the fault", EXIT_ERROR)
 
@@ -976,7 +976,8 @@ def command_run(args):
     else:
         status = run_limited(make_command(copy, target, row, args.jobs), log, deadline,
                              lambda: kill_seen(copy, target, row))
-        built = all((copy / binary).exists() for binary in BINARIES[target])
+        # A run stopped at a kill may leave the other build unfinished
+        built = status == STOPPED or all((copy / binary).exists() for binary in BINARIES[target])
         if not built:
             if status is None:
                 return finish("timeout", "wall-clock limit reached while building", EXIT_TIMEOUT)
