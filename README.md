@@ -95,7 +95,10 @@ in the known issues. The edge build's `perf_stream`, `perf_random`, `perf_mix`
 and `arb_cap` hit the 540 s limit in that run and were run again alone: the
 three performance tests pass and `arb_cap` fails (listed). On the final RTL
 the server build's `smoke`, `regs`, `power_idle` and `power_sr_debt` were run
-again and pass. The edge build was not run again.
+again and pass. After the queue payload moved into register files, the
+server build's `smoke`, `sched_reorder`, `sched_watermark_share`,
+`perf_random` and `perf_mix` were run again and pass, with the same
+performance figures. The edge build was not run again.
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
 same-bank refresh at the fine-granularity interval (650 cycles) and patrol scrub
