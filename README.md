@@ -105,6 +105,10 @@ again and pass. The edge build was not run again. After the port rework the
 server build's `smoke`, `random_mix`, `backpressure`, `same_id_reverse`,
 `same_id_split`, `out_of_range`, `partial_chain`, `same_cycle_return`,
 `perf_stream` and `perf_latency` were run and pass.
+again and pass. After the queue payload moved into register files, the
+server build's `smoke`, `sched_reorder`, `sched_watermark_share`,
+`perf_random` and `perf_mix` were run again and pass, with the same
+performance figures. The edge build was not run again.
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
 same-bank refresh at the fine-granularity interval (650 cycles) and patrol scrub
