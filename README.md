@@ -98,7 +98,7 @@ the server build's `smoke`, `regs`, `power_idle` and `power_sr_debt` were run
 again and pass. The edge build was not run again. After the port rework the
 server build's `smoke`, `random_mix`, `backpressure`, `same_id_reverse`,
 `same_id_split`, `out_of_range`, `partial_chain`, `same_cycle_return`,
-`perf_stream` and `perf_latency`, and the edge build's `smoke`,
+`perf_stream`, `perf_random`, `perf_mix` and `perf_latency`, and the edge build's `smoke`,
 `same_id_reverse` and `perf_latency`, were run and pass.
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
@@ -108,15 +108,15 @@ on (interval 32,768 cycles), from `make test-top` (tests `perf_*`):
 | measure | target (server) | server | edge (of its two-port ceiling) |
 |---|---|---|---|
 | streaming reads, all ports | 90% of peak | 90.9% | 48.7% (97.4%) |
-| uniformly random 64-byte reads | 65% | 73.2% | 48.1% (96.3%) |
-| random 2:1 read-write mix | 55% | 54.2% | 41.7% (83.4%) |
+| uniformly random 64-byte reads | 65% | 73.1% | 48.1% (96.3%) |
+| random 2:1 read-write mix | 55% | 53.9% | 41.7% (83.4%) |
 | idle page-hit read, AR to first R beat minus RD_LAT | at most 10 cycles | 10 | 10 |
 | reads under a write stream (`watermark_qos`), read and write bursts per 1,000 cycles | none stated | 159.2 and 378.0 | 120.2 and 355.8 |
 
 The port rework moved R onto the return banks, which costs the one spare cycle
-of the latency budget. After it, `perf_stream` (90.9%) and `perf_latency` were
-run again on the server build and `perf_latency` on the edge build; the other
-rows predate the rework.
+of the latency budget. After it, every server row but the last and the edge
+build's latency were measured again; the other edge rows and the last row
+predate the rework.
 
 Cells, SRAM and register-file macros excluded. Budgets are per instance.
 
@@ -169,7 +169,8 @@ Misses against the requirements.
   lookup and the packer's four placements back into the bank counter update.
   The planned fix selects the lookup bank by command type alone and adds a
   register stage between placement and the counter update.
-- The 2:1 read-write mix reaches 54.2% against 55% (server).
+- The 2:1 read-write mix reaches 53.9% against 55% (server), and reached
+  54.2% before the port rework.
 - `dram_reset_n` goes low on every controller reset, because its flop is reset
   by `rst_n`. A real DIMM seeing that pulse loses its mode registers and
   refresh state, so the recovery list of the specification only holds for a
