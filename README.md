@@ -109,6 +109,8 @@ again and pass. After the queue payload moved into register files, the
 server build's `smoke`, `sched_reorder`, `sched_watermark_share`,
 `perf_random` and `perf_mix` were run again and pass, with the same
 performance figures. The edge build was not run again.
+`perf_stream`, `perf_random`, `perf_mix` and `perf_latency`, and the edge build's `smoke`,
+`same_id_reverse` and `perf_latency`, were run and pass.
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
 same-bank refresh at the fine-granularity interval (650 cycles) and patrol scrub
@@ -117,14 +119,15 @@ on (interval 32,768 cycles), from `make test-top` (tests `perf_*`):
 | measure | target (server) | server | edge (of its two-port ceiling) |
 |---|---|---|---|
 | streaming reads, all ports | 90% of peak | 90.9% | 48.7% (97.4%) |
-| uniformly random 64-byte reads | 65% | 73.2% | 48.1% (96.3%) |
-| random 2:1 read-write mix | 55% | 54.2% | 41.7% (83.4%) |
-| idle page-hit read, AR to first R beat minus RD_LAT | at most 10 cycles | 10 | 9 (before the port rework) |
+| uniformly random 64-byte reads | 65% | 73.1% | 48.1% (96.3%) |
+| random 2:1 read-write mix | 55% | 53.9% | 41.7% (83.4%) |
+| idle page-hit read, AR to first R beat minus RD_LAT | at most 10 cycles | 10 | 10 |
 | reads under a write stream (`watermark_qos`), read and write bursts per 1,000 cycles | none stated | 159.2 and 378.0 | 120.2 and 355.8 |
 
 The port rework moved R onto the return banks, which costs the one spare cycle
-of the latency budget. After it, `perf_stream` (90.9%) and `perf_latency` were
-run again on the server build; the other rows predate the rework.
+of the latency budget. After it, every server row but the last and the edge
+build's latency were measured again; the other edge rows and the last row
+predate the rework.
 
 Cells, SRAM and register-file macros excluded. Budgets are per instance.
 
@@ -227,6 +230,18 @@ Misses against the requirements.
   the one-cycle-late bank counters and the module boundaries that keep the
   engine file short put the engine at about 14,300 cells against 8,000.
 - The 2:1 read-write mix reaches 54.2% against 55% (server).
+- Timing at 333 MHz is not met. The edge build's worst setup slack is -890.2 ps (`make sta-edge`), and the server build gave -835.5 ps on the earlier copy. The worst path runs from the read
+  tag FIFO's state through the CAS pick's valid bit, the timing engine's bank
+  lookup and the packer's four placements back into the bank counter update.
+  The planned fix selects the lookup bank by command type alone and adds a
+  register stage between placement and the counter update.
+- The 2:1 read-write mix reaches 53.9% against 55% (server), and reached
+  54.2% before the port rework.
+- `dram_reset_n` goes low on every controller reset, because its flop is reset
+  by `rst_n`. A real DIMM seeing that pulse loses its mode registers and
+  refresh state, so the recovery list of the specification only holds for a
+  DIMM that ignores the pulse, as the DIMM model does. A separate power-on
+  reset for that flop is the fix, and it needs a new top-level port.
 
 Failing tests, each listed in `dv/tests/known_failures.txt`.
 
