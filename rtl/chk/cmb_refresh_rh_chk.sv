@@ -19,6 +19,7 @@ module cmb_refresh_rh_chk
     input logic signed  [  RefDebtW:0]               debt_q,
     input logic                                      ref_paid,
     input logic                                      interval_expired,
+    input logic                                      credit_drop,
     input logic                                      self_refresh_q,
     input logic                                      refsb_issued,
     input logic         [     BaW-1:0]               refsb_ba,
@@ -76,11 +77,14 @@ module cmb_refresh_rh_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (debt_q > 0 && !self_refresh_q) |-> ref_sched_req.pending);
 
-  // Debt moves by at most one per cycle
+  // Debt moves by at most one per cycle, or drops its credit when refresh is off
   a_debt_step :
-  assert property (@(posedge clk) disable iff (!rst_n) (interval_expired == ref_paid) |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (interval_expired == ref_paid && !credit_drop) |=> $stable(
       debt_q
   ));
+  a_credit_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_drop |=> (debt_q == '0));
 
   a_status_debt :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -259,6 +263,7 @@ bind cmb_refresh_rh cmb_refresh_rh_chk u_refresh_rh_chk (
     .debt_q          (debt_q),
     .ref_paid        (ref_paid),
     .interval_expired(interval_expired),
+    .credit_drop     (credit_drop),
     .self_refresh_q  (self_refresh_q),
     .refsb_issued    (refsb_issued),
     .refsb_ba        (refsb_ba),
