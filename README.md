@@ -65,8 +65,10 @@ make coverage  # line, branch and cover-point coverage (outside CI)
 
 CI runs `.ci/run`, which installs the Python package `galois` and runs
 `make lint`, `make elab`, `make test`, `make formal` and the mutants of the
-ECC and register units (`make mutants-unit UNIT=ecc` and `UNIT=regs`). Top-level tests listed in `dv/tests/known_failures.txt`
-are reported as known failures and do not fail `make test`.
+ECC, register and scheduler testbenches (`make mutants-unit UNIT=ecc`,
+`UNIT=regs`, and `UNIT=sched JOBS=1 MUTANT_UNIT_OPT=-O0`). Top-level tests
+listed in `dv/tests/known_failures.txt` are reported as known failures and do
+not fail `make test`.
 
 ## Measured results
 
@@ -84,8 +86,10 @@ where a row says otherwise. The top-level runs used the testbench built with
 | Top-level tests, 41 per build | see below | `make test-top` |
 | SymbiYosys proofs (queues, scheduler, per-bank and group timing, port same-ID order bounded at 12 cycles, refresh debt, activation counts) | 6 of 7 passed within 300 s on a loaded machine; the per-bank timing proof passed in 671 s in an earlier run on the same RTL, and the limit is now 900 s | `make formal` |
 | Murphi models (port 5,863 states, pipeline 109,599, starvation 215,853; last run before this round) | no error, no deadlock | `make model` |
-| Mutants of the scheduler testbench's units | 7 of 8 killed, m19 proven equivalent by eqy (run before the scheduler, timing engine and packer were rewritten; not rerun) | `make mutants-unit UNIT=sched` |
-| Mutants checked by top-level tests (server build, run before integration) | 10 of 12 killed, m06 and m30 survive | `make mutants-unit UNIT=top` |
+| Mutants of the ECC testbench's units (6 rows) | 6 killed, 222 s | `make mutants-unit UNIT=ecc JOBS=1` |
+| Mutants of the register testbench's units (2 rows) | 2 killed, 61 s | `make mutants-unit UNIT=regs JOBS=1 MUTANT_UNIT_OPT=-O0` |
+| Mutants of the scheduler testbench's units (queues, scheduler, timing engine, packer; 8 rows) | 7 killed and m19 proven equivalent by eqy, 2,413 s in all | `make mutants-unit UNIT=sched JOBS=1 MUTANT_UNIT_OPT=-O0` |
+| Mutants checked by top-level tests (14 rows) | 12 run, 10 killed, m32 and m33 survive; m06 and m30 not run on this release | `make mutants-unit UNIT=top JOBS=1 MUTANT_JOBS=2 MUTANT_TB_OPT=-O0` |
 | Coverage (last run before this round) | 97.2% of lines, 95.0% of branches, 32 of 32 cover points | `make coverage` |
 
 Top-level results: 41 tests per build, 82 runs, on the integrated RTL before
@@ -96,6 +100,14 @@ and `arb_cap` hit the 540 s limit in that run and were run again alone: the
 three performance tests pass and `arb_cap` fails (listed). On the final RTL
 the server build's `smoke`, `regs`, `power_idle` and `power_sr_debt` were run
 again and pass. The edge build was not run again.
+
+Mutant rows ran one at a time on a loaded machine, on the RTL of this release.
+The scheduler's eight rows were run singly with the settings of their make
+target, so 2,413 s is the sum of the eight runs (176 to 770 s each, the
+longest being m19, which runs every test and then its proof). The top-level
+rows were run singly as well, with the testbench built at `-O0`. The last
+column of `dv/mutants/mutants.tsv` gives each row's result, time and the
+check that caught it.
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
 same-bank refresh at the fine-granularity interval (650 cycles) and patrol scrub
@@ -219,14 +231,11 @@ Open checks and weaknesses.
 - Activate blocking is proven at thresholds up to 31 only, and the refresh
   proofs leave the command list's own refreshes out. The port same-ID proof is
   bounded at 12 cycles.
-- Mutants m06 (`cmb_burst_split.sv`) and m30 (`cmb_refresh_rh.sv`) survive
-  the top-level tests and need a test or a proof. Rows whose lines were
-  rewritten this round (m04, m05, m08, m09, m13, m17, m20) leave the table, and
-  a new draw is needed to return to 30 rows. The top-level share is not in CI
-  because each row compiles the whole testbench. The scheduler share (m03,
-  m07, m11, m14, m19) has not been run on the rewritten scheduler, timing
-  engine and packer, so it stays out of CI, and the eqy proof of m19 was made
-  against the earlier packer.
+- Mutants m32 (`cmb_axi_port_rd.sv`) and m33 (`cmb_refresh_rh.sv`) survive
+  their top-level tests on both builds and need a test. m06 and m30, which
+  survived the top-level tests before integration, were not run on this
+  release. The top-level share is not in CI because each row compiles the
+  whole testbench.
 - `make coverage` and `make model` were not rerun this round, and `make pnr`
   is not written yet.
 - `cmb_sched.sv` is 709 lines, past the 600-line guide.
