@@ -98,7 +98,7 @@ the server build's `smoke`, `regs`, `power_idle` and `power_sr_debt` were run
 again and pass. The edge build was not run again. After the port rework the
 server build's `smoke`, `random_mix`, `backpressure`, `same_id_reverse`,
 `same_id_split`, `out_of_range`, `partial_chain`, `same_cycle_return`,
-`perf_stream`, `perf_random`, `perf_mix` and `perf_latency`, and the edge build's `smoke`,
+`random_hot`, `perf_stream`, `perf_random`, `perf_mix` and `perf_latency`, and the edge build's `smoke`,
 `same_id_reverse` and `perf_latency`, were run and pass.
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
