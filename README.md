@@ -114,6 +114,7 @@ server build's `smoke`, `sched_reorder`, `sched_watermark_share`,
 `perf_random` and `perf_mix` were run again and pass, with the same
 performance figures. The edge build was not run again.
 `perf_stream`, `perf_random`, `perf_mix` and `perf_latency`, and the edge build's `smoke`,
+`random_hot`, `perf_stream`, `perf_random`, `perf_mix` and `perf_latency`, and the edge build's `smoke`,
 `same_id_reverse` and `perf_latency`, were run and pass.
 
 Mutant rows ran one at a time on a loaded machine, on the RTL of this release.
