@@ -177,16 +177,13 @@ Failing tests, each listed in `dv/tests/known_failures.txt`.
   before this release, and the cause (design, or the reference model's view of
   a partial write cut by the reset) has not been traced.
 - `rh_rfm_block`: no RFM is seen and the DIMM's highest activation count stays
-  at 5 (server build, seed 1) against a threshold of 12. Its reads keep up to
-  32 requests for two rows of one bank queued, so the scheduler may serve each
-  row's queued hits under one ACT, and the hit-cap bound then asks for only
-  about five ACTs for its 120 reads. The count of 12 is therefore not implied
-  by the specification. The test is kept as written, and `rh_rfm_hammer`
-  checks both thresholds with one read outstanding at a time.
-- `arb_qos`, `arb_aging`, `arb_cap`, `rh_rfm_hammer` (edge): the arbiter tests
-  now check what the specification states the ports see (Port arbitration and
-  Bandwidth caps), and `rh_rfm_hammer` is new. All four pass on the server
-  build and have not been run on the edge build.
+  at 5 (server build) and 7 (edge build) against a threshold of 12. Its reads
+  keep up to 32 requests for two rows of one bank queued, so the scheduler may
+  serve each row's queued hits under one ACT, and the hit-cap bound then asks
+  for only about five ACTs for its 120 reads. The count of 12 is therefore not
+  implied by the specification. The test is kept as written, and
+  `rh_rfm_hammer`, which passes on both builds, checks both thresholds with one
+  read outstanding at a time.
 - `irq`: the refresh-debt interrupt is not raised when a command list
   holds refresh past its limit, and the DIMM flags that debt. The refresh
   manager holds urgency back while the list runs.
