@@ -191,7 +191,12 @@ Failing tests, each listed in `dv/tests/known_failures.txt`.
   refresh off and on with `PULLIN` = 0 and restarts the DIMM model's count at
   zero, and the controller kept its credit, so by its own count it never owed
   a refresh in the test's window. Clearing `REF_EN` now drops the credit, as
-  the specification states. The test has not been rerun on that RTL.
+  the specification states. On that RTL `REF_DEBT` is raised and the DIMM
+  model sees no violation, but the test clears the source about 10 cycles
+  before the next interval ends. With `POSTPONE` = 1 that expiry puts the debt
+  at its limit again, so the source is set again and `irq` is high after the
+  clear, as the register reference specifies. The test's expectation needs
+  changing.
 - `power_sr_debt` (edge): the slot monitor was not told about same-bank mode
   by this test and flagged every REFSB. The fixed test passes on the server
   build, and the edge build has not been run again.
