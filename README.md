@@ -192,7 +192,7 @@ Failing tests, each listed in `dv/tests/known_failures.txt`.
   zero, and the controller kept its credit, so by its own count it never owed
   a refresh in the test's window. Clearing `REF_EN` now drops the credit, as
   the specification states. On that RTL `REF_DEBT` is raised and the DIMM
-  model sees no violation, but the test clears the source about 10 cycles
+  model sees no violation, but the test checks the clear a few cycles
   before the next interval ends. With `POSTPONE` = 1 that expiry puts the debt
   at its limit again, so the source is set again and `irq` is high after the
   clear, as the register reference specifies. The test's expectation needs
