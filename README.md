@@ -305,6 +305,12 @@ Failing tests, each listed in `dv/tests/known_failures.txt`.
 - `irq`: the refresh-debt interrupt is not raised when a command list
   holds refresh past its limit, and the DIMM flags that debt. The refresh
   manager holds urgency back while the list runs.
+  the specification states. On that RTL `REF_DEBT` is raised and the DIMM
+  model sees no violation, but the test checks the clear a few cycles
+  before the next interval ends. With `POSTPONE` = 1 that expiry puts the debt
+  at its limit again, so the source is set again and `irq` is high after the
+  clear, as the register reference specifies. The test's expectation needs
+  changing.
 - `power_sr_debt` (edge): the slot monitor was not told about same-bank mode
   by this test and flagged every REFSB. The fixed test passes on the server
   build, and the edge build has not been run again.
