@@ -535,7 +535,13 @@ uncorrectable, and that a single symbol error in one codeword leaves the line
 poisoned. The RTL holds them as a constant table in ``cmb_pkg``
 (``EccPoisonWord``). A poisoned line read with a failed device usually decodes
 as uncorrectable rather than poisoned, and returns SLVERR either way. A full write of a poisoned line writes fresh check symbols and
-clears the poison.
+clears the poison. A full write is one line request whose strobes cover all
+64 bytes. The two runs of a WRAP write that touches its start line twice (see
+Bursts) are two partial writes even when together they cover the line, so on a
+poisoned or uncorrectable line both are merged with a bad read, their data is
+dropped and the line stays poisoned, while B is OKAY. Software that rewrites a
+bad line must therefore use one aligned INCR burst or a WRAP that starts at the
+line's first byte.
 
 Patrol scrub
 ------------
