@@ -167,7 +167,9 @@ Partial writes to one line                         Merged one after another in i
 Same-ID reads split across subchannels             R bursts and the lines inside them leave in
                                                    AR order, whatever order the data returns in.
 Different-ID reads                                 Free. R beats of different IDs interleave only
-                                                   at line boundaries.
+                                                   at line boundaries. Reads whose IDs give the
+                                                   same key (``ARID[7:4]`` XOR ``ARID[3:0]``)
+                                                   leave in AR order, as same-ID reads do.
 B responses                                        In AW order per port.
 Patrol scrub against an AXI access                 A scrub never changes a value visible at AXI
                                                    (see Patrol scrub).
