@@ -345,9 +345,7 @@ covers its bank (ACT, RD, WR, PRE, PREA or PRESB), even where the timings would
 allow it. For example, after a RD to bank group 1, bank 2 in slot 0 of cycle t,
 a second RD to that bank would meet tCCD_L = 14 tCK in slot 6 of cycle t + 1,
 but it is placed in cycle t + 2 at the earliest. With the reference timing set
-only two CAS commands to one bank could otherwise be that close. New values of
-the timing and occupancy registers apply to commands placed from the second
-cycle after their APB write.
+only two CAS commands to one bank could otherwise be that close.
 
 PHY interface
 -------------
@@ -790,11 +788,52 @@ Registers
 The register block is an APB4 slave with 12-bit byte addresses and 32-bit
 registers. PREADY and PSLVERR work from the first cycle after reset. An access
 to an unmapped address completes with PSLVERR, writes nothing and reads 0.
-PSTRB is honoured and PPROT is ignored. Timing registers may be changed only
-while traffic is disabled. A write to a map register or to ``CAPACITY`` is
-accepted only while ``CTRL.TRAFFIC_EN`` is 0 and ``STATUS.IDLE`` is set, and
-otherwise completes with PSLVERR and writes nothing. The software header is
-``include/cmb_ddrc_regs.h``.
+PSTRB is honoured and PPROT is ignored. A write to a map register or to
+``CAPACITY`` is accepted only while ``CTRL.TRAFFIC_EN`` is 0 and
+``STATUS.IDLE`` is set, and otherwise completes with PSLVERR and writes
+nothing. ``PHY_DLY`` may be changed only while traffic is disabled and the
+block is idle. The software header is ``include/cmb_ddrc_regs.h``.
+
+Timing and occupancy changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The timing registers (``TIM``), ``OCC0`` to ``OCC2`` and ``POWER_TIM`` are
+locked while a constraint that depends on them may be running. Let w be the
+APB access cycle of the write (``psel``, ``penable`` and ``pready`` high). The
+write is accepted only if all of these hold in cycle w:
+
+* ``CTRL.TRAFFIC_EN`` is 0, ``STATUS.IDLE`` is set and ``STATUS.LIST_BUSY`` is
+  clear.
+* On both subchannels, the commands on ``phy_slot`` up to and including cycle
+  w - 1 leave every bank closed (the last command that covers it is a PRE,
+  PREA, PRESB or a RD or WR with auto-precharge, or there is none since reset).
+* No tRFC (after REFab, REFsb or RFM), tXS (after SRX) or tXP (after PDX) of
+  a command on ``phy_slot`` up to cycle w - 1 has time left at the first DRAM
+  clock of cycle w.
+
+Otherwise the write completes with PSLVERR and writes nothing. An accepted
+value times every command on ``phy_slot`` from cycle w + 3. A constraint whose
+first command is on ``phy_slot`` in cycle w + 2 or earlier keeps the old value,
+so a command already placed is never retimed. Under the lock only the refresh
+manager and the power sequencer can place commands in cycles w + 1 and w + 2,
+which means a REF, PREA, SRE or exit command there and the tRFC, tRP or
+exit wait it starts.
+
+For example, a list opens bank group 0, bank 0 with an ACT and firmware
+writes ``tRP`` from 43 to 30 before the RD that follows. Without the lock the
+tRCD margin would come from the new tRAS while the bank counter still holds
+the old one, and the RD could go out 32 tCK after the ACT although tRCD is 43.
+The write is refused, because the list runs and the bank is open. Once the
+list has ended and a PRE to that bank is on ``phy_slot`` in cycle p, a write
+with access cycle p + 1 or later is accepted, provided traffic is still
+disabled, the block is idle, no other bank is open and no wait runs. The next
+ACT and RD are then timed with the new values. In the same
+way, raising ``OCC`` of MRW from 1 to 2 is refused while a list runs, so a list
+command can never straddle a cycle under two occupancies.
+
+Firmware that follows the self-refresh sequence under Power states always
+meets the rule, because the PREA of the entry closes every bank before
+``SR_PENDING`` clears and no wait runs in self-refresh.
 
 The full map with every field, reset value and access is in the register
 reference below (see :doc:`registers`).

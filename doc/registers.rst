@@ -8,12 +8,10 @@ scrub and power settings, the error log and counters, the interrupt
 registers, and a window onto the command list. The units read the
 configuration as one struct, so a new value takes effect in the cycle after
 the write. The timing engine and the packer register the timings and slot
-occupancies once more, so those take effect one cycle later there. Timing
-and delay registers must only be changed while traffic is disabled, while the
-command list holds the schedulers or while the DRAM is in self-refresh
-(STATUS.POWER 2, with no traffic queued). The block enforces
-its own rule for the address map and CAPACITY, given below. Software sees the same
-map in ``include/cmb_ddrc_regs.h``.
+occupancies once more, so those take effect one cycle later there. PHY_DLY
+must only be changed while traffic is disabled and STATUS.IDLE is set. The
+block enforces its own rules for the timings and for the address map, given
+below. Software sees the same map in ``include/cmb_ddrc_regs.h``.
 
 Bus behaviour
 -------------
@@ -41,7 +39,20 @@ register below and in the power section of the specification. A write to a map
 register (MAP_SEL0 to XOR_BA1, 0x100 to 0x144) or to CAPACITY is accepted only
 while CTRL.TRAFFIC_EN is 0 and STATUS.IDLE is set, because the ports map every
 request with the live registers and a request in flight must keep its
-subchannel. Every refused write completes with PSLVERR and has no effect.
+subchannel.
+
+A write to a timing register (TIM, 0x040 to 0x088), to OCC0 to OCC2 or to
+POWER_TIM is accepted only while CTRL.TRAFFIC_EN is 0, STATUS.IDLE is set,
+STATUS.LIST_BUSY is clear and the timing engines of both subchannels are
+quiet. An engine is quiet when every bank is closed and no tRFC, tXS or tXP
+is running. We need this because a bank opened under the old tRAS would have
+its tRCD checked against the new value. Banks left open by traffic close only
+at the page timeout or a refresh, and the quiet state is not in STATUS, so
+firmware changes timings in self-refresh, where it always holds. The exact
+cycles, and which commands keep the old value, are in the Registers section
+of the specification.
+
+Every refused write completes with PSLVERR and has no effect.
 
 Register map
 ------------

@@ -146,7 +146,8 @@ module cmb_timing_prove
       .timing_sched_ready   (ready),
       .timing_sched_open_row(open_row),
       .pack_timing_query_s3 (query),
-      .timing_pack_legal_s3 (legal)
+      .timing_pack_legal_s3 (legal),
+      .timing_regs_quiet    ()
   );
 
   // Reference tracker: tCK from each bank's last ACT, PRE, RD and WR to the

@@ -25,7 +25,10 @@ module cmb_bank_timing
 
     // Slots where each pick may start, none when it may not go this cycle
     input  cmb_slot_t [NumPicks-1:0]                    pack_timing_query_s3,
-    output logic      [NumPicks-1:0][SlotsPerCycle-1:0] timing_pack_legal_s3
+    output logic      [NumPicks-1:0][SlotsPerCycle-1:0] timing_pack_legal_s3,
+
+    // Every bank closed and no refresh or exit wait running
+    output logic timing_regs_quiet
 );
 
   // Counter widths, from the register ranges plus a slot offset
@@ -554,6 +557,19 @@ module cmb_bank_timing
       if (maint_pick.cmd == CMD_PDX) power_down_q <= 1'b0;
     end
   end
+
+  // Quiet status for the register lock
+  logic quiet_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= 1'b1;
+    end else begin
+      quiet_q <= !(|bank_open_q) && !(|rfc_q) && (exit_q == '0);
+    end
+  end
+
+  assign timing_regs_quiet = quiet_q;
 
   // Nothing is placed before the registered spans have been loaded once
   logic awake;

@@ -129,6 +129,7 @@ module cmb_ddrc
   cmb_err_event_t   [     NumSc-1:0]               dp_regs_err;
   logic             [     NumSc-1:0][RefDebtW-1:0] ref_regs_debt;
   logic             [     NumSc-1:0]               sched_idle;
+  logic             [     NumSc-1:0]               sc_regs_timing_quiet;
   logic                                            init_ref_freeze;
   logic             [     NumSc-1:0]               ref_init_due;
   logic             [     NumSc-1:0]               ref_init_sr_ok;
@@ -284,37 +285,38 @@ module cmb_ddrc
         .Edge      (Edge),
         .ScIndex   (s)
     ) u_subchannel (
-        .clk                (clk),
-        .rst_n              (rst_sync_n),
-        .cfg                (regs_cfg),
-        .cycle_parity       (cycle_parity_q),
-        .port_arb_rd_req    (sc_rd_req[s]),
-        .port_arb_rd_valid  (sc_rd_valid[s]),
-        .arb_port_rd_ready  (sc_rd_ready[s]),
-        .port_arb_wr_req    (sc_wr_req[s]),
-        .port_arb_wr_valid  (sc_wr_valid[s]),
-        .arb_port_wr_ready  (sc_wr_ready[s]),
-        .cap_arb_capped     (cap_arb_capped[s]),
-        .dp_port_fetch_req  (sc_fetch_req[s]),
-        .port_dp_fetch_data (port_dp_fetch_data),
-        .dp_port_ret        (sc_ret[s]),
-        .scrub_arb_req      (scrub_arb_req[s]),
-        .scrub_arb_valid    (scrub_arb_valid[s]),
-        .arb_scrub_ready    (arb_scrub_ready[s]),
-        .init_sched_hold    (init_sched_hold),
-        .init_ref_freeze    (init_ref_freeze),
-        .ref_init_due       (ref_init_due[s]),
-        .ref_init_sr_ok     (ref_init_sr_ok[s]),
-        .init_sched_cmd     (init_sched_cmd[s]),
-        .sched_init_cmd_done(sched_init_cmd_done[s]),
-        .phy_slot           (phy_slot[s]),
-        .phy_wrdata         (phy_wrdata[s]),
-        .phy_wrdata_valid   (phy_wrdata_valid[s]),
-        .phy_rddata         (phy_rddata[s]),
-        .phy_rddata_valid   (phy_rddata_valid[s]),
-        .dp_regs_err        (dp_regs_err[s]),
-        .ref_regs_debt      (ref_regs_debt[s]),
-        .sched_idle         (sched_idle[s])
+        .clk                 (clk),
+        .rst_n               (rst_sync_n),
+        .cfg                 (regs_cfg),
+        .cycle_parity        (cycle_parity_q),
+        .port_arb_rd_req     (sc_rd_req[s]),
+        .port_arb_rd_valid   (sc_rd_valid[s]),
+        .arb_port_rd_ready   (sc_rd_ready[s]),
+        .port_arb_wr_req     (sc_wr_req[s]),
+        .port_arb_wr_valid   (sc_wr_valid[s]),
+        .arb_port_wr_ready   (sc_wr_ready[s]),
+        .cap_arb_capped      (cap_arb_capped[s]),
+        .dp_port_fetch_req   (sc_fetch_req[s]),
+        .port_dp_fetch_data  (port_dp_fetch_data),
+        .dp_port_ret         (sc_ret[s]),
+        .scrub_arb_req       (scrub_arb_req[s]),
+        .scrub_arb_valid     (scrub_arb_valid[s]),
+        .arb_scrub_ready     (arb_scrub_ready[s]),
+        .init_sched_hold     (init_sched_hold),
+        .init_ref_freeze     (init_ref_freeze),
+        .ref_init_due        (ref_init_due[s]),
+        .ref_init_sr_ok      (ref_init_sr_ok[s]),
+        .init_sched_cmd      (init_sched_cmd[s]),
+        .sched_init_cmd_done (sched_init_cmd_done[s]),
+        .phy_slot            (phy_slot[s]),
+        .phy_wrdata          (phy_wrdata[s]),
+        .phy_wrdata_valid    (phy_wrdata_valid[s]),
+        .phy_rddata          (phy_rddata[s]),
+        .phy_rddata_valid    (phy_rddata_valid[s]),
+        .dp_regs_err         (dp_regs_err[s]),
+        .ref_regs_debt       (ref_regs_debt[s]),
+        .sched_idle          (sched_idle[s]),
+        .sc_regs_timing_quiet(sc_regs_timing_quiet[s])
     );
   end
 
@@ -392,6 +394,7 @@ module cmb_ddrc
       .scrub_regs_addr     (scrub_regs_addr),
       .scrub_regs_pass     (scrub_regs_pass),
       .idle                (idle),
+      .sc_regs_timing_quiet(sc_regs_timing_quiet),
       .irq                 (irq)
   );
 

@@ -52,6 +52,7 @@ module cmb_regs
     input  logic           [ LineAddrW-1:0]               scrub_regs_addr,
     input  logic           [ScrubPassW-1:0]               scrub_regs_pass,
     input  logic                                          idle,
+    input  logic           [     NumSc-1:0]               sc_regs_timing_quiet,
     output logic                                          irq
 );
 
@@ -302,21 +303,33 @@ module cmb_regs
   cmb_reg_table_t rw_q;
   logic           map_locked;
   logic           map_refused;
+  logic           timing_locked;
+  logic           timing_refused;
   logic           traffic_en_q;
 
   // The ports map with the live registers, so the map and the capacity only
   // change while traffic is off and nothing is left in flight.
-  assign map_locked  = traffic_en_q || !idle;
+  assign map_locked = traffic_en_q || !idle;
   assign map_refused = apb_write && map_locked && (|rw_hit[RwCapacity:RwMapSel0]);
+
+  // A bank opened with the old tRAS would be checked against the new tRCD, so the
+  // timings and occupancies change only while every bank is closed and no refresh or
+  // exit wait runs. The quiet status is one cycle old, which is safe because an ACT
+  // needs a queued request or a running list, and either one refuses the write too.
+  assign timing_locked = map_locked || init_regs_busy || !(&sc_regs_timing_quiet);
+  assign timing_refused = apb_write && timing_locked &&
+      ((|rw_hit[RwPhyDly-1:0]) || rw_hit[RwPowerTim]);
 
   // Flops only for the defined field bits, the rest read as zero
   for (genvar i = 0; i < NumRw; i++) begin : g_rw
     localparam cmb_reg_word_t Mask = rw_mask(i);
     localparam bit MapReg = (i >= RwMapSel0) && (i <= RwCapacity);
+    localparam bit TimingReg = (i < RwPhyDly) || (i == RwPowerTim);
 
     logic word_write;
 
-    assign word_write = apb_write && rw_hit[i] && !(MapReg && map_locked);
+    assign word_write = apb_write && rw_hit[i] && !(MapReg && map_locked) &&
+        !(TimingReg && timing_locked);
 
     for (genvar b = 0; b < ApbDataW; b++) begin : g_bit
       if (Mask[b]) begin : g_flop
@@ -653,9 +666,10 @@ module cmb_regs
     end
   end
 
-  assign prdata  = (list_window && list_step_q) ? init_regs_list_rdata : prdata_q;
-  // A refused power command, list start or map write ends in an error
-  assign pslverr = apb_access && (pslverr_q || (apb_write && init_regs_refused) || map_refused);
+  assign prdata = (list_window && list_step_q) ? init_regs_list_rdata : prdata_q;
+  // A refused power command, list start, map or timing write ends in an error
+  assign pslverr = apb_access && (pslverr_q || (apb_write && init_regs_refused) || map_refused ||
+                                  timing_refused);
 
   // ---------------------------------------------------------------------------
   // Command list window and start

@@ -51,7 +51,8 @@ module cmb_subchannel
     // Status
     output cmb_err_event_t                dp_regs_err,
     output logic           [RefDebtW-1:0] ref_regs_debt,
-    output logic                          sched_idle
+    output logic                          sched_idle,
+    output logic                          sc_regs_timing_quiet
 );
 
   // Arbiter to queue
@@ -140,7 +141,8 @@ module cmb_subchannel
       .timing_sched_ready   (timing_sched_ready),
       .timing_sched_open_row(timing_sched_open_row),
       .pack_timing_query_s3 (pack_timing_query_s3),
-      .timing_pack_legal_s3 (timing_pack_legal_s3)
+      .timing_pack_legal_s3 (timing_pack_legal_s3),
+      .timing_regs_quiet    (sc_regs_timing_quiet)
   );
 
   cmb_slot_packer u_slot_packer (

@@ -77,7 +77,8 @@ enum {
   DRV_DEBT0 = 4,
   DRV_DEBT1 = 5,
   DRV_SCRUB_ADDR = 6,
-  DRV_SCRUB_PASS = 7
+  DRV_SCRUB_PASS = 7,
+  DRV_TIMING_QUIET = 8 /* bit per subchannel */
 };
 
 /* Refresh debt and idle levels the testbench drives, or those of the idle
@@ -381,6 +382,39 @@ static void check_map_lock(int edge) {
   wr(CMB_REG_MAP_SEL0, edge ? CMB_MAP_SEL0_RESET_EDGE : CMB_MAP_SEL0_RESET_SERVER, "map restored");
 }
 
+/* Timing, occupancy and POWER_TIM writes also need every bank closed and no
+   refresh or exit wait, which the stand-in gives per subchannel */
+static void check_timing_lock(void) {
+  wr(CMB_REG_TIM_RAS, 90, "tRAS written while quiet");
+  rd(CMB_REG_TIM_RAS, 90, 0xFFFFFFFFu, "tRAS after a quiet write");
+  if (!tb_whole_top) {
+    drive(DRV_TIMING_QUIET, 2);
+    wr_err(CMB_REG_TIM_RAS, 127, "tRAS refused with a bank open on subchannel 0");
+    wr_err(CMB_REG_TIM_RP, 30, "tRP refused with a bank open on subchannel 0");
+    wr_err(CMB_REG_OCC1, 0x11112211u, "occupancy refused with a bank open");
+    wr_err(CMB_REG_POWER_TIM, 0x00100008u, "POWER_TIM refused with a bank open");
+    drive(DRV_TIMING_QUIET, 1);
+    wr_err(CMB_REG_TIM_RAS, 127, "tRAS refused with a wait on subchannel 1");
+    wr(CMB_REG_SR_IDLE, 0, "other registers written while not quiet");
+    rd(CMB_REG_TIM_RAS, 90, 0xFFFFFFFFu, "tRAS kept after refusal");
+    rd(CMB_REG_TIM_RP, CMB_TIM_RP_RESET, 0xFFFFFFFFu, "tRP kept after refusal");
+    rd(CMB_REG_OCC1, CMB_OCC1_RESET, 0xFFFFFFFFu, "occupancy kept after refusal");
+    rd(CMB_REG_POWER_TIM, 0, 0xFFFFFFFFu, "POWER_TIM kept after refusal");
+    drive(DRV_TIMING_QUIET, 3);
+    wr(CMB_REG_TIM_RAS, 127, "tRAS accepted once the banks are closed");
+    rd(CMB_REG_TIM_RAS, 127, 0xFFFFFFFFu, "tRAS after the banks closed");
+    drive(DRV_SCHED_IDLE, 0);
+    wr_err(CMB_REG_TIM_RAS, 90, "tRAS refused with work in a subchannel");
+    drive(DRV_SCHED_IDLE, 1);
+  }
+  wr(CMB_REG_CTRL, CMB_CTRL_TRAFFIC_EN_MASK, "timing lock traffic on");
+  wr_err(CMB_REG_TIM_RAS, 90, "tRAS refused with traffic on");
+  wr_err(CMB_REG_OCC0, 0, "occupancy refused with traffic on");
+  wr(CMB_REG_CTRL, 0, "timing lock traffic off");
+  wr(CMB_REG_TIM_RAS, CMB_TIM_RAS_RESET, "tRAS restored");
+  rd(CMB_REG_TIM_RAS, CMB_TIM_RAS_RESET, 0xFFFFFFFFu, "tRAS after restore");
+}
+
 static void check_unmapped(void) {
   static const unsigned addrs[] = {0x010u, 0x03Cu, 0x08Cu, 0x09Cu, 0x0ACu, 0x0B4u, 0x0FCu,
                                    0x124u, 0x12Cu, 0x148u, 0x154u, 0x168u, 0x16Cu, 0x18Cu,
@@ -541,6 +575,7 @@ static void check_list_run(void) {
      CMB_STATUS_LIST_BUSY_MASK | CMB_STATUS_LIST_DONE_MASK, "list busy after start");
   rd(CMB_REG_LIST_CTRL, 0, 0xFFFFFFFFu, "list control reads zero");
   wr(CMB_REG_LIST_CTRL, CMB_LIST_CTRL_START_MASK, "list start while busy");
+  wr_err(CMB_REG_TIM_RCD, 40, "tRCD refused while the list runs");
   poll(CMB_REG_STATUS, CMB_STATUS_LIST_DONE_MASK, CMB_STATUS_LIST_DONE_MASK, 200, "list done");
   rd(CMB_REG_STATUS,
      CMB_STATUS_LIST_DONE_MASK | CMB_STATUS_DRAM_RESET_N_MASK | CMB_STATUS_TRAFFIC_EN_MASK,
@@ -1094,6 +1129,7 @@ void fw_init(int edge, int whole_top) {
   check_read_write();
   if (!tb_whole_top) check_config_fields(edge);
   check_map_lock(edge);
+  check_timing_lock();
   check_unmapped();
   check_list_window();
   check_list_run();

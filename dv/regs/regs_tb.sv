@@ -202,6 +202,7 @@ module regs_tb
   logic             [     NumSc-1:0]               ref_init_sr_ok = '1;
   logic             [ LineAddrW-1:0]               scrub_regs_addr = '0;
   logic             [ScrubPassW-1:0]               scrub_regs_pass = '0;
+  logic             [     NumSc-1:0]               sc_regs_timing_quiet = '1;
 
   assign rst_sync_n = rst_n;
 
@@ -215,6 +216,7 @@ module regs_tb
       5: ref_regs_debt[1] = value[RefDebtW-1:0];
       6: scrub_regs_addr = value[LineAddrW-1:0];
       7: scrub_regs_pass = value[ScrubPassW-1:0];
+      8: sc_regs_timing_quiet = value[NumSc-1:0];
       default: $display("FAIL drive of unknown stand-in %0d", which);
     endcase
   endtask
@@ -264,6 +266,7 @@ module regs_tb
       .scrub_regs_addr     (scrub_regs_addr),
       .scrub_regs_pass     (scrub_regs_pass),
       .idle                (port_init_idle && sched_init_idle),
+      .sc_regs_timing_quiet(sc_regs_timing_quiet),
       .irq                 (irq)
   );
 

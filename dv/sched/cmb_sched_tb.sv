@@ -82,7 +82,8 @@ module cmb_sched_tb;
       .timing_sched_ready     (timing_sched_ready),
       .timing_sched_open_row  (timing_sched_open_row),
       .pack_timing_query_s3   (pack_timing_query_s3),
-      .timing_pack_legal_s3   (timing_pack_legal_s3)
+      .timing_pack_legal_s3   (timing_pack_legal_s3),
+      .timing_regs_quiet      ()
   );
 
   cmb_slot_packer u_slot_packer (
