@@ -242,8 +242,8 @@ changed design documents and worked cases through them. Nothing was run.
    * - 1
      - A controller reset drives ``dram_reset_n`` low, which resets a real DRAM and loses its mode registers and refresh state, so the recovery list cannot keep contents.
      - high
-     - Not fixed. The specification states the behaviour, and a separate power-on reset for that flop is planned (README known issues).
-     - None. The DIMM model ignores the pulse.
+     - A separate power-on reset input, ``por_n``, alone resets the ``dram_reset_n`` flop, so a controller reset leaves the pin high and runs the recovery list.
+     - Sequencer checker assertion (``dram_reset_n`` moves only on a list entry while ``por_n`` is high). No top-level test watches the pin across a controller reset yet.
    * - 2
      - Clearing ``TRAFFIC_EN`` with bursts in flight held their read lines and W beats, so ``STATUS.IDLE`` never came and the timing-change procedure hung.
      - high
@@ -309,3 +309,105 @@ changed design documents and worked cases through them. Nothing was run.
      - low
      - Added above.
      - This document
+
+Review of the stage-three rework
+--------------------------------
+
+The timing engine and packer were reworked late in this round to shorten the
+longest path (see the architecture's "Stage three in one cycle"). A reviewer
+who had no part in it read the requirements and the changed design, worked the
+cases of the reference timing set through it and ran two small harnesses of
+the engine and packer outside the project's flow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A timing write that changes the effective tRAS while a bank is open and has had no CAS lets a RD out before tRCD (tRP 43 written to 30 gave a RD 32 tCK after its ACT). The fault predates the rework.
+     - medium
+     - Writes to the timing, occupancy and power timing registers are refused with PSLVERR unless traffic is off, the block is idle, no command list runs and both subchannels report every bank closed and no tRFC, tXS or tXP running.
+     - ``regs:check_timing_lock`` in ``make test-regs``. No top-level test opens a bank and then writes a timing.
+   * - 2
+     - The rule for when a new timing value applies could not be checked at the ports.
+     - medium
+     - The specification states it in ``phy_slot`` cycles from the APB access cycle, with an example.
+     - Specification only.
+   * - 3
+     - The per-bank and group timing proofs leave out the maintenance pick, refresh, RFM, PREA, PRESB, power commands and register changes.
+     - medium
+     - Not changed. The limits are stated in the formal document and the README.
+     - None beyond ``make test-sched`` and the DIMM model.
+   * - 4
+     - The new rule that no ACT, RD, WR or PRE goes to a bank covered by a command of the previous cycle is checked by nothing, and traffic cannot reach it.
+     - low
+     - Not changed. Listed in the README.
+     - None.
+   * - 5
+     - The rule that a bank command on the maintenance pick waits while the pick of its kind holds one rests on an invariant that no assertion checks.
+     - low
+     - Not changed. Listed in the README.
+     - None.
+   * - 6
+     - The rework leaves -252.5 ps (server) and -346.2 ps (edge) on one subchannel and grows the engine from about 10,700 to about 14,000 cells.
+     - high
+     - Not changed in this release. The remaining path ends in the scheduler (``sched_init_cmd_done`` and the queue release), which needs registering there. Listed in the README.
+     - ``make sta-unit UNIT=cmb_subchannel``, ``make synth-unit``
+
+Review of the port rework
+-------------------------
+
+The AXI port was reworked late in this round to meet its cell budget. A
+reviewer who had no part in it read the requirements and the changed design,
+worked cases through it and ran each side of the port alone in two small
+benches outside the project's flow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A 64-byte WRAP write that starts inside a line becomes two partial writes. On a poisoned line both merge with a bad read, the data is dropped and the line stays poisoned while B is OKAY, where the specification called the burst a full write that clears the poison.
+     - high
+     - The specification now says that each run is its own line request and a full write is one request covering the line, and the reference model follows it. Keeping such a write as one request needs a whole-line assembly register (about 1,500 cells) and is listed in the README.
+     - ``top:wrap_poison``
+   * - 2
+     - A port takes W at about two thirds of a beat per cycle, because each 32-byte beat needs a half-line RAM in its own cycle and every fetch takes both.
+     - medium
+     - Not changed. Listed in the README.
+     - None.
+   * - 3
+     - Chaining read slots by a 4-bit key of the ID makes reads of different IDs with one key wait for each other.
+     - medium
+     - The specification states the key and the order it gives, which AXI allows. Listed in the README.
+     - None. Neither the Murphi model nor the proof uses two IDs with one key.
+   * - 4
+     - R runs at half rate for one-beat lines of one key, because the successor becomes head a cycle after the pick.
+     - low
+     - Not changed. Listed in the README.
+     - None.
+   * - 5
+     - The idle page-hit latency is now 10 cycles, exactly the requirement's limit.
+     - low
+     - Not changed. Listed in the README.
+     - ``top:perf_latency``
+   * - 6
+     - ARREADY is no longer registered and is the port's worst path.
+     - low
+     - None needed for AXI (no VALID depends on a READY and no input reaches an output combinationally). The path has +436 ps alone.
+     - ``make sta-unit UNIT=cmb_axi_port``
+   * - 7
+     - The return banks use 64 x 64 register files at half depth.
+     - low
+     - Not changed. Listed in the README.
+     - None.
