@@ -829,6 +829,62 @@ task automatic test_same_cycle_return();
   check(mon_both_rdata > 0, "scenario not reached: no cycle with both subchannels returning");
 endtask
 
+// Single-line reads of distinct data from both subchannels, one pair at a time with the R
+// channel empty, so the first line of each pair goes straight to R while the other subchannel
+// returns beside it. The pairs are sent in both orders and a few cycles apart, and lone reads of
+// subchannel 1 follow. The scoreboard checks every beat against the reference model.
+task automatic test_bypass_return();
+  localparam int unsigned Lines = 16;
+  longint beats_before;
+  longint both_before;
+  int unsigned reads;
+  cfg.set_reference_refresh();
+  bring_up();
+  for (int p = 0; p < int'(NumPorts); p++)
+  for (int c = 0; c < int'(Lines); c++)
+  for (int s = 0; s < NumSc; s++) send(p, line_write(p, cfg.line_of(s, 3 + p, 1, 17'h5A + p, c)));
+  drain();
+  beats_before = sb.n_r_beats;
+  both_before = mon_both_rdata;
+  reads = 0;
+
+  // Pairs: sc0 then sc1, sc1 then sc0, with 0 to 3 cycles between them
+  for (int p = 0; p < int'(NumPorts); p++)
+  for (int c = 0; c < int'(Lines); c++) begin
+    int unsigned first;
+    first = c % 2;
+    send(p, line_read(p, cfg.line_of(first, 3 + p, 1, 17'h5A + p, c), 8'(2 * c)));
+    wait_cycles((c / 2) % 4);
+    send(p, line_read(p, cfg.line_of(1 - first, 3 + p, 1, 17'h5A + p, c), 8'(2 * c + 1)));
+    reads += 2;
+    drain(20_000);
+  end
+
+  // Both ports at once, each with its own pair
+  for (int c = 0; c < int'(Lines); c++) begin
+    for (int p = 0; p < int'(NumPorts); p++) begin
+      send(p, line_read(p, cfg.line_of(0, 3 + p, 1, 17'h5A + p, c), 8'h40));
+      send(p, line_read(p, cfg.line_of(1, 3 + p, 1, 17'h5A + p, Lines - 1 - c), 8'h41));
+      reads += 2;
+    end
+    drain(20_000);
+  end
+
+  // Subchannel 1 alone, after subchannel 0 returned a different line
+  for (int c = 0; c < int'(Lines); c++) begin
+    send(0, line_read(0, cfg.line_of(0, 3, 1, 17'h5A, c), 8'h50));
+    drain(20_000);
+    send(0, line_read(0, cfg.line_of(1, 3, 1, 17'h5A, Lines - 1 - c), 8'h51));
+    drain(20_000);
+    reads += 2;
+  end
+  $display("bypass_return: %0d reads, %0d R beats checked, %0d cycles with read words on both subchannels",
+           reads, sb.n_r_beats - beats_before, mon_both_rdata - both_before);
+  check(sb.n_r_beats - beats_before == 2 * reads, $sformatf("%0d R beats for %0d single-line reads",
+                                                            sb.n_r_beats - beats_before, reads));
+  check(mon_both_rdata - both_before > 0, "scenario not reached: no cycle with both subchannels returning");
+endtask
+
 // Write a block of lines and make it durable (IDLE read), then random traffic over it
 task automatic durable_block(longint unsigned base, int unsigned count);
   for (int i = 0; i < int'(count); i++) send(i % NumPorts, line_write(i % NumPorts, base + i, 8'(i)));
@@ -1116,6 +1172,7 @@ initial begin
     "partial_chain": test_partial_chain();
     "ecc": test_ecc();
     "same_cycle_return": test_same_cycle_return();
+    "bypass_return": test_bypass_return();
     "reset_traffic": test_reset_traffic();
     "reset_midburst": test_reset_midburst();
     "perf_stream": perf_run("stream_read", 0);

@@ -696,6 +696,129 @@ task automatic test_rh_rfm_hammer();
   check(rfm_seen[0] == rfm_before, "RFM sent with RFM_THRESH 0");
 endtask
 
+// Same-bank refresh must lower the activation counts like an all-bank one. The watcher judges
+// every RFM on subchannel 0 by the DIMM model's own counts, taken before the slot is applied.
+int unsigned rfm_below_model = 0;
+int unsigned rfm_checked = 0;
+bit          rfm_watch_on = 1'b0;
+
+always begin
+  @(negedge clk);
+  #0.05;
+  if (rfm_watch_on && rst_n)
+    for (int k = 0; k < SlotsPerCycle; k++) begin
+      cmb_slot_t slot;
+      bit needed;
+      slot = phy_slot[0][k];
+      if (slot.valid !== 1'b1 || !(slot.cmd inside {CMD_RFMAB, CMD_RFMSB})) continue;
+      needed = 1'b0;
+      for (int b = 0; b < NumBanks; b++)
+        if (covers(slot.cmd == CMD_RFMAB, 32'(slot.ba), b) && u_dimm0.act_count(b) >= rh_rfm_thresh)
+          needed = 1'b1;
+      rfm_checked++;
+      if (!needed) begin
+        rfm_below_model++;
+        check(1'b0, $sformatf("RFM ba%0d in cycle %0d with every covered bank below RFM_THRESH %0d in the DIMM model",
+                              slot.ba, cycle, rh_rfm_thresh));
+      end
+    end
+end
+
+// Serial reads until the DIMM model's count of the bank reaches the target; each read's time
+// from AR to its last beat must stay under the limit while the model's count is below
+// BLOCK_THRESH, because only a count at the threshold may hold the ACT back
+task automatic hammer_to(int unsigned bg, int unsigned ba, int unsigned target, int unsigned max_reads,
+                         int unsigned wait_limit, ref int unsigned reads, ref longint slowest);
+  int unsigned bank;
+  bank = bank_of(bg, ba);
+  for (int i = 0; i < int'(max_reads) && u_dimm0.act_count(bank) < target; i++) begin
+    longint sent_at;
+    int unsigned count_before;
+    count_before = u_dimm0.act_count(bank);
+    sent_at = cycle;
+    send(0, line_read(0, cfg.line_of(0, bg, ba, 17'h180 + reads % 2, reads % row_lines()), 8'h3));
+    drain(20_000);
+    reads++;
+    if (cycle - sent_at > slowest) slowest = cycle - sent_at;
+    if (rh_block_thresh != 0 && count_before < rh_block_thresh && cycle - sent_at > wait_limit)
+      check(1'b0, $sformatf("read to bg%0d ba%0d took %0d cycles with the DIMM model's count at %0d, BLOCK_THRESH %0d",
+                            bg, ba, cycle - sent_at, count_before, rh_block_thresh));
+  end
+endtask
+
+// Wait until REFSBs of the bank's index have taken the DIMM model's count to the target
+task automatic wait_refsb_cover(int unsigned bank, int unsigned target, ref int unsigned covers_seen);
+  longint seen;
+  longint started;
+  seen = refsb_seen[0];
+  started = cycle;
+  while (u_dimm0.act_count(bank) > target && cycle - started < 20_000) begin
+    @(posedge clk);
+    if (refsb_seen[0] != seen) begin
+      seen = refsb_seen[0];
+      if (refsb_index[0] == int'(bank % 4)) covers_seen++;
+    end
+  end
+  check(u_dimm0.act_count(bank) <= target, $sformatf(
+        "scenario not reached: the DIMM model's count of bg%0d ba%0d is %0d after %0d covering REFSB",
+        bank / 4, bank % 4, u_dimm0.act_count(bank), covers_seen));
+endtask
+
+// Hammer a bank to just below RFM_THRESH under same-bank refresh, let REFSBs lower it, and
+// hammer on: RFMs must follow the DIMM model's count. Then, with the RFM off, the same at
+// BLOCK_THRESH: no read waits on a block while the model's count is below the threshold.
+task automatic test_rh_refsb_decrement();
+  localparam int unsigned Interval = 650;
+  localparam int unsigned RfmThresh = 12;
+  localparam int unsigned BlockThresh = 16;
+  localparam int unsigned RefDec = 4;
+  localparam int unsigned RfmDec = 8;
+  localparam int unsigned WaitLimit = 400;
+  int unsigned bank;
+  int unsigned reads;
+  int unsigned covering;
+  int unsigned rfms_before;
+  longint slowest;
+  mirror_row_hammer_reset();
+  cfg.ref_enable = 1'b0;
+  bring_up();
+  apb.write(RegPage, 64 | (8 << 16) | (1 << 24));
+  program_refresh_mode(1'b1, Interval, 2, 0);
+  bank = bank_of(5, 1);
+  reads = 0;
+  covering = 0;
+  slowest = 0;
+
+  // RFMSB at RFM_THRESH
+  program_row_hammer(RfmThresh, BlockThresh, RefDec, RfmDec, 1'b1);
+  rfm_watch_on = 1'b1;
+  hammer_to(5, 1, RfmThresh - 1, 200, WaitLimit, reads, slowest);
+  check(u_dimm0.act_count(bank) == RfmThresh - 1, $sformatf(
+        "scenario not reached: count %0d after %0d reads", u_dimm0.act_count(bank), reads));
+  wait_refsb_cover(bank, RfmThresh - 1 - 2 * RefDec, covering);
+  rfms_before = u_dimm0.command_count(CMD_RFMSB);
+  hammer_to(5, 1, 511, 3 * RfmThresh, WaitLimit, reads, slowest);
+  $display("RFM phase: %0d reads, %0d covering REFSB, %0d RFMSB after them, %0d RFM judged, highest count %0d",
+           reads, covering, u_dimm0.command_count(CMD_RFMSB) - rfms_before, rfm_checked,
+           u_dimm0.max_act_count(bank));
+  check(u_dimm0.command_count(CMD_RFMSB) > rfms_before, "scenario not reached: no RFMSB after the REFSBs");
+
+  // Blocking alone
+  program_row_hammer(0, BlockThresh, RefDec, 0, 1'b1);
+  hammer_to(5, 1, BlockThresh - 1, 200, WaitLimit, reads, slowest);
+  check(u_dimm0.act_count(bank) == BlockThresh - 1, $sformatf(
+        "scenario not reached: count %0d below BLOCK_THRESH", u_dimm0.act_count(bank)));
+  covering = 0;
+  wait_refsb_cover(bank, BlockThresh - 1 - 2 * RefDec, covering);
+  hammer_to(5, 1, BlockThresh - 1, 2 * RefDec, WaitLimit, reads, slowest);
+  drain();
+  rfm_watch_on = 1'b0;
+  $display("blocking phase: %0d reads in all, %0d covering REFSB, slowest read %0d cycles (limit %0d), %0d RH_BLOCK violations",
+           reads, covering, slowest, WaitLimit, u_dimm0.violations_of("RH_BLOCK"));
+  check(u_dimm0.violations_of("RH_BLOCK") == 0, "ACT to a bank at BLOCK_THRESH");
+  check(rfm_below_model == 0, $sformatf("%0d RFM below the DIMM model's RFM_THRESH", rfm_below_model));
+endtask
+
 // The customer's corner case: a refresh falls due in the cycle a page-hit stream takes the
 // bank's count to RFM_THRESH. The crossing ACT is placed exactly at each cycle from 30 before
 // to 4 after the refresh of an idle controller, whose due cycle lies a few pipeline cycles
@@ -1097,6 +1220,7 @@ task automatic sched_dispatch();
     "ref_same_bank": test_ref_same_bank();
     "rh_rfm_block": test_rh_rfm_block();
     "rh_rfm_hammer": test_rh_rfm_hammer();
+    "rh_refsb_decrement": test_rh_refsb_decrement();
     "ref_rh_corner": test_ref_rh_corner();
     "ref_act_same_cycle": test_ref_act_same_cycle();
     "arb_qos": test_arb_qos();
