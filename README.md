@@ -91,7 +91,7 @@ where a row says otherwise. The top-level runs used the testbench built with
 | Mutants of the ECC testbench's units (6 rows) | 6 killed, 222 s | `make mutants-unit UNIT=ecc JOBS=1` |
 | Mutants of the register testbench's units (2 rows) | 2 killed, 61 s | `make mutants-unit UNIT=regs JOBS=1 MUTANT_UNIT_OPT=-O0` |
 | Mutants of the scheduler testbench's units (queues, scheduler, timing engine, packer; 8 rows) | 7 killed and m19 proven equivalent by eqy, 2,413 s in all | `make mutants-unit UNIT=sched JOBS=1 MUTANT_UNIT_OPT=-O0` |
-| Mutants checked by top-level tests (14 rows) | 12 run, 10 killed, m32 and m33 survive; m06 and m30 not run on this release | `make mutants-unit UNIT=top JOBS=1 MUTANT_JOBS=2 MUTANT_TB_OPT=-O0` |
+| Mutants checked by top-level tests (14 rows) | 12 run, 11 killed; m32's line is gone after the port rework; m06 and m30 not run on this release | `make mutants-unit UNIT=top JOBS=1 MUTANT_JOBS=2 MUTANT_TB_OPT=-O0` |
 | Coverage (last run before this round) | 97.2% of lines, 95.0% of branches, 32 of 32 cover points | `make coverage` |
 
 Top-level results: 41 tests per build, 82 runs, on the integrated RTL before
@@ -115,7 +115,8 @@ server build's `smoke`, `sched_reorder`, `sched_watermark_share`,
 performance figures. The edge build was not run again.
 `perf_stream`, `perf_random`, `perf_mix` and `perf_latency`, and the edge build's `smoke`,
 `random_hot`, `perf_stream`, `perf_random`, `perf_mix` and `perf_latency`, and the edge build's `smoke`,
-`same_id_reverse` and `perf_latency`, were run and pass.
+`same_id_reverse` and `perf_latency`, were run and pass. The new tests
+`bypass_return` and `rh_refsb_decrement` were run on both builds and pass.
 
 Mutant rows ran one at a time on a loaded machine, on the RTL of this release.
 The scheduler's eight rows were run singly with the settings of their make
@@ -357,8 +358,10 @@ Open checks and weaknesses.
   four of the 32 banks, and the refresh proofs leave the command list's own
   refreshes out. The port same-ID proof is
   bounded at 12 cycles.
-- Mutants m32 (`cmb_axi_port_rd.sv`) and m33 (`cmb_refresh_rh.sv`) survive
-  their top-level tests on both builds and need a test. m06 and m30, which
+- Mutant m33 (`cmb_refresh_rh.sv`) is killed by `rh_refsb_decrement` on the
+  server build. The line of m32 (`cmb_axi_port_rd.sv`) is gone after the port
+  rework, so the row needs a new draw, and `bypass_return` has not been run
+  against a fault on the new bypass. m06 and m30, which
   survived the top-level tests before integration, were not run on this
   release. The top-level share is not in CI because each row compiles the
   whole testbench.
