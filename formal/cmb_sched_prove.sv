@@ -214,8 +214,16 @@ module cmb_sched_prove
     end
   end
 
+  // At most one pick carries an ACT, so the queues take the row by command
+  logic [NumPicks-1:0] act_cmd;
+
+  always_comb begin
+    for (int p = 0; p < NumPicks; p++) act_cmd[p] = pick[p].cmd == CMD_ACT;
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
+      a_one_act : assert ((act_cmd & (act_cmd - 1'b1)) == '0);
       a_rd_dep_older_write : assert (rd_dep_ok);
       a_wr_dep_older_write : assert (wr_dep_ok);
       a_rd_release_held : assert ((rq_release & ~rq_valid) == '0);

@@ -84,10 +84,13 @@ module cmb_sched
   logic             [  QueueIdxW:0]                wq_count;
 
   // Bank events from the packer report
-  logic                                            issue_act_valid;
-  logic             [    BankW-1:0]                issue_act_bank;
+  logic             [ NumPicks-1:0]                issue_placed;
+  logic             [ NumPicks-1:0][    BankW-1:0] issue_bank;
+  logic             [ NumPicks-1:0]                issue_act;
+  logic             [ NumPicks-1:0]                issue_close_bank;
+  logic             [ NumPicks-1:0]                issue_close_index;
+  logic             [ NumPicks-1:0]                issue_close_all;
   logic             [     RowW-1:0]                issue_act_row;
-  logic             [ NumBanks-1:0]                issue_close;
 
   // Merge buffers
   logic             [MergeBufs-1:0]                mbuf_busy_q;
@@ -136,33 +139,31 @@ module cmb_sched
   assign rd_placed  = cas_placed && !cas_wr_q;
   assign wr_placed  = cas_placed && cas_wr_q;
 
+  // The report's command fields are the picks' own and only its valid bits
+  // depend on placement, which ends late in the cycle. Each bank event is
+  // therefore decoded from the command alone and gated by its placed bit where
+  // it is used. At most one pick carries an ACT, so its row is chosen by command.
   always_comb begin
-    issue_act_valid = 1'b0;
-    issue_act_bank  = '0;
-    issue_act_row   = '0;
-    issue_close     = '0;
+    issue_act_row = '0;
     for (int p = 0; p < NumPicks; p++) begin
-      logic [BankW-1:0] bank;
-      bank = {pack_issue_s3[p].bg, pack_issue_s3[p].ba};
-      if (pack_issue_s3[p].valid) begin
-        unique case (pack_issue_s3[p].cmd)
-          CMD_ACT: begin
-            issue_act_valid = 1'b1;
-            issue_act_bank  = bank;
-            issue_act_row   = pack_issue_s3[p].row;
-          end
-          CMD_RD, CMD_WR: begin
-            if (pack_issue_s3[p].ap) issue_close[bank] = 1'b1;
-          end
-          CMD_PRE: issue_close[bank] = 1'b1;
-          // Refresh management closes its banks too
-          CMD_PREA, CMD_REFAB, CMD_RFMAB, CMD_SRE: issue_close = '1;
-          CMD_PRESB, CMD_REFSB, CMD_RFMSB: begin
-            for (int g = 0; g < NumBg; g++) issue_close[{g[BgW-1:0], pack_issue_s3[p].ba}] = 1'b1;
-          end
-          default: ;
-        endcase
-      end
+      issue_placed[p]      = pack_issue_s3[p].valid;
+      issue_bank[p]        = {pack_issue_s3[p].bg, pack_issue_s3[p].ba};
+      issue_act[p]         = 1'b0;
+      issue_close_bank[p]  = 1'b0;
+      issue_close_index[p] = 1'b0;
+      issue_close_all[p]   = 1'b0;
+      unique case (pack_issue_s3[p].cmd)
+        CMD_ACT: begin
+          issue_act[p]  = 1'b1;
+          issue_act_row = pack_issue_s3[p].row;
+        end
+        CMD_RD, CMD_WR: issue_close_bank[p] = pack_issue_s3[p].ap;
+        CMD_PRE: issue_close_bank[p] = 1'b1;
+        // Refresh management closes its banks too
+        CMD_PREA, CMD_REFAB, CMD_RFMAB, CMD_SRE: issue_close_all[p] = 1'b1;
+        CMD_PRESB, CMD_REFSB, CMD_RFMSB: issue_close_index[p] = 1'b1;
+        default: ;
+      endcase
     end
   end
 
@@ -237,12 +238,27 @@ module cmb_sched
     ins_dep_valid = |ins_match;
   end
 
-  // Open row as of the end of this cycle
+  // Open row as of the end of this cycle, with the placed bits gating last
+  logic [NumPicks-1:0] ins_act_at;
+  logic [NumPicks-1:0] ins_close_at;
+
+  always_comb begin
+    for (int p = 0; p < NumPicks; p++) begin
+      logic bank_match;
+      logic index_match;
+      bank_match = issue_bank[p] == ins_bank;
+      index_match = issue_bank[p][BaW-1:0] == ins.ba;
+      ins_act_at[p] = issue_act[p] && bank_match;
+      ins_close_at[p] = issue_close_all[p] || (issue_close_index[p] && index_match) ||
+                        (issue_close_bank[p] && bank_match);
+    end
+  end
+
   always_comb begin
     ins_bank_open = timing_sched_ready.open[ins_bank];
     ins_row_hit   = ins_bank_open && timing_sched_open_row[ins_bank] == ins.row;
-    if (issue_close[ins_bank]) ins_row_hit = 1'b0;
-    if (issue_act_valid && issue_act_bank == ins_bank) ins_row_hit = issue_act_row == ins.row;
+    if ((ins_close_at & issue_placed) != '0) ins_row_hit = 1'b0;
+    if ((ins_act_at & issue_placed) != '0) ins_row_hit = issue_act_row == ins.row;
   end
 
   // A request that arrives while a miss waits on its bank is younger than that
@@ -283,27 +299,30 @@ module cmb_sched
       .NumReq(2),
       .Write (1'b0)
   ) u_rd_queue (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .sched_queue_ins_valid   (rq_ins_valid),
-      .sched_queue_ins_entry   (rq_ins_entry),
-      .queue_sched_ins_idx     (rq_ins_idx),
-      .sched_queue_free        (rq_free),
-      .sched_queue_done_valid  (wq_done_valid),
-      .sched_queue_done_idx    (wq_done_idx),
-      .sched_queue_latest_clear('0),
-      .sched_queue_act_valid   (issue_act_valid),
-      .sched_queue_act_bank    (issue_act_bank),
-      .sched_queue_act_row     (issue_act_row),
-      .sched_queue_close       (issue_close),
-      .sched_queue_mbuf_set    (1'b0),
-      .sched_queue_mbuf_idx    ('0),
-      .sched_queue_mbuf_buf    ('0),
-      .sched_queue_oldest_req  (rq_oldest_req),
-      .queue_sched_oldest      (rq_oldest),
-      .queue_sched_entry       (rq_entry),
-      .queue_sched_valid       (rq_valid),
-      .queue_sched_count       (rq_count)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .sched_queue_ins_valid       (rq_ins_valid),
+      .sched_queue_ins_entry       (rq_ins_entry),
+      .queue_sched_ins_idx         (rq_ins_idx),
+      .sched_queue_free            (rq_free),
+      .sched_queue_done_valid      (wq_done_valid),
+      .sched_queue_done_idx        (wq_done_idx),
+      .sched_queue_latest_clear    ('0),
+      .sched_queue_placed          (issue_placed),
+      .sched_queue_pick_bank       (issue_bank),
+      .sched_queue_pick_act        (issue_act),
+      .sched_queue_pick_close_bank (issue_close_bank),
+      .sched_queue_pick_close_index(issue_close_index),
+      .sched_queue_pick_close_all  (issue_close_all),
+      .sched_queue_act_row         (issue_act_row),
+      .sched_queue_mbuf_set        (1'b0),
+      .sched_queue_mbuf_idx        ('0),
+      .sched_queue_mbuf_buf        ('0),
+      .sched_queue_oldest_req      (rq_oldest_req),
+      .queue_sched_oldest          (rq_oldest),
+      .queue_sched_entry           (rq_entry),
+      .queue_sched_valid           (rq_valid),
+      .queue_sched_count           (rq_count)
   );
 
   cmb_txn_queue #(
@@ -311,27 +330,30 @@ module cmb_sched
       .NumReq(2),
       .Write (1'b1)
   ) u_wr_queue (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .sched_queue_ins_valid   (wq_ins_valid),
-      .sched_queue_ins_entry   (wq_ins_entry),
-      .queue_sched_ins_idx     (wq_ins_idx),
-      .sched_queue_free        (wq_done),
-      .sched_queue_done_valid  (wq_done_valid),
-      .sched_queue_done_idx    (wq_done_idx),
-      .sched_queue_latest_clear(wq_latest_clear),
-      .sched_queue_act_valid   (issue_act_valid),
-      .sched_queue_act_bank    (issue_act_bank),
-      .sched_queue_act_row     (issue_act_row),
-      .sched_queue_close       (issue_close),
-      .sched_queue_mbuf_set    (merge_rd_placed),
-      .sched_queue_mbuf_idx    (rd_partner),
-      .sched_queue_mbuf_buf    (mbuf_alloc),
-      .sched_queue_oldest_req  (wq_oldest_req),
-      .queue_sched_oldest      (wq_oldest),
-      .queue_sched_entry       (wq_entry),
-      .queue_sched_valid       (wq_valid),
-      .queue_sched_count       (wq_count)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .sched_queue_ins_valid       (wq_ins_valid),
+      .sched_queue_ins_entry       (wq_ins_entry),
+      .queue_sched_ins_idx         (wq_ins_idx),
+      .sched_queue_free            (wq_done),
+      .sched_queue_done_valid      (wq_done_valid),
+      .sched_queue_done_idx        (wq_done_idx),
+      .sched_queue_latest_clear    (wq_latest_clear),
+      .sched_queue_placed          (issue_placed),
+      .sched_queue_pick_bank       (issue_bank),
+      .sched_queue_pick_act        (issue_act),
+      .sched_queue_pick_close_bank (issue_close_bank),
+      .sched_queue_pick_close_index(issue_close_index),
+      .sched_queue_pick_close_all  (issue_close_all),
+      .sched_queue_act_row         (issue_act_row),
+      .sched_queue_mbuf_set        (merge_rd_placed),
+      .sched_queue_mbuf_idx        (rd_partner),
+      .sched_queue_mbuf_buf        (mbuf_alloc),
+      .sched_queue_oldest_req      (wq_oldest_req),
+      .queue_sched_oldest          (wq_oldest),
+      .queue_sched_entry           (wq_entry),
+      .queue_sched_valid           (wq_valid),
+      .queue_sched_count           (wq_count)
   );
 
   // Space after this cycle's insertion

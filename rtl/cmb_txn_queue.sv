@@ -25,11 +25,14 @@ module cmb_txn_queue
     input logic [      1:0][QueueIdxW-1:0] sched_queue_done_idx,
     input logic [Depth-1:0]                sched_queue_latest_clear,
 
-    // Bank row changes placed this cycle
-    input logic                sched_queue_act_valid,
-    input logic [   BankW-1:0] sched_queue_act_bank,
-    input logic [    RowW-1:0] sched_queue_act_row,
-    input logic [NumBanks-1:0] sched_queue_close,
+    // Bank commands of the picks by their command fields, and which were placed
+    input logic [NumPicks-1:0]            sched_queue_placed,
+    input logic [NumPicks-1:0][BankW-1:0] sched_queue_pick_bank,
+    input logic [NumPicks-1:0]            sched_queue_pick_act,
+    input logic [NumPicks-1:0]            sched_queue_pick_close_bank,
+    input logic [NumPicks-1:0]            sched_queue_pick_close_index,
+    input logic [NumPicks-1:0]            sched_queue_pick_close_all,
+    input logic [    RowW-1:0]            sched_queue_act_row,
 
     // Merge buffer given to an entry
     input logic                 sched_queue_mbuf_set,
@@ -105,13 +108,37 @@ module cmb_txn_queue
     ins_hit[ins_idx[IdxW-1:0]] = sched_queue_ins_valid;
   end
 
-  // Entry next state
+  // Entry next state. The placed bits come from the end of the packer, so every
+  // entry compares its bank and row against the picks first and the placed bits
+  // only gate the row-hit and late updates just ahead of the flops.
   always_comb begin
     for (int e = 0; e < Depth; e++) begin
-      logic [BankW-1:0] bank;
-      logic             dep_done;
+      logic [   BankW-1:0] bank;
+      logic                dep_done;
+      logic [NumPicks-1:0] act_at;
+      logic [NumPicks-1:0] close_at;
+      logic                row_match;
+      logic                act_hit;
+      logic                closed;
       entry_d[e] = entry_q[e];
       bank = {entry_q[e].bg, entry_q[e].ba};
+
+      // Compares against the picks, placed or not
+      for (int p = 0; p < NumPicks; p++) begin
+        logic bank_match;
+        logic index_match;
+        bank_match = bank == sched_queue_pick_bank[p];
+        index_match = bank[BaW-1:0] == sched_queue_pick_bank[p][BaW-1:0];
+        act_at[p] = sched_queue_pick_act[p] && bank_match;
+        close_at[p] = sched_queue_pick_close_all[p] ||
+                      (sched_queue_pick_close_index[p] && index_match) ||
+                      (sched_queue_pick_close_bank[p] && bank_match);
+      end
+      row_match = entry_q[e].row == sched_queue_act_row;
+
+      // Placement gates last
+      act_hit = (act_at & sched_queue_placed) != '0;
+      closed = (close_at & sched_queue_placed) != '0;
 
       // The dependency names one write, so two index compares replace a lookup
       dep_done = 1'b0;
@@ -126,10 +153,8 @@ module cmb_txn_queue
       end
       if (sched_queue_latest_clear[e]) entry_d[e].latest = 1'b0;
 
-      if (sched_queue_close[bank]) entry_d[e].row_hit = 1'b0;
-      if (sched_queue_act_valid && bank == sched_queue_act_bank) begin
-        entry_d[e].row_hit = entry_q[e].row == sched_queue_act_row;
-      end
+      if (closed) entry_d[e].row_hit = 1'b0;
+      if (act_hit) entry_d[e].row_hit = row_match;
 
       if (sched_queue_mbuf_set && sched_queue_mbuf_idx == QueueIdxW'(e)) begin
         entry_d[e].mbuf_valid = 1'b1;
@@ -142,9 +167,7 @@ module cmb_txn_queue
       end
 
       // A new row ends the wait of every late entry of the bank
-      if (!ins_hit[e] && sched_queue_act_valid && bank == sched_queue_act_bank) begin
-        entry_d[e].late = 1'b0;
-      end
+      if (!ins_hit[e] && act_hit) entry_d[e].late = 1'b0;
 
       entry_d[e]  = kept(entry_d[e]);
       entry_en[e] = valid[e] || ins_hit[e];

@@ -141,6 +141,17 @@ module cmb_sched_chk
     pack_issue_s3[PICK_ACT].bg, pack_issue_s3[PICK_ACT].ba
   }]);
 
+  // At most one pick carries an ACT, placed or not, so the queues take its row
+  // by command
+  logic [NumPicks-1:0] act_cmd;
+
+  always_comb begin
+    for (int p = 0; p < NumPicks; p++) act_cmd[p] = pack_issue_s3[p].cmd == CMD_ACT;
+  end
+
+  a_one_act :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(act_cmd));
+
   // A placed CAS releases its entry in the same cycle, so it is served once
   a_cas_release :
   assert property (@(posedge clk) disable iff (!rst_n)
