@@ -263,6 +263,13 @@ stays exact throughout.
   constraint (a CAS against the bank's PRE wait, a WR against tWTR, a RD
   against the read-to-write turnaround), the subtraction is done early and
   only a three-bit compare with s waits for the slot.
+* The queues do the same. Each entry compares its bank with every pick and its
+  row with the ACT pick's row straight from the pick register, in parallel
+  with the engine and the packer, and works out from the command alone whether
+  the pick opens, closes one bank, closes one bank index or closes all banks.
+  The packer's placed bits only gate the row-hit and late flops at the end.
+  This relies on at most one pick carrying an ACT, which the scheduler's
+  checker and proof assert.
 
 A queue entry keeps in flops only what selection reads: the bank, the row for
 the row-hit update, the row-hit and late bits and the dependency. A write entry
