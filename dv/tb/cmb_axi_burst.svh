@@ -26,7 +26,9 @@ class cmb_axi_burst;
   longint unsigned piece_line[$];
   int              piece_last_beat[$];
 
-  // Write content per line, later beats overriding earlier ones
+  // Write content per line request, later beats overriding earlier ones. A write run ends
+  // where the line changes, and also where a WRAP of a line or more wraps, because the two
+  // runs of a 64-byte WRAP that starts inside a line are two requests to that line.
   longint unsigned wline[$];
   bit [63:0]       wline_mask[$];
   bit [511:0]      wline_data[$];
@@ -78,29 +80,36 @@ class cmb_axi_burst;
   endfunction
 
   function void fill_write_lines();
-    int index[longint unsigned];
+    longint unsigned total;
+    int index[int];
+    int run;
+    total = (64'd1 << size) * longint'(beats);
     wline.delete();
     wline_mask.delete();
     wline_data.delete();
+    run = 0;
     for (int n = 0; n < beats; n++) begin
       longint unsigned base;
       base = beat_addr[n] & ~64'd31;
+
+      // Run boundary
+      if (n > 0) begin
+        if (beat_piece[n] != beat_piece[n-1]) run++;
+        else if (burst == BURST_WRAP && total >= 64 && beat_addr[n] < beat_addr[n-1]) run++;
+      end
+
       for (int l = lo_lane[n]; l <= hi_lane[n]; l++) begin
-        longint unsigned byte_addr;
-        longint unsigned line;
         int off;
         int k;
         if (!wstrb[n][l]) continue;
-        byte_addr = base + longint'(l);
-        line = byte_addr >> 6;
-        off = int'(byte_addr % 64);
-        if (!index.exists(line)) begin
-          index[line] = wline.size();
-          wline.push_back(line);
+        off = int'((base + longint'(l)) % 64);
+        if (!index.exists(run)) begin
+          index[run] = wline.size();
+          wline.push_back(beat_addr[n] >> 6);
           wline_mask.push_back('0);
           wline_data.push_back('0);
         end
-        k = index[line];
+        k = index[run];
         wline_mask[k][off] = 1'b1;
         wline_data[k][8*off+:8] = wdata[n][8*l+:8];
       end

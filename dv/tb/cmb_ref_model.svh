@@ -7,6 +7,8 @@ class cmb_write_rec;
   longint      b_time = -1;
   bit          undef;
   cmb_axi_burst burst;
+  // Line requests whose data a bad line dropped
+  bit          dropped[int];
 endclass
 
 class cmb_frag;
@@ -56,23 +58,25 @@ class cmb_ref_model;
     w.aw_time = now;
     w.burst = b;
     writes_by_seq[w.seq] = w;
+    // Each line request on its own: a full one replaces a bad line, a partial one is merged
+    // with a bad read, so its data is dropped and the line stays bad
     foreach (b.wline[k]) begin
       cmb_frag f;
-      if (!in_range(b.wline[k])) continue;
+      longint unsigned line;
+      line = b.wline[k];
+      if (!in_range(line)) continue;
+      if (line_bad.exists(line)) begin
+        if (b.wline_mask[k] != '1) begin
+          w.dropped[k] = 1'b1;
+          continue;
+        end
+        line_bad.delete(line);
+      end
       f = new();
       f.w = w;
       f.mask = b.wline_mask[k];
       f.data = b.wline_data[k];
-      hist[b.wline[k]].push_back(f);
-    end
-    // A full line write replaces a bad line, a partial one merges onto it and stays bad
-    foreach (b.piece_line[k]) begin
-      longint unsigned line;
-      bit full;
-      line = b.piece_line[k];
-      full = 1'b0;
-      foreach (b.wline[j]) if (b.wline[j] == line && b.wline_mask[j] == '1) full = 1'b1;
-      if (full && line_bad.exists(line)) line_bad.delete(line);
+      hist[line].push_back(f);
     end
     return w;
   endfunction
@@ -186,7 +190,7 @@ class cmb_ref_model;
         longint unsigned line;
         bit [63:0] covered;
         line = w.burst.wline[k];
-        if (!hist.exists(line)) continue;
+        if (!hist.exists(line) || w.dropped.exists(k)) continue;
         covered = w.burst.wline_mask[k];
         for (int j = hist[line].size() - 1; j >= 0; j--) begin
           cmb_frag f;
