@@ -1,7 +1,8 @@
 # Top-level testbench: one binary per build, every test run on both
 TB_BUILD  := $(BUILD)/tb
 TB_BUILDS := server edge
-TB_TESTS  := smoke regs random_mix random_hot backpressure watermark_qos out_of_range same_id_reverse poison partial_chain ecc \
+TB_TESTS  := smoke regs random_mix random_hot backpressure watermark_qos out_of_range same_id_reverse poison partial_chain \
+             wrap_poison ecc \
              same_cycle_return reset_traffic reset_midburst \
              perf_stream perf_random perf_mix perf_latency \
              sched_reorder sched_bg_stream sched_hit_cap sched_watermark_share ref_same_bank rh_rfm_block rh_rfm_hammer ref_rh_corner \

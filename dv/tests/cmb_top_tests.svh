@@ -644,6 +644,72 @@ task automatic test_poison();
   check(sb.n_slverr_lines >= 3, $sformatf("only %0d SLVERR lines", sb.n_slverr_lines));
 endtask
 
+// A 64-byte WRAP write from offset 16 is two partial requests to its line, so it leaves
+// a poisoned line poisoned, and only a full write clears it
+function cmb_axi_burst wrap_write(longint unsigned line, bit [7:0] id);
+  cmb_axi_burst b;
+  b = master[0].make(1'b1, (line << 6) + 16, 4, 4, BURST_WRAP, id);
+  b.compute();
+  master[0].fill_data(b, 0);
+  return b;
+endfunction
+
+task automatic test_wrap_poison();
+  longint unsigned line;
+  longint unsigned clean_line;
+  int unsigned slverr_before;
+  cfg.set_reference_refresh();
+  bring_up();
+  line = cfg.line_of(0, 4, 1, 17'h123, 3);
+  clean_line = cfg.line_of(1, 2, 2, 17'h321, 5);
+
+  // Poison the line
+  send(0, line_write(0, line));
+  drain();
+  inject_symbol(line, 2, 3, 8'h5A);
+  inject_symbol(line, 2, 7, 8'h33);
+  sb.mem.line_bad[line] = 1'b1;
+  send(0, partial_write(0, line, 64'h0000_0000_00FF_0F00, 8'h1));
+  drain();
+  send(0, line_read(0, line, 8'h1));
+  drain();
+  check(count_class(peek(line), CW_BAD) == 8, "line not poisoned by a merge with a bad read");
+  u_dimm0.clear_faults();
+  u_dimm1.clear_faults();
+
+  // Mid-line WRAP write covering every byte
+  send(0, wrap_write(line, 8'h2));
+  drain();
+  slverr_before = sb.n_slverr_lines;
+  send(0, line_read(0, line, 8'h3));
+  drain();
+  check(count_class(peek(line), CW_BAD) == 8, $sformatf(
+        "mid-line WRAP write left %0d of 8 codewords poisoned", count_class(peek(line), CW_BAD)));
+  check(sb.n_slverr_lines == slverr_before + 1, "read after the WRAP write was not SLVERR");
+
+  // Aligned full write
+  send(0, line_write(0, line, 8'h4));
+  drain();
+  slverr_before = sb.n_slverr_lines;
+  send(0, line_read(0, line, 8'h5));
+  drain();
+  check(count_class(peek(line), CW_CLEAN) == 8, "full write did not store clean codewords");
+  check(sb.n_slverr_lines == slverr_before, "read after the full write was SLVERR");
+
+  // Same WRAP write on a clean line
+  send(0, line_write(0, clean_line, 8'h6));
+  drain();
+  send(0, wrap_write(clean_line, 8'h7));
+  drain();
+  slverr_before = sb.n_slverr_lines;
+  send(0, line_read(0, clean_line, 8'h8));
+  drain();
+  check(count_class(peek(clean_line), CW_CLEAN) == 8,
+        "WRAP write on a clean line not stored clean");
+  check(sb.n_slverr_lines == slverr_before,
+        "read of the clean line after the WRAP write was SLVERR");
+endtask
+
 // Chains of partial writes to one line, one port and several, with reads in between
 task automatic test_partial_chain();
   longint unsigned line;
@@ -1114,6 +1180,7 @@ initial begin
     "same_id_reverse": test_same_id_reverse();
     "poison": test_poison();
     "partial_chain": test_partial_chain();
+    "wrap_poison": test_wrap_poison();
     "ecc": test_ecc();
     "same_cycle_return": test_same_cycle_return();
     "reset_traffic": test_reset_traffic();

@@ -321,6 +321,11 @@ Failing tests, each listed in `dv/tests/known_failures.txt`.
   uncorrectable or poisoned line is logged and counted like a port read, which
   the data path already did, so the test's expectation is what remains to be
   changed.
+- `wrap_poison`: the run on both builds failed in the test's own poisoning
+  step. It checked the stored word and cleared the injected faults before the
+  posted partial write's merge read had reached the DRAM, so the line was never
+  poisoned and the WRAP case was not reached. The test now reads the line
+  first, as `poison` does, and has not been run since.
 
 Open checks and weaknesses.
 
