@@ -202,37 +202,6 @@ Failing tests, each listed in `dv/tests/known_failures.txt`.
   QoS 0 port waited at most 144 cycles in this release, so the run with aging
   shows nothing. The test needs a heavier load on the edge build.
 WRAPFAIL
-  at 5 (server build) and 7 (edge build) against a threshold of 12. Its reads
-  keep up to 32 requests for two rows of one bank queued, so the scheduler may
-  serve each row's queued hits under one ACT, and the hit-cap bound then asks
-  for only about five ACTs for its 120 reads. The count of 12 is therefore not
-  implied by the specification. The test is kept as written, and
-  `rh_rfm_hammer`, which passes on both builds, checks both thresholds with one
-  read outstanding at a time.
-- `irq`: the refresh-debt interrupt is not raised when a command list
-  holds refresh past its limit, and the DIMM flags that debt. The refresh
-  manager holds urgency back while the list runs.
-  the specification states. On that RTL `REF_DEBT` is raised and the DIMM
-  model sees no violation, but the test checks the clear a few cycles
-  before the next interval ends. With `POSTPONE` = 1 that expiry puts the debt
-  at its limit again, so the source is set again and `irq` is high after the
-  clear, as the register reference specifies. The test's expectation needs
-  changing.
-- `power_sr_debt` (edge): the slot monitor was not told about same-bank mode
-  by this test and flagged every REFSB. The fixed test passes on the server
-  build, and the edge build has not been run again.
-- `scrub` (server): three uncorrectable reads are counted where the test
-  expects two. The run returned only two SLVERR lines at AXI, so the third
-  count is a read no port made, a scrub read that landed in the test's
-  read-back window. The specification now says that a scrub's own read of an
-  uncorrectable or poisoned line is logged and counted like a port read, which
-  the data path already did, so the test's expectation is what remains to be
-  changed.
-- `wrap_poison`: the run on both builds failed in the test's own poisoning
-  step. It checked the stored word and cleared the injected faults before the
-  posted partial write's merge read had reached the DRAM, so the line was never
-  poisoned and the WRAP case was not reached. The test now reads the line
-  first, as `poison` does, and has not been run since.
 
 Open checks and weaknesses.
 
