@@ -883,6 +883,19 @@ def known_failures():
     return {raw.split()[0] for raw in path.read_text().split("\n") if raw.strip() and not raw.startswith("#")}
 
 
+def known_survivors():
+    """Rows that survive, have no test or proof yet and are listed in the README."""
+    path = REPO / "dv" / "mutants" / "known_survivors.txt"
+    if not path.exists():
+        return {}
+    listed = {}
+    for raw in path.read_text().split("\n"):
+        if raw.strip() and not raw.startswith("#"):
+            name, _, reason = raw.partition(" ")
+            listed[name] = reason.strip()
+    return listed
+
+
 def runnable_tests(row, build):
     """The row's top-level tests that pass on this build without the fault."""
     listed = known_failures()
@@ -1027,6 +1040,8 @@ def prove_equivalent(row, copy, log, deadline):
 def command_report(args):
     rows = [r for r in read_table()[1] if not args.target or target_of(r) == args.target]
     counts = {"killed": 0, "equivalent": 0, "survived": 0, "other": 0}
+    listed = known_survivors()
+    known = 0
     print(f"{'id':4} {'unit:line':28} {'class':8} {'state':10} {'time':>6}  test / detail")
     for row in rows:
         result = build_root() / row["id"] / "result"
@@ -1034,13 +1049,18 @@ def command_report(args):
             _, state, seconds, detail = result.read_text().rstrip("\n").split("\t", 3)
         else:
             state, seconds, detail = "not run", "-", ""
-        counts[state if state in counts else "other"] += 1
+        if state == "survived" and row["id"] in listed:
+            known += 1
+            state = "known"
+            detail = f"listed survivor: {listed[row['id']]}"
+        else:
+            counts[state if state in counts else "other"] += 1
         where = f"{row['unit']}:{row['line']}"
         print(f"{row['id']:4} {where:28} {row['class']:8} {state:10} {seconds:>6}  {row['test']}")
         if detail:
             print(f"{'':55}{detail}")
     print(f"mutants: {counts['killed']} killed, {counts['equivalent']} equivalent, "
-          f"{counts['survived']} survived, {counts['other']} other")
+          f"{counts['survived']} survived, {counts['other']} other, {known} listed survivors")
     return 0 if counts["survived"] == 0 and counts["other"] == 0 else 1
 
 
