@@ -102,12 +102,11 @@ bench, which ran on the RTL before the last scheduler change (that change
 does not touch the units it covers).
 
 Mutant rows ran one at a time on a loaded machine. On the final RTL the
-scheduler share's m03, m07, m11 and m14 were killed in 150 to 170 s each and
-m34 in 150 s. m19 runs every scheduler test and then its eqy proof (770 s on
-the RTL before the last scheduler change, where it was proven equivalent), and
-its run on the final RTL had not finished when this release was cut. The last
-column of `dv/mutants/mutants.tsv` gives each row's result, time and the check
-that caught it.
+scheduler share's m03, m07, m11 and m14 were killed in 150 to 170 s each, m34
+in 130 s, and m19 passed all 26 runs and was proven equivalent by eqy in 568 s,
+so the share adds about 20 minutes to CI. The last column of
+`dv/mutants/mutants.tsv` gives each row's result, time and the check that
+caught it.
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
 same-bank refresh at the fine-granularity interval (650 cycles), patrol scrub
