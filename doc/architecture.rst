@@ -189,87 +189,188 @@ and against what it has already placed in the same cycle, and withholds any
 command that would break a rule. A withheld command stays queued and costs a
 retry, never a violation.
 
+Timing engine
+~~~~~~~~~~~~~
+
 The timing engine keeps every constraint as a down-counter of the DRAM clocks
 (tCK) left before the next command it gates. Its upper bits count whole
 controller cycles and its low three bits give the slot in the cycle where the
-count ends, so a counter drains by one per cycle and allows slot k once its
-cycles are zero and its offset is at most k. Each bank has one such counter: while
-the bank is open it holds the earliest PRE (tRAS and the CAS recoveries), and
-once the bank closes it holds the earliest ACT (tRP after the PRE or the
-auto-precharge). tRCD is read from the same counter until the first CAS after
-the ACT, because until then it still runs down from the ACT. tRC is folded in by
-raising tRAS to tRC - tRP, which changes nothing for DDR5 values. Per bank
-group the engine keeps tRRD_L, tCCD_L and tWTR_L, and across the subchannel
-tRRD_S, tCCD_S, tWTR_S, the read-to-write turnaround, a four-deep tFAW window,
-tRFC per bank index and the tXS or tXP of the last exit. Counter widths follow
-from the register ranges in :doc:`registers`.
+count ends, so a counter drains by one cycle per clock and allows slot k once
+its cycles are zero and its offset is at most k. A new constraint started by a
+command in slot s is its span with s added to the low bits, less the cycle that
+ends. Counter widths follow from the register ranges in :doc:`registers`, and
+every span comes from a register.
 
-The engine answers two questions. For the scheduler it gives per-bank
-readiness of ACT, RD, WR and PRE, and readiness of REFab and of REFsb per bank
-index, each at the last slot where the command still fits in the cycle. For
-the packer it gives the exact legal start slots of each pick. The first three
-picks carry only a CAS, an ACT and a PRE (or PREA, PRESB). The maintenance pick
-carries refresh, RFM, power and command list entries, and a bank command there
-is looked up like the pick of its kind, which is empty while the list runs.
-Refresh, RFM, SRE, PREA and PRESB wait until the bank counters they cover are
-zero, which may cost one cycle against an exact slot.
+The state is small and sits in three places.
+
+==================  =====  ================================================================
+State               Count  Meaning
+==================  =====  ================================================================
+open                32     The bank is open
+row                 32     Row of the last ACT, read by the queues at insertion
+wait                32     Earliest PRE while the bank is open (tRAS and the CAS
+                           recoveries), earliest ACT once it is closed (tRP after the
+                           PRE or the auto-precharge)
+cas_seen            32     A CAS has gone to the bank since its ACT
+group act, rd, wr   8      tRRD_L, earliest RD (tCCD_L, or CWL + 8 + tWTR_L after a WR)
+                           and earliest WR (tCCD_L) of each bank group
+rfc                 4      tRFC of each bank index, which holds ACT, PRE and refresh
+                           there
+act, rd, wr         1      tRRD_S, earliest RD (tCCD_S, or CWL + 8 + tWTR_S after a WR)
+                           and earliest WR (tCCD_S, or tRTW after a RD)
+faw                 4      The last four ACTs, newest first
+refsbrd             1      tREFSBRD after the last same-bank refresh or RFM
+exit                1      tXS after SRX, tXP after PDX
+self_refresh,       1      Set by SRE and PDE, cleared by SRX and PDX
+power_down
+spans               1      The timing and occupancy registers and the derived spans
+==================  =====  ================================================================
+
+tRCD is read from the bank's wait until the first CAS after the ACT, because
+until then the wait still runs down from the ACT. The bank is ready for a CAS
+once its wait is at most tRAS - tRCD from zero. tRC is folded in by raising tRAS
+to tRC - tRP, which changes nothing for DDR5 values, since the wait does not
+remember the ACT once the bank closes.
+
+Each placed command updates the state at the end of its cycle as follows. No
+command touches state outside its row of the table, and a counter that is not
+loaded drains by one cycle.
+
+================  ===================================================================
+Command           Update
+================  ===================================================================
+ACT               Bank opens, row loaded, cas_seen cleared, wait = tRAS. Group act =
+                  tRRD_L, subchannel act = tRRD_S, pushed into faw as the newest
+RD                cas_seen set. Wait = the later of the wait and tRTP, group rd =
+                  tCCD_L, subchannel rd = tCCD_S, subchannel wr = the later of its
+                  count and tRTW
+WR                cas_seen set. Wait = the later of the wait and CWL + 8 + tWR, group wr
+                  and subchannel wr = tCCD_L and tCCD_S, group rd and subchannel rd =
+                  the later of their counts and CWL + 8 + tWTR_L or tWTR_S
+RD or WR with AP  As above, then the bank closes and its wait becomes the later of
+                  its PRE wait and the recovery, plus tRP
+PRE               Bank closes, wait = tRP
+PREA, PRESB       Every bank, or bank index ``ba`` of every group, as a PRE. They are
+                  only placed once those banks' waits are zero
+REFAB, RFMAB      rfc of all four indices = tRFC_ab
+REFSB, RFMSB      rfc of index ``ba`` = tRFC_sb, refsbrd = tREFSBRD
+SRE, PDE          self_refresh or power_down set
+SRX, PDX          The flag cleared, exit = tXS or tXP
+MRW, MPC          Nothing. They wait for every rfc and exit count
+Register write    The spans take the new value two cycles after the APB access. The
+                  register lock only accepts a write while no count that depends on
+                  it runs, so counts are never retimed
+Reset             Every bank closed, every count zero, spans empty. Nothing is placed
+                  in the first cycle after reset, before the spans have been loaded
+================  ===================================================================
+
+A refresh, RFM, PREA, PRESB or SRE covers its banks only once they are closed
+and their waits are zero, which may cost one cycle against an exact slot. A
+REFAB, RFMAB or SRE needs every bank closed, a REFSB or RFMSB the four banks of
+its index. tREFSBRD holds every ACT and every REFSB or RFMSB to another index,
+and the same index waits for tRFC_sb, which is longer. We time RFMSB like
+REFSB, because the device keeps its banks as busy.
+
+The engine answers two questions, one per stage. For stage one it gives
+per-bank readiness of ACT, RD, WR and PRE, and readiness of REFab and of REFsb
+per bank index, each at the last slot where the command still fits in the
+cycle (slot 8 minus its occupancy), from the exact state at the start of the
+cycle. For stage three it gives the legal start slots of each pick as a mask
+that runs from the earliest legal slot to slot 7.
 
 Stage three in one cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Stage three is the longest path of the block. In one cycle the engine looks up
-the banks of the picks and works out each pick's earliest slot, the packer
-places the four picks one after the other, and the engine loads its counters
-from the slots used. We keep the path inside 3 ns as follows, and legality
-stays exact throughout.
+Stage three is the longest path of the block. The scheduler's pick register
+drives the engine's bank lookups, the packer places the four picks one after
+the other, and the placed bits and slots go back to the engine, the queues and
+the refresh manager. We keep the lookups short, and every unit that takes the
+placed commands works out its update from the picks alone and uses the placed
+bit and slot only at the end. Legality stays exact throughout.
 
-* The engine and the packer read the timing and occupancy registers through a
-  register of their own, which also holds the derived spans (tRAS raised for
-  tRC, CWL + 8 + tWR, tRTP + tRP and the like). A new register value reaches
-  them two cycles after its APB write. Nothing is placed in the first cycle
-  after reset, before that register has been loaded.
-* The engine chooses the bank it looks up from the command fields of the
-  picks, never from their valid bits, because the scheduler can still clear a
-  registered pick late in stage three (read tag FIFO full, command list hold,
-  activate block). A bank command on the maintenance pick therefore gets no
-  slot while the pick of its kind holds a command of that kind, valid or not.
-  The scheduler never produces that case, since it fills in the command of a
-  pick only when the pick is valid and picks no traffic while the list runs.
+* Each of the CAS, ACT and PRE picks looks up its own bank, straight from the
+  pick register. The lookup does not depend on the command of any pick, so it
+  starts at the clock edge. This relies on each of those picks carrying a
+  command of its own kind (RD or WR, ACT, PRE) or nothing, with every field
+  zero when it holds nothing, which the scheduler guarantees.
+* The maintenance pick carries refresh, RFM, power and command list entries.
+  A list entry that is an ACT, RD, WR or PRE is timed from the stage-one
+  readiness bit of its kind and bank, which is exact because nothing else is
+  picked while the list runs. It is placed at the last slot where it fits, in
+  the first cycle where that bit is set. PREA and PRESB only come from the
+  maintenance pick, and they and the refresh and power commands are timed from
+  the bank summaries and the rfc, refsbrd and exit counts.
+* The engine and the packer read the timing and occupancy registers through
+  registers of their own, which also hold the derived spans (tRAS raised for
+  tRC, CWL + 8 + tWR, tRTP + tRP and the like).
 * The packer places each pick by its command alone and uses the valid bit only
-  to report the placement. A pick cleared late keeps its slots for the cycle,
-  and the picks after it do not move into them. For example, when a RD is
-  placed in slots 0 and 1 and cleared because the tag FIFO has just filled,
-  the ACT of the same cycle still goes to slot 2 and slots 0 and 1 stay empty.
-  This only happens in the first cycle of such a stop, because stage two picks
-  no RD while the FIFO is full, nothing while the list holds the scheduler and
-  no ACT to a blocked bank.
-* The 32 bank counters take a cycle's commands one cycle late. The new wait of
+  to report the placement, because the scheduler can still clear a registered
+  pick late in stage three (read tag FIFO full, command list hold, activate
+  block). A pick cleared late keeps its slots for the cycle, and the picks after
+  it do not move into them. For example, when a RD is placed in slots 0 and 1
+  and cleared because the tag FIFO has just filled, the ACT of the same cycle
+  still goes to slot 2 and slots 0 and 1 stay empty. This only happens in the
+  first cycle of such a stop, because stage two picks no RD while the FIFO is
+  full, nothing while the list holds the scheduler and no ACT to a blocked
+  bank.
+* The 32 bank waits take a cycle's commands one cycle late. The new wait of
   each kind (after an ACT, a CAS or a PRE) is registered together with the
-  banks the command covers, and in the next cycle each counter takes its own
-  value from there, so the exact wait of every bank is always known. The packer
-  lookups read the bank counters directly, which skips that step and is exact
-  for every bank that no command covered in the previous cycle. A pick to a
-  bank that the previous cycle's ACT, RD, WR, PRE, PREA or PRESB covered gets
-  no slot. For example, a RD to bank 5 placed in cycle t makes a PRE to bank 5
-  wait at least until cycle t + 2. With the reference timings only two CAS
-  commands to one bank could otherwise be that close (tCCD_L is 14 tCK), and
-  stage two never picks those, because it masks the bank group of the CAS in
-  stage three. The group and subchannel counters, the open and first-CAS bits
-  and the refresh and exit counters still take the commands at the end of
-  their own cycle.
-* The counter updates work out everything that does not depend on the placed
-  slot before the slot is known. A new constraint from slot s is its span with
-  s added to the three low bits. Where a running counter may outlast the new
-  constraint (a CAS against the bank's PRE wait, a WR against tWTR, a RD
-  against the read-to-write turnaround), the subtraction is done early and
-  only a three-bit compare with s waits for the slot.
-* The queues do the same. Each entry compares its bank with every pick and its
-  row with the ACT pick's row straight from the pick register, in parallel
-  with the engine and the packer, and works out from the command alone whether
-  the pick opens, closes one bank, closes one bank index or closes all banks.
-  The packer's placed bits only gate the row-hit and late flops at the end.
-  This relies on at most one pick carrying an ACT, which the scheduler's
-  checker and proof assert.
+  banks the command covers, and in the next cycle each bank takes its own value
+  from there, so the exact wait of every bank is known from the start of that
+  cycle, and stage one reads it. The packer lookups read the bank waits
+  directly, which skips that step and is exact for every bank that no command
+  covered in the previous cycle. A pick to a bank that the previous cycle's
+  ACT, RD, WR, PRE, PREA or PRESB covered gets no slot. For example, a RD to
+  bank 5 placed in cycle t makes a PRE to bank 5 wait at least until cycle
+  t + 2. With the reference timings only two CAS commands to one bank could
+  otherwise be that close (tCCD_L is 14 tCK), and stage two never picks those,
+  because it masks the bank group of the CAS in stage three. The group and
+  subchannel counts, the open and cas_seen bits and the rfc, refsbrd and exit
+  counts take the commands at the end of their own cycle.
+* Every update is worked out before the placement is known. Which counts a
+  pick would load follows from its command and bank fields. The value it would
+  load is its span, and where a running count may outlast it (a CAS against the
+  bank's wait, a WR against tWTR, a RD against tRTW) the subtraction is done
+  early. Only a three-bit add or compare with the slot and the final select by
+  the placed bit wait for the packer.
+* The placed commands are reported on ``pack_issue_s3``, one entry per pick.
+  Its ``valid`` and ``slot`` fields come at the end of the cycle, and every
+  other field is the pick register's own and is stable from the clock edge.
+  REFAB, REFSB, RFMAB, RFMSB, PREA, PRESB, MRW, MPC and the power commands are
+  only ever reported on the maintenance entry. A unit that takes the report
+  decodes the command from those early fields and gates with ``valid`` last.
+  The refresh manager's debt and round flags and the queues' row-hit and late
+  flops do so.
+* The queues compare each entry's bank with every pick and its row with the
+  ACT pick's row straight from the pick register, in parallel with the engine
+  and the packer, and work out from the command alone whether the pick opens,
+  closes one bank, closes one bank index or closes all banks. This relies on at
+  most one pick carrying an ACT, which the scheduler's checker and proof
+  assert.
+
+Three cases show how the rules meet.
+
+* An insertion, a CAS and an ACT to bank 5 in one cycle. Stage two never picks
+  both, since a CAS goes to an open bank and an ACT to a closed one, and the
+  packer would withhold the second because the two cover one bank. Say the
+  CAS is placed in slot 2. The inserted entry takes its row hit from bank 5's
+  open row and the placed CAS, and a CAS with auto-precharge counts as closing
+  the bank. The engine sets cas_seen, registers the new wait for bank 5, and a
+  pick to bank 5 in the next cycle gets no slot.
+* An urgent REFsb to index 1 while a page-hit stream holds bank group 3, bank 1.
+  The refresh manager raises ``urgent``, and three cycles later stage two
+  picks no more hits there and picks the PRE. The PRE waits in the engine for
+  tRAS, tRTP or the write recovery of the last CAS, closes the bank and loads
+  tRP. Once the four banks of index 1 are closed with zero waits, stage one
+  sees ``refsb_ok[1]`` and the REFsb is placed. It loads rfc of index 1 with
+  tRFC_sb and refsbrd with tREFSBRD, so ACTs to any bank wait tREFSBRD and
+  ACTs to index 1 wait tRFC_sb.
+* A controller reset in mid-traffic. The engine forgets every open bank and
+  running count, and the packer places nothing until the spans are loaded
+  again. The DRAM keeps its open banks and running timings, so the recovery
+  list must first wait out the longest timing still owed and close every bank
+  (see Recovery after a controller reset in :doc:`interface`). Until then the
+  engine's state is not the device's, which is why traffic stays disabled.
 
 A queue entry keeps in flops only what selection reads: the bank, the row for
 the row-hit update, the row-hit and late bits and the dependency. A write entry

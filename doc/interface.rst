@@ -889,9 +889,11 @@ OP     Action
 =====  ===================================================================
 0      Wait only
 1-16   Send the command to each subchannel in ``SC_MASK``. The packer
-       places it at the first legal slot under the timings it keeps
-       (for example a REFAB waits out tRP and tRFC). Timings the engine does
-       not keep (tMRD, tZQCAL, tINIT) are covered by ``WAIT``.
+       places it in the first cycle where it is legal under the timings it
+       keeps (for example a REFAB waits out tRP and tRFC). An ACT, RD, WR or
+       PRE goes to slot 8 - ``OCC[cmd]`` of that cycle, and any other
+       command to its first legal slot. Timings the engine does not keep
+       (tMRD, tZQCAL, tINIT) are covered by ``WAIT``.
 24     Drive ``dram_reset_n`` low
 25     Drive ``dram_reset_n`` high
 26     Enable traffic (sets ``CTRL.TRAFFIC_EN``)
@@ -1228,6 +1230,7 @@ tRTP           7.5 ns     20
 tWR            30 ns      80
 tRFC1          295 ns     787
 tRFCsb         130 ns     347
+tREFSBRD       30 ns      80
 tREFI          3.9 us     1300 cycles
 tREFIsb        1.95 us    650 cycles
 CL, CWL        44, 42     44, 42
@@ -1261,6 +1264,8 @@ PRE or auto-precharge       REFSB, RFMSB with index i            tRP, bank i of 
 REFAB, RFMAB                any ACT, refresh or RFM              tRFC_ab
 REFSB, RFMSB with index i   ACT, PRE, refresh or RFM to a bank   tRFC_sb
                             of index i
+REFSB, RFMSB with index i   any ACT, and REFSB or RFMSB to       tREFSBRD
+                            another index
 SRX                         any valid command                    tXS
 PDX                         any valid command                    tXP
 ==========================  ===================================  ============================
