@@ -288,16 +288,16 @@ the refresh manager. We keep the lookups short, and every unit that takes the
 placed commands works out its update from the picks alone and uses the placed
 bit and slot only at the end. Legality stays exact throughout.
 
-* Each of the CAS, ACT and PRE picks looks up its own bank, straight from the
-  pick register. The lookup does not depend on the command of any pick, so it
-  starts at the clock edge. This relies on each of those picks carrying a
-  command of its own kind (RD or WR, ACT, PRE) or nothing, with every field
-  zero when it holds nothing, which the scheduler guarantees.
-* The maintenance pick carries refresh, RFM, power and command list entries.
-  A list entry that is an ACT, RD, WR or PRE is timed from the stage-one
-  readiness bit of its kind and bank, which is exact because nothing else is
-  picked while the list runs. It is placed at the last slot where it fits, in
-  the first cycle where that bit is set. PREA and PRESB only come from the
+* Each of the CAS, ACT and PRE lookups takes its bank from the pick of its kind
+  as an OR of bank fields, never through a select by command. The maintenance
+  pick carries refresh, RFM, power and command list entries, and a list entry
+  that is an ACT, RD, WR or PRE is looked up like the pick of its kind. Its bank
+  fields are ANDed with a decode of its own command and ORed into that lookup.
+  This is exact because a pick that holds nothing has every field zero, and a
+  bank command on the maintenance pick only comes while the list holds the
+  scheduler, when the other picks are empty. The bank bits thus reach the 32-way
+  selects a few gates after the clock edge, and the decode of the first three
+  picks' commands stays off the path. PREA and PRESB only come from the
   maintenance pick, and they and the refresh and power commands are timed from
   the bank summaries and the rfc, refsbrd and exit counts.
 * The engine and the packer read the timing and occupancy registers through

@@ -889,11 +889,9 @@ OP     Action
 =====  ===================================================================
 0      Wait only
 1-16   Send the command to each subchannel in ``SC_MASK``. The packer
-       places it in the first cycle where it is legal under the timings it
-       keeps (for example a REFAB waits out tRP and tRFC). An ACT, RD, WR or
-       PRE goes to slot 8 - ``OCC[cmd]`` of that cycle, and any other
-       command to its first legal slot. Timings the engine does not keep
-       (tMRD, tZQCAL, tINIT) are covered by ``WAIT``.
+       places it at the first legal slot under the timings it keeps
+       (for example a REFAB waits out tRP and tRFC). Timings the engine does
+       not keep (tMRD, tZQCAL, tINIT) are covered by ``WAIT``.
 24     Drive ``dram_reset_n`` low
 25     Drive ``dram_reset_n`` high
 26     Enable traffic (sets ``CTRL.TRAFFIC_EN``)
