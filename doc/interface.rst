@@ -1228,6 +1228,7 @@ tRTP           7.5 ns     20
 tWR            30 ns      80
 tRFC1          295 ns     787
 tRFCsb         130 ns     347
+tREFSBRD       30 ns      80
 tREFI          3.9 us     1300 cycles
 tREFIsb        1.95 us    650 cycles
 CL, CWL        44, 42     44, 42
@@ -1261,8 +1262,12 @@ PRE or auto-precharge       REFSB, RFMSB with index i            tRP, bank i of 
 REFAB, RFMAB                any ACT, refresh or RFM              tRFC_ab
 REFSB, RFMSB with index i   ACT, PRE, refresh or RFM to a bank   tRFC_sb
                             of index i
+REFSB, RFMSB                ACT, any bank                        tREFSBRD
+REFSB, RFMSB with index i   REFSB or RFMSB with another index    tREFSBRD
 SRX                         any valid command                    tXS
 PDX                         any valid command                    tXP
+PDE                         PDX                                  tPD (``POWER_TIM``)
+SRE                         SRX                                  tCSSR (``POWER_TIM``)
 ==========================  ===================================  ============================
 
 An RFM keeps its banks busy as long as a refresh of the same scope, so RFMAB

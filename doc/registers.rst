@@ -41,7 +41,7 @@ while CTRL.TRAFFIC_EN is 0 and STATUS.IDLE is set, because the ports map every
 request with the live registers and a request in flight must keep its
 subchannel.
 
-A write to a timing register (TIM, 0x040 to 0x088), to OCC0 to OCC2 or to
+A write to a timing register (TIM, 0x040 to 0x08C), to OCC0 to OCC2 or to
 POWER_TIM is accepted only while CTRL.TRAFFIC_EN is 0, STATUS.IDLE is set,
 STATUS.LIST_BUSY is clear and the timing engines of both subchannels are
 quiet. An engine is quiet when every bank is closed and no tRFC, tXS or tXP
@@ -332,7 +332,9 @@ device needs at tCK = 0.375 ns, with some margin. The widest are tRFC
 all-bank, which is 410 ns (1,094 tCK) for a 32 Gb device, and tXS, which is
 tRFC all-bank plus 10 ns. Bits above the field read as zero and ignore writes.
 The reset values are the reference timing set (DDR5 16 Gb x4 at
-tCK = 0.375 ns), rounded up.
+tCK = 0.375 ns), rounded up. tREFSBRD is the least time from a same-bank
+refresh to an ACT of any bank, or to a same-bank refresh of another bank
+index, in the same subchannel (30 ns in the reference set).
 
 .. list-table::
    :header-rows: 1
@@ -458,6 +460,12 @@ tCK = 0.375 ns), rounded up.
      - 5:0
      - 63
      - 20
+   * - 19
+     - 0x08C
+     - tREFSBRD
+     - 7:0
+     - 255
+     - 80
 
 Slot occupancy and PHY delays
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -59,7 +59,7 @@
 /* DRAM timings in tCK, one register each, from bit 0 */
 #define CMB_REG_TIM_BASE              0x040u
 #define CMB_REG_TIM(i)                (CMB_REG_TIM_BASE + 4u * (unsigned)(i))
-#define CMB_TIM_COUNT                 19u
+#define CMB_TIM_COUNT                 20u
 #define CMB_TIM_VALUE_SHIFT           0u
 
 #define CMB_TIM_RCD                   0u
@@ -81,6 +81,7 @@
 #define CMB_TIM_CWL                   16u
 #define CMB_TIM_XS                    17u
 #define CMB_TIM_XP                    18u
+#define CMB_TIM_REFSBRD               19u
 
 #define CMB_REG_TIM_RCD               CMB_REG_TIM(CMB_TIM_RCD)
 #define CMB_REG_TIM_RP                CMB_REG_TIM(CMB_TIM_RP)
@@ -101,6 +102,7 @@
 #define CMB_REG_TIM_CWL               CMB_REG_TIM(CMB_TIM_CWL)
 #define CMB_REG_TIM_XS                CMB_REG_TIM(CMB_TIM_XS)
 #define CMB_REG_TIM_XP                CMB_REG_TIM(CMB_TIM_XP)
+#define CMB_REG_TIM_REFSBRD           CMB_REG_TIM(CMB_TIM_REFSBRD)
 
 /* Value mask of each timing register */
 #define CMB_TIM_RCD_MASK              0x0000003Fu
@@ -122,6 +124,7 @@
 #define CMB_TIM_CWL_MASK              0x0000007Fu
 #define CMB_TIM_XS_MASK               0x000007FFu
 #define CMB_TIM_XP_MASK               0x0000003Fu
+#define CMB_TIM_REFSBRD_MASK          0x000000FFu
 
 /* Reference timing set (DDR5 16 Gb x4, tCK 0.375 ns) */
 #define CMB_TIM_RCD_RESET             43u
@@ -143,6 +146,7 @@
 #define CMB_TIM_CWL_RESET             42u
 #define CMB_TIM_XS_RESET              814u
 #define CMB_TIM_XP_RESET              20u
+#define CMB_TIM_REFSBRD_RESET         80u
 
 /* Command codes, also the list entry op of a DRAM command */
 #define CMB_CMD_NOP                   0u

@@ -465,6 +465,7 @@ package cmb_pkg;
   localparam int unsigned TimCwlW = 7;
   localparam int unsigned TimXsW = 11;
   localparam int unsigned TimXpW = 6;
+  localparam int unsigned TimRefSbRdW = 8;
 
   // Width of timing register i, in cmb_timing_cfg_t order from rcd
   function automatic int unsigned timing_width(int unsigned i);
@@ -487,7 +488,8 @@ package cmb_pkg;
       15: return TimRtwW;
       16: return TimCwlW;
       17: return TimXsW;
-      default: return TimXpW;
+      18: return TimXpW;
+      default: return TimRefSbRdW;
     endcase
   endfunction
 
@@ -511,6 +513,7 @@ package cmb_pkg;
     logic [TimCwlW-1:0]   cwl;
     logic [TimXsW-1:0]    xs;
     logic [TimXpW-1:0]    xp;
+    logic [TimRefSbRdW-1:0] refsbrd;
   } cmb_timing_cfg_t;
 
   // Line address bit select per mapped bit. Values 30 and 31 give a constant zero.
@@ -590,7 +593,7 @@ package cmb_pkg;
   localparam logic [ApbAddrW-1:0] RegListCtrl = 12'h00C;
 
   localparam logic [ApbAddrW-1:0] RegTimBase = 12'h040;  // one timing per word, cmb_timing_cfg_t order from rcd
-  localparam int unsigned NumTimingRegs = 19;
+  localparam int unsigned NumTimingRegs = 20;
 
   localparam logic [ApbAddrW-1:0] RegOcc0 = 12'h0A0;  // codes 0..7, 4 bits each
   localparam logic [ApbAddrW-1:0] RegOcc1 = 12'h0A4;  // codes 8..15

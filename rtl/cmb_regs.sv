@@ -198,6 +198,7 @@ module cmb_regs
     value[16]        = 32'd42;  // cwl
     value[17]        = 32'd814;  // xs
     value[18]        = 32'd20;  // xp
+    value[19]        = 32'd80;  // refsbrd
 
     // Slot occupancy: ACT, RD, WR and MRW take two slots
     value[RwOcc0]    = 32'h1111_2221;
@@ -382,6 +383,7 @@ module cmb_regs
     regs_cfg.tim.cwl    = rw_q[16][TimCwlW-1:0];
     regs_cfg.tim.xs     = rw_q[17][TimXsW-1:0];
     regs_cfg.tim.xp     = rw_q[18][TimXpW-1:0];
+    regs_cfg.tim.refsbrd = rw_q[19][TimRefSbRdW-1:0];
 
     for (int unsigned c = 0; c < NumCmdCodes; c++) begin
       regs_cfg.occ[c] = rw_q[RwOcc0+c/8][4*(c%8)+:OccW];

@@ -208,19 +208,19 @@ static void build_reg_table(int edge) {
       "TIM_RCD",   "TIM_RP",    "TIM_RAS",   "TIM_RC",     "TIM_RRD_S",
       "TIM_RRD_L", "TIM_CCD_S", "TIM_CCD_L", "TIM_WTR_S",  "TIM_WTR_L",
       "TIM_FAW",   "TIM_RTP",   "TIM_WR",    "TIM_RFC_AB", "TIM_RFC_SB",
-      "TIM_RTW",   "TIM_CWL",   "TIM_XS",    "TIM_XP"};
+      "TIM_RTW",   "TIM_CWL",   "TIM_XS",    "TIM_XP",     "TIM_REFSBRD"};
   static const unsigned tim_reset[CMB_TIM_COUNT] = {
       CMB_TIM_RCD_RESET,   CMB_TIM_RP_RESET,    CMB_TIM_RAS_RESET,   CMB_TIM_RC_RESET,
       CMB_TIM_RRD_S_RESET, CMB_TIM_RRD_L_RESET, CMB_TIM_CCD_S_RESET, CMB_TIM_CCD_L_RESET,
       CMB_TIM_WTR_S_RESET, CMB_TIM_WTR_L_RESET, CMB_TIM_FAW_RESET,   CMB_TIM_RTP_RESET,
       CMB_TIM_WR_RESET,    CMB_TIM_RFC_AB_RESET, CMB_TIM_RFC_SB_RESET, CMB_TIM_RTW_RESET,
-      CMB_TIM_CWL_RESET,   CMB_TIM_XS_RESET,    CMB_TIM_XP_RESET};
+      CMB_TIM_CWL_RESET,   CMB_TIM_XS_RESET,    CMB_TIM_XP_RESET,    CMB_TIM_REFSBRD_RESET};
   static const unsigned tim_mask[CMB_TIM_COUNT] = {
       CMB_TIM_RCD_MASK,   CMB_TIM_RP_MASK,     CMB_TIM_RAS_MASK,    CMB_TIM_RC_MASK,
       CMB_TIM_RRD_S_MASK, CMB_TIM_RRD_L_MASK,  CMB_TIM_CCD_S_MASK,  CMB_TIM_CCD_L_MASK,
       CMB_TIM_WTR_S_MASK, CMB_TIM_WTR_L_MASK,  CMB_TIM_FAW_MASK,    CMB_TIM_RTP_MASK,
       CMB_TIM_WR_MASK,    CMB_TIM_RFC_AB_MASK, CMB_TIM_RFC_SB_MASK, CMB_TIM_RTW_MASK,
-      CMB_TIM_CWL_MASK,   CMB_TIM_XS_MASK,     CMB_TIM_XP_MASK};
+      CMB_TIM_CWL_MASK,   CMB_TIM_XS_MASK,     CMB_TIM_XP_MASK,     CMB_TIM_REFSBRD_MASK};
   static const unsigned row_server[CMB_MAP_ROW_COUNT] = {
       CMB_MAP_ROW0_RESET_SERVER, CMB_MAP_ROW1_RESET_SERVER, CMB_MAP_ROW2_RESET_SERVER,
       CMB_MAP_ROW3_RESET_SERVER, CMB_MAP_ROW4_RESET_SERVER};
@@ -416,7 +416,7 @@ static void check_timing_lock(void) {
 }
 
 static void check_unmapped(void) {
-  static const unsigned addrs[] = {0x010u, 0x03Cu, 0x08Cu, 0x09Cu, 0x0ACu, 0x0B4u, 0x0FCu,
+  static const unsigned addrs[] = {0x010u, 0x03Cu, 0x090u, 0x09Cu, 0x0ACu, 0x0B4u, 0x0FCu,
                                    0x124u, 0x12Cu, 0x148u, 0x154u, 0x168u, 0x16Cu, 0x18Cu,
                                    0x19Cu, 0x1ACu, 0x1FCu, 0x21Cu, 0x22Cu, 0x7FCu, 0xA00u,
                                    0xFFCu, 0x001u, 0x042u, 0x802u, 0x1A9u};
@@ -435,7 +435,7 @@ static void check_unmapped(void) {
   }
   /* Neighbours keep their values */
   rd(CMB_REG_TIM_RCD, CMB_TIM_RCD_RESET, 0xFFFFFFFFu, "unmapped write left TIM_RCD");
-  rd(CMB_REG_TIM_XP, CMB_TIM_XP_RESET, 0xFFFFFFFFu, "unmapped write left TIM_XP");
+  rd(CMB_REG_TIM_REFSBRD, CMB_TIM_REFSBRD_RESET, 0xFFFFFFFFu, "unmapped write left TIM_REFSBRD");
   rd(CMB_REG_CTRL, CMB_CTRL_RESET, 0xFFFFFFFFu, "unmapped write left CTRL");
 }
 

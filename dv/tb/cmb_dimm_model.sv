@@ -67,6 +67,7 @@ module cmb_dimm_model #(
   longint t_cwl = 42;
   longint t_xs = 814;
   longint t_xp = 20;
+  longint t_refsbrd = 80;
 
   // PHY delays, refresh and row hammer (controller cycles)
   int unsigned rd_lat = 8;
@@ -216,6 +217,7 @@ module cmb_dimm_model #(
       "tCWL": t_cwl = tck_t'(value);
       "tXS": t_xs = tck_t'(value);
       "tXP": t_xp = tck_t'(value);
+      "tREFSBRD": t_refsbrd = tck_t'(value);
       "RD_LAT": begin
         if (value < 1) $fatal(1, "dimm sc%0d: RD_LAT must be at least 1", ScIndex);
         rd_lat = value;

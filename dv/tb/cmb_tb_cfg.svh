@@ -39,10 +39,10 @@ class cmb_tb_cfg;
   // Names the DIMM model uses for the timing registers
   static string tim_name[NumTimingRegs] = '{
       "tRCD", "tRP", "tRAS", "tRC", "tRRD_S", "tRRD_L", "tCCD_S", "tCCD_L", "tWTR_S", "tWTR_L",
-      "tFAW", "tRTP", "tWR", "tRFC_AB", "tRFC_SB", "tRTW", "tCWL", "tXS", "tXP"
+      "tFAW", "tRTP", "tWR", "tRFC_AB", "tRFC_SB", "tRTW", "tCWL", "tXS", "tXP", "tREFSBRD"
   };
   static int unsigned tim_reset[NumTimingRegs] = '{
-      43, 43, 86, 128, 8, 14, 8, 14, 7, 27, 36, 20, 80, 787, 347, 14, 42, 814, 20
+      43, 43, 86, 128, 8, 14, 8, 14, 7, 27, 36, 20, 80, 787, 347, 14, 42, 814, 20, 80
   };
 
   function new(bit edge_build);
