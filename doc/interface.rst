@@ -1262,10 +1262,12 @@ PRE or auto-precharge       REFSB, RFMSB with index i            tRP, bank i of 
 REFAB, RFMAB                any ACT, refresh or RFM              tRFC_ab
 REFSB, RFMSB with index i   ACT, PRE, refresh or RFM to a bank   tRFC_sb
                             of index i
-REFSB, RFMSB with index i   any ACT, and REFSB or RFMSB to       tREFSBRD
-                            another index
+REFSB, RFMSB                ACT, any bank                        tREFSBRD
+REFSB, RFMSB with index i   REFSB or RFMSB with another index    tREFSBRD
 SRX                         any valid command                    tXS
 PDX                         any valid command                    tXP
+PDE                         PDX                                  tPD (``POWER_TIM``)
+SRE                         SRX                                  tCSSR (``POWER_TIM``)
 ==========================  ===================================  ============================
 
 An RFM keeps its banks busy as long as a refresh of the same scope, so RFMAB
