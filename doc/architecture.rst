@@ -264,12 +264,17 @@ Reset             Every bank closed, every count zero, spans empty. Nothing is p
                   in the first cycle after reset, before the spans have been loaded
 ================  ===================================================================
 
-A refresh, RFM, PREA, PRESB or SRE covers its banks only once they are closed
-and their waits are zero, which may cost one cycle against an exact slot. A
-REFAB, RFMAB or SRE needs every bank closed, a REFSB or RFMSB the four banks of
-its index. tREFSBRD holds every ACT and every REFSB or RFMSB to another index,
-and the same index waits for tRFC_sb, which is longer. We time RFMSB like
-REFSB, because the device keeps its banks as busy.
+A refresh, RFM, PREA, PRESB or SRE waits until the waits of the banks it
+covers are zero, which may cost one cycle against an exact slot. A PREA or
+PRESB takes open and closed banks alike, while a REFAB, RFMAB or SRE also needs
+every bank closed, and a REFSB or RFMSB the eight banks of its index (bank
+``ba`` of every group). Keeping a closed bank's wait in the rule matters,
+because a PREA over a bank that a WR with auto-precharge is still closing
+would otherwise load tRP and cut its recovery short. tREFSBRD holds every ACT and every REFSB or RFMSB. Only another
+index needs it, but the same index waits for tRFC_sb, which is longer, so one
+count serves. We time RFMSB like REFSB, because the device keeps its banks as
+busy. A REFSB or RFMSB must not start before an ACT placed in the same cycle
+either, so the packer keeps it out of the slots up to the end of that ACT.
 
 The engine answers two questions, one per stage. For stage one it gives
 per-bank readiness of ACT, RD, WR and PRE, and readiness of REFab and of REFsb
@@ -288,6 +293,16 @@ the refresh manager. We keep the lookups short, and every unit that takes the
 placed commands works out its update from the picks alone and uses the placed
 bit and slot only at the end. Legality stays exact throughout.
 
+* The CAS lookup selects one bit per bank. A bank may take a CAS in this cycle
+  when it is open, no command covered it in the previous cycle, and stage-one
+  readiness in the previous cycle found tRCD met at the last slot where a CAS
+  fits. That flag is registered, and tRCD is then met at every slot of this
+  cycle. It can be up to two cycles late against the exact slot, but never for
+  a CAS from stage two, whose readiness was two cycles old when it was picked.
+  Only a list RD or WR right after its ACT can wait longer.
+* The ACT and PRE lookups select the bank wait as a cycles-zero bit and a
+  three-bit slot offset, and the open and covered bits, so they stay exact to
+  the slot.
 * Each of the CAS, ACT and PRE lookups takes its bank from the pick of its kind
   as an OR of bank fields, never through a select by command. The maintenance
   pick carries refresh, RFM, power and command list entries, and a list entry
@@ -342,8 +357,10 @@ bit and slot only at the end. Legality stays exact throughout.
   The refresh manager's debt and round flags and the queues' row-hit and late
   flops do so.
 * The queues compare each entry's bank with every pick and its row with the
-  ACT pick's row straight from the pick register, in parallel with the engine
-  and the packer, and work out from the command alone whether the pick opens,
+  row of the pick that carries an ACT (the ACT pick, or the maintenance pick for
+  a list ACT, chosen by command) straight from the pick register, in parallel
+  with the engine and the packer, and work out from the command alone whether
+  the pick opens,
   closes one bank, closes one bank index or closes all banks. This relies on at
   most one pick carrying an ACT, which the scheduler's checker and proof
   assert.
@@ -361,7 +378,7 @@ Three cases show how the rules meet.
   The refresh manager raises ``urgent``, and three cycles later stage two
   picks no more hits there and picks the PRE. The PRE waits in the engine for
   tRAS, tRTP or the write recovery of the last CAS, closes the bank and loads
-  tRP. Once the four banks of index 1 are closed with zero waits, stage one
+  tRP. Once the eight banks of index 1 are closed with zero waits, stage one
   sees ``refsb_ok[1]`` and the REFsb is placed. It loads rfc of index 1 with
   tRFC_sb and refsbrd with tREFSBRD, so ACTs to any bank wait tREFSBRD and
   ACTs to index 1 wait tRFC_sb.

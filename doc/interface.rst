@@ -890,8 +890,10 @@ OP     Action
 0      Wait only
 1-16   Send the command to each subchannel in ``SC_MASK``. The packer
        places it at the first legal slot under the timings it keeps
-       (for example a REFAB waits out tRP and tRFC). Timings the engine does
-       not keep (tMRD, tZQCAL, tINIT) are covered by ``WAIT``.
+       (for example a REFAB waits out tRP and tRFC). The first RD or WR
+       after an ACT is the exception, and can go up to two cycles after its
+       first legal cycle. Timings the engine does not keep (tMRD, tZQCAL,
+       tINIT) are covered by ``WAIT``.
 24     Drive ``dram_reset_n`` low
 25     Drive ``dram_reset_n`` high
 26     Enable traffic (sets ``CTRL.TRAFFIC_EN``)
