@@ -30,10 +30,13 @@ synth-unit:
 	$(PYTHON) syn/cell_count.py --unit $(UNIT) $(BUILD_KIND) \
 	  $(UNIT_WORK)/reports/asap7/$(UNIT_NICK)/base/synth_stat.txt
 
-# Static timing of a synthesized netlist at the slow corner (make synth-<build> first)
+# Static timing of a synthesized netlist, setup at the slow corner and hold at the fast
+# corner (make synth-<build> first)
 STA ?= sta
 STA_LIBS = $(shell $(MAKE) -s -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(TOP)/syn/config.mk \
-             CMB_BUILD=$(1) CMB_TOP=$(TOP) WORK_HOME=$(BUILD)/syn/$(1) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
+             CMB_BUILD=$(1) CMB_TOP=$(TOP) WORK_HOME=$(BUILD)/syn/$(1) print-$(2) | sed -n 's/^$(2): //p')
+STA_ENV = CMB_LIBS="$(call STA_LIBS,$(1),LIB_FILES)" CMB_LIBS_BC="$(call STA_LIBS,$(1),BC_LIB_FILES)" \
+          CMB_SDC=$(TOP)/syn/constraints.sdc
 
 .PHONY: sta sta-server sta-edge sta-unit
 
@@ -42,7 +45,7 @@ sta: sta-server sta-edge
 sta-server sta-edge: sta-%:
 	@test -f $(BUILD)/syn/$*/results/asap7/cmb_ddrc_$*/base/1_2_yosys.v || \
 	  { echo "sta-$*: no netlist, run make synth-$* first"; exit 1; }
-	CMB_LIBS="$(call STA_LIBS,$*)" CMB_SDC=$(TOP)/syn/constraints.sdc \
+	$(call STA_ENV,$*) \
 	  CMB_NETLIST=$(BUILD)/syn/$*/results/asap7/cmb_ddrc_$*/base/1_2_yosys.v \
 	  CMB_REPORT=$(BUILD)/syn/$*/sta.rpt $(STA) -no_init -no_splash -exit syn/sta.tcl
 	$(PYTHON) syn/sta_check.py $* $(BUILD)/syn/$*/sta.rpt
@@ -50,7 +53,7 @@ sta-server sta-edge: sta-%:
 # One unit after make synth-unit, with the block's port constraints on its ports
 sta-unit:
 	@test -n "$(UNIT)" || { echo "sta-unit: set UNIT=<module>"; exit 1; }
-	CMB_LIBS="$(call STA_LIBS,$(BUILD_KIND))" CMB_SDC=$(TOP)/syn/constraints.sdc \
+	$(call STA_ENV,$(BUILD_KIND)) \
 	  CMB_NETLIST=$(UNIT_WORK)/results/asap7/$(UNIT_NICK)/base/1_2_yosys.v \
 	  CMB_REPORT=$(UNIT_WORK)/sta.rpt $(STA) -no_init -no_splash -exit syn/sta.tcl
 	$(PYTHON) syn/sta_check.py $(UNIT) $(UNIT_WORK)/sta.rpt

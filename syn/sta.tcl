@@ -1,7 +1,17 @@
-# Static timing of a synthesized netlist at the slow corner:
-# sta -exit syn/sta.tcl, with CMB_LIBS, CMB_NETLIST, CMB_SDC and CMB_REPORT set
+# Static timing of a synthesized netlist: setup at the slow corner (WC) and hold at
+# the fast corner (BC). sta -exit syn/sta.tcl, with CMB_LIBS (WC), CMB_LIBS_BC,
+# CMB_NETLIST, CMB_SDC and CMB_REPORT set.
+if { ![info exists ::env(CMB_LIBS_BC)] || [llength $::env(CMB_LIBS_BC)] == 0 } {
+  puts "STA: no fast-corner libraries (CMB_LIBS_BC)"
+  exit 1
+}
+
+define_corners WC BC
 foreach lib $::env(CMB_LIBS) {
-  read_liberty $lib
+  read_liberty -corner WC $lib
+}
+foreach lib $::env(CMB_LIBS_BC) {
+  read_liberty -corner BC $lib
 }
 read_verilog $::env(CMB_NETLIST)
 link_design cmb_ddrc
@@ -10,6 +20,19 @@ read_sdc $::env(CMB_SDC)
 # Before placement the reset tree is not buffered, so only data pins are timed
 set sta_recovery_removal_checks_enabled 0
 
+proc worst_slack { corner delay } {
+  set paths [find_timing_paths -scenes $corner -path_delay $delay -group_path_count 1]
+  if { [llength $paths] == 0 } {
+    puts "STA: no $delay path found at corner $corner"
+    exit 1
+  }
+  return [format "%.1f" [get_property [lindex $paths 0] slack]]
+}
+
+set setup_wc [worst_slack WC max]
+set hold_bc [worst_slack BC min]
+set hold_wc [worst_slack WC min]
+
 set report [open $::env(CMB_REPORT) w]
 
 proc section { report title } {
@@ -17,32 +40,27 @@ proc section { report title } {
   puts $report "== $title"
 }
 
-set paths [find_timing_paths -path_delay max -group_path_count 1]
-if { [llength $paths] == 0 } {
-  puts "STA: no setup path found"
-  exit 1
-}
-set worst [sta::format_time [sta::worst_slack_cmd max] 1]
-
 section $report "Worst setup slack (ps)"
-puts $report $worst
-section $report "Worst hold slack (ps)"
-puts $report [sta::format_time [sta::worst_slack_cmd min] 1]
+puts $report $setup_wc
+section $report "Worst hold slack at the fast corner (ps)"
+puts $report $hold_bc
+section $report "Worst hold slack at the slow corner (ps)"
+puts $report $hold_wc
 section $report "Total negative setup slack (ps)"
-puts $report [sta::format_time [sta::total_negative_slack_cmd max] 1]
+puts $report [sta::format_time [sta::total_negative_slack_scene_cmd [sta::find_scene WC] max] 1]
 close $report
 
 # Path listings are appended by report_checks itself
 sta::redirect_file_append_begin $::env(CMB_REPORT)
 puts ""
 puts "== Worst setup path"
-report_checks -path_delay max -format full -fields {fanout} -digits 1
+report_checks -scenes WC -path_delay max -format full -fields {fanout} -digits 1
 puts ""
 puts "== Ten worst setup endpoints"
-report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end -digits 1
+report_checks -scenes WC -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end -digits 1
 puts ""
-puts "== Worst hold path"
-report_checks -path_delay min -format full -digits 1
+puts "== Worst hold path at the fast corner"
+report_checks -scenes BC -path_delay min -format full -fields {fanout} -digits 1
 sta::redirect_file_end
 
-puts "STA: worst setup slack $worst ps"
+puts "STA: worst setup slack $setup_wc ps (WC), worst hold slack $hold_bc ps (BC)"

@@ -1,16 +1,29 @@
 #!/usr/bin/env python3
-"""Worst setup slack of a static timing report, which must hold every section."""
+"""Setup slack at the slow corner and hold slack at the fast corner of a timing report."""
 import re
 import sys
 
 SECTIONS = [
     "Worst setup slack (ps)",
-    "Worst hold slack (ps)",
+    "Worst hold slack at the fast corner (ps)",
+    "Worst hold slack at the slow corner (ps)",
     "Total negative setup slack (ps)",
     "Worst setup path",
     "Ten worst setup endpoints",
-    "Worst hold path",
+    "Worst hold path at the fast corner",
 ]
+
+
+def figure(text, title):
+    found = re.search(r"== " + re.escape(title) + r"\n(-?[0-9.]+)\n", text)
+    return float(found.group(1)) if found else None
+
+
+def endpoints(text, title):
+    path = re.search(r"== " + re.escape(title) + r"\n(.*?)(?:\n== |\Z)", text, re.S)
+    start = re.search(r"Startpoint: (\S+)", path.group(1)) if path else None
+    end = re.search(r"Endpoint: (\S+)", path.group(1)) if path else None
+    return (start.group(1), end.group(1)) if start and end else None
 
 
 def main():
@@ -19,15 +32,16 @@ def main():
     missing = [s for s in SECTIONS if f"== {s}" not in text]
     if missing:
         sys.exit(f"sta {name}: report lacks {', '.join(missing)}")
-    slack = re.search(r"== Worst setup slack \(ps\)\n(-?[0-9.]+)", text)
-    path = re.search(r"== Worst setup path\n(.*?)\n== ", text, re.S)
-    start = re.search(r"Startpoint: (\S+)", path.group(1)) if path else None
-    end = re.search(r"Endpoint: (\S+)", path.group(1)) if path else None
-    if not (slack and start and end):
-        sys.exit(f"sta {name}: no worst setup slack or path in {report}")
-    worst = float(slack.group(1))
-    verdict = "PASS" if worst >= 0 else "FAIL"
-    print(f"sta {name}: worst setup slack {worst:.1f} ps from {start.group(1)} to {end.group(1)}: {verdict}")
+    setup = figure(text, "Worst setup slack (ps)")
+    hold = figure(text, "Worst hold slack at the fast corner (ps)")
+    setup_path = endpoints(text, "Worst setup path")
+    hold_path = endpoints(text, "Worst hold path at the fast corner")
+    if setup is None or hold is None or not setup_path or not hold_path:
+        sys.exit(f"sta {name}: no worst slack or path in {report}")
+    verdict = "PASS" if setup >= 0 and hold >= 0 else "FAIL"
+    print(f"sta {name}: worst setup slack {setup:.1f} ps (slow corner) from {setup_path[0]} "
+          f"to {setup_path[1]}, worst hold slack {hold:.1f} ps (fast corner) from "
+          f"{hold_path[0]} to {hold_path[1]}: {verdict}")
     sys.exit(0 if verdict == "PASS" else 1)
 
 
