@@ -23,6 +23,11 @@ module cmb_bank_timing
     output cmb_bank_ready_t timing_sched_ready,
     output cmb_open_row_t   timing_sched_open_row,
 
+    // Open row of the bank of the request inserted in the next cycle
+    input  logic [BankW-1:0] arb_timing_ins_bank_s1,
+    input  logic             arb_timing_ins_valid_s1,
+    output logic [ RowW-1:0] timing_sched_ins_row,
+
     // Slots where each pick may start, none when it may not go this cycle
     input  cmb_slot_t [NumPicks-1:0]                    pack_timing_query_s3,
     output logic      [NumPicks-1:0][SlotsPerCycle-1:0] timing_pack_legal_s3,
@@ -43,6 +48,7 @@ module cmb_bank_timing
   localparam int unsigned FawDepth = 4;
   localparam int unsigned RfcW = 11;
   localparam int unsigned ExitW = 11;
+  localparam int unsigned RefSbRdW = 8;
   localparam int unsigned SpanW = 12;
 
   typedef logic [SpanW-1:0] span_t;
@@ -104,6 +110,7 @@ module cmb_bank_timing
   span_t span_rfc_sb_q;
   span_t span_xs_q;
   span_t span_xp_q;
+  span_t span_refsbrd_q;
   span_t span_wr_recovery_q;
   span_t span_wr_to_rd_l_q;
   span_t span_wr_to_rd_s_q;
@@ -123,6 +130,7 @@ module cmb_bank_timing
   span_t span_rfc_sb;
   span_t span_xs;
   span_t span_xp;
+  span_t span_refsbrd;
   span_t span_wr_recovery;
   span_t span_wr_to_rd_l;
   span_t span_wr_to_rd_s;
@@ -156,6 +164,7 @@ module cmb_bank_timing
       .span_rfc_sb_q        (span_rfc_sb_q),
       .span_xs_q            (span_xs_q),
       .span_xp_q            (span_xp_q),
+      .span_refsbrd_q       (span_refsbrd_q),
       .span_wr_recovery_q   (span_wr_recovery_q),
       .span_wr_to_rd_l_q    (span_wr_to_rd_l_q),
       .span_wr_to_rd_s_q    (span_wr_to_rd_s_q),
@@ -182,6 +191,7 @@ module cmb_bank_timing
   assign span_rfc_sb = cut(span_rfc_sb_q, TimRfcSbW);
   assign span_xs = cut(span_xs_q, TimXsW);
   assign span_xp = cut(span_xp_q, TimXpW);
+  assign span_refsbrd = cut(span_refsbrd_q, TimRefSbRdW);
   assign span_wr_recovery = cut(span_wr_recovery_q, WrRecoveryW);
   assign span_wr_to_rd_l = cut(span_wr_to_rd_l_q, WrToRdLW);
   assign span_wr_to_rd_s = cut(span_wr_to_rd_s_q, WrToRdSW);
@@ -202,17 +212,20 @@ module cmb_bank_timing
   logic      [FawDepth-1:0][     FawW-1:0] faw_q;
   logic      [   NumBa-1:0][     RfcW-1:0] rfc_q;
   logic      [   ExitW-1:0]                exit_q;
+  logic      [RefSbRdW-1:0]                refsbrd_q;
   logic                                    self_refresh_q;
   logic                                    power_down_q;
 
   // Picks
-  // Picks 0 to 2 carry only a CAS, an ACT and a PRE (or PREA, PRESB). The
-  // maintenance pick carries refresh, power and command list entries, and a bank
+  // Picks 0 to 2 carry only a CAS, an ACT and a PRE. The maintenance pick carries
+  // refresh, power and command list entries (PREA and PRESB among them), and a bank
   // command there is looked up in place of the pick of its kind, which is empty
-  // while the list runs. The choice follows the command fields alone, because the
-  // scheduler may clear a valid bit late in the cycle. While the pick of a kind
-  // holds a command of that kind, valid or not, the maintenance pick gets no slot
-  // for one, so each kind below has exactly one source.
+  // while the list runs. Each lookup takes its bank as an AND-OR of the two picks'
+  // bank fields under small decodes of their own commands, rather than a select of
+  // whole picks, so the bank bits reach the 32-way selects a few gates after the
+  // clock edge. The valid bits are never used, because the scheduler may clear
+  // them late in the cycle. While the pick of a kind holds a command of that kind,
+  // the maintenance pick gets no slot for one, so each kind has exactly one source.
   // The lookups read the command and bank only
   /* verilator lint_off UNUSEDSIGNAL */
   cmb_slot_t                               cas_pick;
@@ -240,20 +253,31 @@ module cmb_bank_timing
     return (cmd == CMD_SRE) || (cmd == CMD_SRX) || (cmd == CMD_PDE) || (cmd == CMD_PDX);
   endfunction
 
+  function automatic cmb_slot_t merge_picks(cmb_slot_t own, logic own_kind, logic maint_kind);
+    return (own & {$bits(cmb_slot_t){own_kind}}) |
+        (pack_timing_query_s3[PICK_MAINT] & {$bits(cmb_slot_t){maint_kind}});
+  endfunction
+
   logic cas_own;
   logic act_own;
   logic pre_own;
+  logic cas_from_maint;
+  logic act_from_maint;
+  logic pre_from_maint;
 
-  assign cas_pick   = pack_timing_query_s3[PICK_CAS];
-  assign act_pick   = pack_timing_query_s3[PICK_ACT];
-  assign pre_pick   = pack_timing_query_s3[PICK_PRE];
-  assign maint_pick = pack_timing_query_s3[PICK_MAINT];
-  assign cas_own    = is_cas_cmd(cas_pick.cmd);
-  assign act_own    = (act_pick.cmd == CMD_ACT);
-  assign pre_own    = is_pre_cmd(pre_pick.cmd);
-  assign cas_query  = cas_own ? cas_pick : maint_pick;
-  assign act_query  = act_own ? act_pick : maint_pick;
-  assign pre_query  = pre_own ? pre_pick : maint_pick;
+  assign cas_pick       = pack_timing_query_s3[PICK_CAS];
+  assign act_pick       = pack_timing_query_s3[PICK_ACT];
+  assign pre_pick       = pack_timing_query_s3[PICK_PRE];
+  assign maint_pick     = pack_timing_query_s3[PICK_MAINT];
+  assign cas_own        = is_cas_cmd(cas_pick.cmd);
+  assign act_own        = (act_pick.cmd == CMD_ACT);
+  assign pre_own        = (pre_pick.cmd == CMD_PRE);
+  assign cas_from_maint = is_cas_cmd(maint_pick.cmd) && !cas_own;
+  assign act_from_maint = (maint_pick.cmd == CMD_ACT) && !act_own;
+  assign pre_from_maint = is_pre_cmd(maint_pick.cmd) && !pre_own;
+  assign cas_query      = merge_picks(cas_pick, cas_own, cas_from_maint);
+  assign act_query      = merge_picks(act_pick, act_own, act_from_maint);
+  assign pre_query      = merge_picks(pre_pick, pre_own, pre_from_maint);
 
   logic [BankW-1:0] cas_bank;
   logic [BankW-1:0] act_bank;
@@ -270,12 +294,8 @@ module cmb_bank_timing
   // Bank lookups. The CAS bank's counter also feeds the update below, and it
   // follows the registered pick, so it is ready long before the placed slot.
   span_t cas_query_wait;
-  logic  cas_query_open;
-  logic  cas_query_seen;
 
   assign cas_query_wait = span_t'(bank_wait_q[cas_bank]);
-  assign cas_query_open = bank_open_q[cas_bank];
-  assign cas_query_seen = bank_cas_seen_q[cas_bank];
 
   // Placed commands by kind
   // The packer never places two commands covering one bank. Refresh and power
@@ -289,19 +309,16 @@ module cmb_bank_timing
   cmb_issue_t power_issue;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic cmb_issue_t own_or_maint(cmb_issue_t own, logic own_kind, logic maint_kind);
-    cmb_issue_t issue;
-    issue = own_kind ? own : pack_issue_s3[PICK_MAINT];
-    issue.valid = own_kind ? own.valid : (pack_issue_s3[PICK_MAINT].valid && maint_kind);
-    return issue;
+  function automatic cmb_issue_t own_or_maint(cmb_issue_t own, logic maint_kind);
+    return maint_kind ? pack_issue_s3[PICK_MAINT] : own;
   endfunction
 
   always_comb begin
     cmb_cmd_e maint_cmd;
     maint_cmd = maint_pick.cmd;
-    act_issue = own_or_maint(pack_issue_s3[PICK_ACT], act_own, maint_cmd == CMD_ACT);
-    cas_issue = own_or_maint(pack_issue_s3[PICK_CAS], cas_own, is_cas_cmd(maint_cmd));
-    pre_issue = own_or_maint(pack_issue_s3[PICK_PRE], pre_own, is_pre_cmd(maint_cmd));
+    act_issue = own_or_maint(pack_issue_s3[PICK_ACT], act_from_maint);
+    cas_issue = own_or_maint(pack_issue_s3[PICK_CAS], cas_from_maint);
+    pre_issue = own_or_maint(pack_issue_s3[PICK_PRE], pre_from_maint);
     ref_issue = pack_issue_s3[PICK_MAINT];
     ref_issue.valid = pack_issue_s3[PICK_MAINT].valid && is_ref_cmd(maint_cmd);
     power_issue = pack_issue_s3[PICK_MAINT];
@@ -333,6 +350,7 @@ module cmb_bank_timing
   span_t cas_to_sc_wr;
   span_t pre_to_act;
   span_t ref_to_any;
+  span_t refsb_to_act;
   span_t exit_to_any;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -391,6 +409,7 @@ module cmb_bank_timing
   assign cas_to_group_wr = after_slot(cas_issue.slot, span_ccd_l);
   assign pre_to_act = after_slot(pre_issue.slot, span_rp);
   assign ref_to_any = after_slot(ref_issue.slot, ref_all_bank ? span_rfc_ab : span_rfc_sb);
+  assign refsb_to_act = after_slot(ref_issue.slot, span_refsbrd);
   assign exit_to_any = after_slot(
       power_issue.slot, (maint_pick.cmd == CMD_SRX) ? span_xs : span_xp
   );
@@ -520,6 +539,7 @@ module cmb_bank_timing
       faw_q    <= '0;
       rfc_q    <= '0;
       exit_q   <= '0;
+      refsbrd_q <= '0;
     end else begin
       sc_act_q <= ScActW'(act_issue.valid ? act_to_sc : tick(span_t'(sc_act_q)));
       sc_rd_q  <= ScRdW'(cas_issue.valid ? cas_to_sc_rd : tick(span_t'(sc_rd_q)));
@@ -540,6 +560,10 @@ module cmb_bank_timing
       end
 
       exit_q <= ExitW'(exit_issued ? exit_to_any : tick(span_t'(exit_q)));
+
+      // tREFSBRD also holds a REFsb to the same index, which tRFC_sb holds longer
+      refsbrd_q <= RefSbRdW'((ref_issue.valid && !ref_all_bank) ? refsb_to_act :
+          tick(span_t'(refsbrd_q)));
     end
   end
 
@@ -577,6 +601,8 @@ module cmb_bank_timing
   assign awake = spans_loaded_q && !self_refresh_q && !power_down_q;
 
   // Scheduler readiness and bank summaries
+  logic [NumBanks-1:0] bank_rcd_ok;
+  logic [NumBanks-1:0] rcd_ready_q;
   logic [NumBa-1:0] ba_idle;
   logic [NumBa-1:0] ba_pre_idle;
   logic             all_idle;
@@ -593,7 +619,8 @@ module cmb_bank_timing
       .ScWrW    (ScWrW),
       .FawW     (FawW),
       .RfcW     (RfcW),
-      .ExitW    (ExitW)
+      .ExitW    (ExitW),
+      .RefSbRdW (RefSbRdW)
   ) u_ready (
       .awake             (awake),
       .bank_open_q       (bank_open_q),
@@ -608,6 +635,7 @@ module cmb_bank_timing
       .faw_oldest_q      (faw_q[FawDepth-1]),
       .rfc_q             (rfc_q),
       .exit_q            (exit_q),
+      .refsbrd_q         (refsbrd_q),
       .span_rcd_margin_q (rcd_margin),
       .fit_act_q         (fit_act),
       .fit_rd_q          (fit_rd),
@@ -615,12 +643,56 @@ module cmb_bank_timing
       .fit_pre_q         (fit_pre),
       .fit_refab_q       (fit_refab),
       .fit_refsb_q       (fit_refsb),
+      .bank_rcd_ok       (bank_rcd_ok),
       .ba_idle           (ba_idle),
       .ba_pre_idle       (ba_pre_idle),
       .all_idle          (all_idle),
       .all_pre_idle      (all_pre_idle),
       .timing_sched_ready(timing_sched_ready)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rcd_ready_q <= '0;
+    else rcd_ready_q <= bank_rcd_ok;
+  end
+
+  // Open rows in a register file
+  // Every cycle with an ACT pick writes its row to its bank while the bank is
+  // closed, placed or not, so the write needs no placed bit. A closed bank's row
+  // is never read, and a placed ACT leaves the row it wrote. A read of the bank
+  // written at the same edge returns the old word, so that row is bypassed.
+  logic             row_wr_en;
+  logic [ RowW-1:0] row_rd_data;
+  logic             row_bypass_q;
+  logic [ RowW-1:0] row_bypass_data_q;
+
+  assign row_wr_en = (act_own || act_from_maint) && !bank_open_q[act_bank];
+
+  cmb_ram_rf #(
+      .Width(RowW),
+      .Depth(NumBanks)
+  ) u_rows (
+      .clk    (clk),
+      .wr_en  (row_wr_en),
+      .wr_addr(act_bank),
+      .wr_data(act_query.addr),
+      .rd_en  (arb_timing_ins_valid_s1),
+      .rd_addr(arb_timing_ins_bank_s1),
+      .rd_data(row_rd_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) row_bypass_q <= 1'b0;
+    else if (arb_timing_ins_valid_s1) begin
+      row_bypass_q <= row_wr_en && (act_bank == arb_timing_ins_bank_s1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arb_timing_ins_valid_s1) row_bypass_data_q <= act_query.addr;
+  end
+
+  assign timing_sched_ins_row = row_bypass_q ? row_bypass_data_q : row_rd_data;
 
   assign timing_sched_open_row = bank_row_q;
 
@@ -636,7 +708,8 @@ module cmb_bank_timing
       .ScWrW    (ScWrW),
       .FawW     (FawW),
       .RfcW     (RfcW),
-      .ExitW    (ExitW)
+      .ExitW    (ExitW),
+      .RefSbRdW (RefSbRdW)
   ) u_query (
       .spans_loaded_q      (spans_loaded_q),
       .awake               (awake),
@@ -647,11 +720,9 @@ module cmb_bank_timing
       .cas_bank            (cas_bank),
       .act_bank            (act_bank),
       .pre_bank            (pre_bank),
-      .cas_query_wait      (BankWaitW'(cas_query_wait)),
-      .cas_query_open      (cas_query_open),
-      .cas_query_seen      (cas_query_seen),
       .bank_open_q         (bank_open_q),
       .bank_busy           (bank_busy),
+      .rcd_ready_q         (rcd_ready_q),
       .bank_wait_q         (bank_wait_q),
       .group_act_q         (group_act_q),
       .group_rd_q          (group_rd_q),
@@ -662,7 +733,7 @@ module cmb_bank_timing
       .faw_oldest_q        (faw_q[FawDepth-1]),
       .rfc_q               (rfc_q),
       .exit_q              (exit_q),
-      .span_rcd_margin_q   (rcd_margin),
+      .refsbrd_q           (refsbrd_q),
       .ba_idle             (ba_idle),
       .ba_pre_idle         (ba_pre_idle),
       .all_idle            (all_idle),

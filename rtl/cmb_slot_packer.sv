@@ -141,6 +141,21 @@ module cmb_slot_packer
   logic [NumPicks-1:0]               placed;
   logic [NumPicks-1:0][SlotIdxW-1:0] placed_slot;
 
+  // A same-bank refresh or RFM must not start before the ACT of its cycle, because
+  // tREFSBRD holds every ACT after it. The slots up to the end of the placed ACT
+  // are therefore kept out of its reach.
+  logic       maint_after_act;
+  slot_mask_t act_reach;
+
+  assign maint_after_act = (sched_pack_pick_s3[PICK_MAINT].cmd == CMD_REFSB) ||
+      (sched_pack_pick_s3[PICK_MAINT].cmd == CMD_RFMSB);
+
+  always_comb begin
+    for (int k = 0; k < SlotsPerCycle; k++) begin
+      act_reach[k] = (g_place[PICK_ACT].taken >> k) != '0;
+    end
+  end
+
   for (genvar i = 0; i < NumPicks; i++) begin : g_place
     slot_mask_t                used_before;
     logic       [NumPicks-1:0] placed_before;
@@ -155,6 +170,10 @@ module cmb_slot_packer
     if (i == 0) begin : g_first
       assign used_before   = '0;
       assign placed_before = '0;
+    end else if (i == PICK_MAINT) begin : g_last
+      assign used_before = g_place[i-1].g_next.used_after |
+          (maint_after_act && g_place[PICK_ACT].fit ? act_reach : '0);
+      assign placed_before = g_place[i-1].g_next.placed_after;
     end else begin : g_chain
       assign used_before   = g_place[i-1].g_next.used_after;
       assign placed_before = g_place[i-1].g_next.placed_after;

@@ -15,7 +15,8 @@ module cmb_timing_query
     parameter int unsigned ScWrW     = 6,
     parameter int unsigned FawW      = 7,
     parameter int unsigned RfcW      = 11,
-    parameter int unsigned ExitW     = 11
+    parameter int unsigned ExitW     = 11,
+    parameter int unsigned RefSbRdW  = 8
 ) (
     input logic spans_loaded_q,
     input logic awake,
@@ -30,12 +31,10 @@ module cmb_timing_query
     input logic      [    BankW-1:0] cas_bank,
     input logic      [    BankW-1:0] act_bank,
     input logic      [    BankW-1:0] pre_bank,
-    input logic      [BankWaitW-1:0] cas_query_wait,
-    input logic                      cas_query_open,
-    input logic                      cas_query_seen,
 
     input logic [NumBanks-1:0]                bank_open_q,
     input logic [NumBanks-1:0]                bank_busy,
+    input logic [NumBanks-1:0]                rcd_ready_q,
     input logic [NumBanks-1:0][BankWaitW-1:0] bank_wait_q,
     input logic [   NumBg-1:0][GroupActW-1:0] group_act_q,
     input logic [   NumBg-1:0][ GroupRdW-1:0] group_rd_q,
@@ -46,7 +45,7 @@ module cmb_timing_query
     input logic [    FawW-1:0]                faw_oldest_q,
     input logic [   NumBa-1:0][     RfcW-1:0] rfc_q,
     input logic [   ExitW-1:0]                exit_q,
-    input logic [  TimRcW-1:0]                span_rcd_margin_q,
+    input logic [RefSbRdW-1:0]                refsbrd_q,
     input logic [   NumBa-1:0]                ba_idle,
     input logic [   NumBa-1:0]                ba_pre_idle,
     input logic                               all_idle,
@@ -72,29 +71,19 @@ module cmb_timing_query
   /* verilator lint_off UNUSEDSIGNAL */
   cmb_slot_t                     cas_pick;
   cmb_slot_t                     act_pick;
-  cmb_slot_t                     pre_pick;
   cmb_slot_t                     maint_pick;
   /* verilator lint_on UNUSEDSIGNAL */
-  span_t                         rcd_margin;
-  span_t     [SlotsPerCycle-1:0] rcd_limit;
 
   assign cas_pick   = pack_timing_query_s3[PICK_CAS];
   assign act_pick   = pack_timing_query_s3[PICK_ACT];
-  assign pre_pick   = pack_timing_query_s3[PICK_PRE];
   assign maint_pick = pack_timing_query_s3[PICK_MAINT];
-  assign rcd_margin = span_t'(span_rcd_margin_q);
-
-  // tRCD allows slot k once the bank counter is within the margin plus k. The
-  // limits come from a register, so the looked-up counter only meets a compare.
-  always_comb begin
-    for (int k = 0; k < SlotsPerCycle; k++) rcd_limit[k] = rcd_margin + span_t'(k);
-  end
 
   // Shared legal-slot masks
   slot_mask_t sc_act_legal;
   slot_mask_t sc_rd_legal;
   slot_mask_t sc_wr_legal;
   slot_mask_t exit_legal;
+  slot_mask_t refsbrd_legal;
   slot_mask_t rfc_all_legal;
   slot_mask_t [NumBa-1:0] rfc_legal;
 
@@ -104,6 +93,7 @@ module cmb_timing_query
     sc_rd_legal = legal_from(span_t'(sc_rd_q));
     sc_wr_legal = legal_from(span_t'(sc_wr_q));
     exit_legal = legal_from(span_t'(exit_q)) & {SlotsPerCycle{spans_loaded_q}};
+    refsbrd_legal = legal_from(span_t'(refsbrd_q));
     rfc_all_legal = '1;
     for (int a = 0; a < NumBa; a++) begin
       rfc_legal[a] = legal_from(span_t'(rfc_q[a]));
@@ -130,6 +120,14 @@ module cmb_timing_query
     return mask;
   endfunction
 
+  // A CAS goes to an open bank once tRCD is met at every slot. The flag is taken
+  // from readiness, which had tRCD met at the last slot of the previous cycle, so
+  // the CAS lookup selects one bit. Scheduler picks are never delayed by this,
+  // because their readiness is two cycles old.
+  logic [NumBanks-1:0] cas_bank_ok;
+
+  assign cas_bank_ok = bank_open_q & ~bank_busy & rcd_ready_q;
+
   slot_mask_t act_bank_legal;
   slot_mask_t pre_bank_legal;
   slot_mask_t cas_bank_legal;
@@ -139,10 +137,7 @@ module cmb_timing_query
         offset_legal(bank_this_cycle[act_bank], bank_offset[act_bank]);
     pre_bank_legal = bank_busy[pre_bank] ? '0 :
         offset_legal(bank_this_cycle[pre_bank], bank_offset[pre_bank]);
-    for (int k = 0; k < SlotsPerCycle; k++) begin
-      cas_bank_legal[k] = cas_query_open && !bank_busy[cas_bank] &&
-          (cas_query_seen || (span_t'(cas_query_wait) <= rcd_limit[k]));
-    end
+    cas_bank_legal = {SlotsPerCycle{cas_bank_ok[cas_bank]}};
   end
 
   // Legal start slots of each kind. Every mask is a run up to slot 7, so its
@@ -171,7 +166,7 @@ module cmb_timing_query
   always_comb begin
     awake_legal = exit_legal & {SlotsPerCycle{awake}};
     act_legal = act_bank_legal & legal_from(span_t'(group_act_q[act_bg])) & sc_act_legal &
-        rfc_legal[act_ba] & awake_legal;
+        rfc_legal[act_ba] & refsbrd_legal & awake_legal;
     rd_legal = cas_bank_legal & legal_from(span_t'(group_rd_q[cas_bg])) & sc_rd_legal & awake_legal;
     wr_legal = cas_bank_legal & legal_from(span_t'(group_wr_q[cas_bg])) & sc_wr_legal & awake_legal;
     pre_legal = pre_bank_legal & rfc_legal[pre_ba] & awake_legal;
@@ -179,7 +174,8 @@ module cmb_timing_query
     refab_legal = {SlotsPerCycle{all_idle}} & rfc_all_legal & awake_legal;
     mode_legal = rfc_all_legal & awake_legal;
     presb_legal = {SlotsPerCycle{ba_pre_idle[pre_ba]}} & rfc_legal[pre_ba] & awake_legal;
-    refsb_legal = {SlotsPerCycle{ba_idle[maint_pick.ba]}} & rfc_legal[maint_pick.ba] & awake_legal;
+    refsb_legal = {SlotsPerCycle{ba_idle[maint_pick.ba]}} & rfc_legal[maint_pick.ba] &
+        refsbrd_legal & awake_legal;
   end
 
   always_comb begin
@@ -191,12 +187,7 @@ module cmb_timing_query
 
     timing_pack_legal_s3[PICK_ACT] = act_own ? act_legal : '0;
 
-    unique case (pre_pick.cmd)
-      CMD_PRE:   timing_pack_legal_s3[PICK_PRE] = pre_legal;
-      CMD_PREA:  timing_pack_legal_s3[PICK_PRE] = prea_legal;
-      CMD_PRESB: timing_pack_legal_s3[PICK_PRE] = presb_legal;
-      default:   timing_pack_legal_s3[PICK_PRE] = '0;
-    endcase
+    timing_pack_legal_s3[PICK_PRE] = pre_own ? pre_legal : '0;
 
     unique case (maint_pick.cmd)
       CMD_ACT: timing_pack_legal_s3[PICK_MAINT] = act_own ? '0 : act_legal;

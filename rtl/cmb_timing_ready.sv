@@ -16,7 +16,8 @@ module cmb_timing_ready
     parameter int unsigned ScWrW     = 6,
     parameter int unsigned FawW      = 7,
     parameter int unsigned RfcW      = 11,
-    parameter int unsigned ExitW     = 11
+    parameter int unsigned ExitW     = 11,
+    parameter int unsigned RefSbRdW  = 8
 ) (
     input logic                               awake,
     input logic [NumBanks-1:0]                bank_open_q,
@@ -31,6 +32,7 @@ module cmb_timing_ready
     input logic [    FawW-1:0]                faw_oldest_q,
     input logic [   NumBa-1:0][     RfcW-1:0] rfc_q,
     input logic [   ExitW-1:0]                exit_q,
+    input logic [RefSbRdW-1:0]                refsbrd_q,
     input logic [  TimRcW-1:0]                span_rcd_margin_q,
     input logic [  SlotIdxW:0]                fit_act_q,
     input logic [  SlotIdxW:0]                fit_rd_q,
@@ -39,10 +41,11 @@ module cmb_timing_ready
     input logic [  SlotIdxW:0]                fit_refab_q,
     input logic [  SlotIdxW:0]                fit_refsb_q,
 
-    output logic [NumBa-1:0] ba_idle,
-    output logic [NumBa-1:0] ba_pre_idle,
-    output logic             all_idle,
-    output logic             all_pre_idle,
+    output logic [NumBanks-1:0] bank_rcd_ok,
+    output logic [   NumBa-1:0] ba_idle,
+    output logic [   NumBa-1:0] ba_pre_idle,
+    output logic                all_idle,
+    output logic                all_pre_idle,
 
     output cmb_bank_ready_t timing_sched_ready
 );
@@ -104,7 +107,6 @@ module cmb_timing_ready
   fit_t                 bank_rcd_fit;
   span_t                bank_rcd_limit;
   logic  [NumBanks-1:0] bank_wait_ok;
-  logic  [NumBanks-1:0] bank_rcd_ok;
 
   assign bank_wait_fit  = earlier_fit(fit_act, fit_pre);
   assign bank_rcd_fit   = earlier_fit(fit_rd, fit_wr);
@@ -134,6 +136,8 @@ module cmb_timing_ready
   logic             exit_pre_ok;
   logic             exit_refab_ok;
   logic             exit_refsb_ok;
+  logic             refsbrd_act_ok;
+  logic             refsbrd_refsb_ok;
 
   always_comb begin
     for (int g = 0; g < NumBg; g++) begin
@@ -157,6 +161,8 @@ module cmb_timing_ready
     exit_pre_ok = fits(span_t'(exit_q), fit_pre);
     exit_refab_ok = fits(span_t'(exit_q), fit_refab);
     exit_refsb_ok = fits(span_t'(exit_q), fit_refsb);
+    refsbrd_act_ok = fits(span_t'(refsbrd_q), fit_act);
+    refsbrd_refsb_ok = fits(span_t'(refsbrd_q), fit_refsb);
 
     timing_sched_ready.open = bank_open_q;
     for (int b = 0; b < NumBanks; b++) begin
@@ -165,7 +171,7 @@ module cmb_timing_ready
       bg = BgW'(b / NumBa);
       ba = BaW'(b % NumBa);
       timing_sched_ready.act_ok[b] = awake && !bank_open_q[b] && bank_wait_ok[b] &&
-          group_act_ok[bg] && sc_act_ok && rfc_act_ok[ba] && exit_act_ok;
+          group_act_ok[bg] && sc_act_ok && rfc_act_ok[ba] && exit_act_ok && refsbrd_act_ok;
       timing_sched_ready.rd_ok[b] = awake && bank_open_q[b] && bank_rcd_ok[b] &&
           group_rd_ok[bg] && sc_rd_ok && exit_rd_ok;
       timing_sched_ready.wr_ok[b] = awake && bank_open_q[b] && bank_rcd_ok[b] &&
@@ -174,7 +180,8 @@ module cmb_timing_ready
     end
     timing_sched_ready.refab_ok = awake && all_idle && rfc_refab_ok && exit_refab_ok;
     for (int a = 0; a < NumBa; a++) begin
-      timing_sched_ready.refsb_ok[a] = awake && ba_idle[a] && rfc_refsb_ok[a] && exit_refsb_ok;
+      timing_sched_ready.refsb_ok[a] = awake && ba_idle[a] && rfc_refsb_ok[a] && exit_refsb_ok &&
+          refsbrd_refsb_ok;
     end
   end
 

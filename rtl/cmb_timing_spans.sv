@@ -29,6 +29,7 @@ module cmb_timing_spans
     output logic [ SpanW-1:0] span_rfc_sb_q,
     output logic [ SpanW-1:0] span_xs_q,
     output logic [ SpanW-1:0] span_xp_q,
+    output logic [ SpanW-1:0] span_refsbrd_q,
     output logic [ SpanW-1:0] span_wr_recovery_q,
     output logic [ SpanW-1:0] span_wr_to_rd_l_q,
     output logic [ SpanW-1:0] span_wr_to_rd_s_q,
@@ -95,6 +96,7 @@ module cmb_timing_spans
       span_rfc_sb_q         <= '0;
       span_xs_q             <= '0;
       span_xp_q             <= '0;
+      span_refsbrd_q        <= '0;
       span_wr_recovery_q    <= '0;
       span_wr_to_rd_l_q     <= '0;
       span_wr_to_rd_s_q     <= '0;
@@ -124,6 +126,7 @@ module cmb_timing_spans
       span_rfc_sb_q         <= span_t'(cfg.tim.rfc_sb);
       span_xs_q             <= span_t'(cfg.tim.xs);
       span_xp_q             <= span_t'(cfg.tim.xp);
+      span_refsbrd_q        <= span_t'(cfg.tim.refsbrd);
       span_wr_recovery_q    <= wr_recovery;
       span_wr_to_rd_l_q     <= span_t'(cfg.tim.cwl) + span_t'(BurstTck) + span_t'(cfg.tim.wtr_l);
       span_wr_to_rd_s_q     <= span_t'(cfg.tim.cwl) + span_t'(BurstTck) + span_t'(cfg.tim.wtr_s);

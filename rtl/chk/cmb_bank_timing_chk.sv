@@ -16,6 +16,10 @@ module cmb_bank_timing_chk
     input logic            [         3:0][         FawW-1:0] faw_q,
     input logic                                              self_refresh_q,
     input logic                                              power_down_q,
+    input logic            [NumBanks-1:0][         RowW-1:0] bank_row_q,
+    input logic            [   BankW-1:0]                    arb_timing_ins_bank_s1,
+    input logic                                              arb_timing_ins_valid_s1,
+    input logic            [    RowW-1:0]                    timing_sched_ins_row,
     // The tracker reads the bank timings only
     /* verilator lint_off UNUSEDSIGNAL */
     input cmb_timing_cfg_t                                   tim
@@ -109,6 +113,38 @@ module cmb_bank_timing_chk
     end
   end
 
+  // Banks covered by this cycle's ACT, RD, WR, PRE, PREA and PRESB
+  logic [NumBanks-1:0] covered_now;
+  logic [NumBanks-1:0] covered_q;
+
+  always_comb begin
+    covered_now = '0;
+    for (int i = 0; i < NumPicks; i++) begin
+      if (is_act[i] || is_cas[i] || is_pre[i]) begin
+        unique case (pack_issue_s3[i].cmd)
+          CMD_PREA: covered_now = '1;
+          CMD_PRESB: begin
+            for (int g = 0; g < NumBg; g++) covered_now[{g[BgW-1:0], pack_issue_s3[i].ba}] = 1'b1;
+          end
+          default: covered_now[{pack_issue_s3[i].bg, pack_issue_s3[i].ba}] = 1'b1;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) covered_q <= '0;
+    else covered_q <= covered_now;
+  end
+
+  // No ACT, RD, WR or PRE to a bank that a command of the previous cycle covered
+  for (genvar i = 0; i < NumPicks; i++) begin : g_rest
+    a_bank_rest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (is_act[i] || is_cas[i] || (is_pre[i] && (pack_issue_s3[i].cmd == CMD_PRE))) |->
+        !covered_q[{pack_issue_s3[i].bg, pack_issue_s3[i].ba}]);
+  end
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     a_ready_act_closed :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -133,6 +169,12 @@ module cmb_bank_timing_chk
   a_ready_refab_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
       timing_sched_ready.refab_ok |-> (bank_open_q == '0));
+
+  // The row read for an insertion is the open row of its bank
+  a_ins_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ($past(arb_timing_ins_valid_s1) && bank_open_q[$past(arb_timing_ins_bank_s1)]) |->
+      (timing_sched_ins_row == bank_row_q[$past(arb_timing_ins_bank_s1)]));
 
   // The tFAW window stays ordered from newest to oldest
   for (genvar j = 0; j < 3; j++) begin : g_faw
@@ -172,6 +214,8 @@ module cmb_bank_timing_chk
   since_t [NumBanks-1:0]               ap_wait_q;
   since_t [   NumBa-1:0]               ref_wait_q;
   since_t                              exit_wait_q;
+  since_t                              refsb_wait_q;
+  logic   [   BaW-1:0]                 refsb_index_q;
 
   logic   [NumPicks-1:0]               ref_act;
   logic   [NumPicks-1:0]               ref_rd;
@@ -222,12 +266,12 @@ module cmb_bank_timing_chk
 
   logic ok_rcd, ok_rp, ok_ras, ok_rc, ok_rrd_l, ok_rrd_s, ok_ccd_l, ok_ccd_s;
   logic ok_wtr_l, ok_wtr_s, ok_rtw, ok_rtp, ok_wr, ok_faw, ok_ap;
-  logic ok_rfc, ok_ref_rp, ok_exit;
+  logic ok_rfc, ok_ref_rp, ok_exit, ok_refsbrd;
 
   always_comb begin
     {ok_rcd, ok_rp, ok_ras, ok_rc, ok_rrd_l, ok_rrd_s, ok_ccd_l, ok_ccd_s} = '1;
     {ok_wtr_l, ok_wtr_s, ok_rtw, ok_rtp, ok_wr, ok_faw, ok_ap} = '1;
-    {ok_rfc, ok_ref_rp, ok_exit} = '1;
+    {ok_rfc, ok_ref_rp, ok_exit, ok_refsbrd} = '1;
     for (int i = 0; i < NumPicks; i++) begin
       int       slot;
       cmb_cmd_e cmd;
@@ -243,6 +287,15 @@ module cmb_bank_timing_chk
         covers = (is_act[i] && int'(pack_issue_s3[i].ba) == a) ||
             (is_ref[i] && (all_banks || int'(pack_issue_s3[i].ba) == a));
         if (covers && span_t'(ref_wait_q[a]) > span_t'(slot)) ok_rfc = 1'b0;
+      end
+
+      // tREFSBRD from a same-bank refresh or RFM to any ACT, and to one of another index
+      if (span_t'(refsb_wait_q) > span_t'(slot)) begin
+        if (is_act[i]) ok_refsbrd = 1'b0;
+        if (is_ref[i] && ((cmd == CMD_REFSB) || (cmd == CMD_RFMSB)) &&
+            (pack_issue_s3[i].ba != refsb_index_q)) begin
+          ok_refsbrd = 1'b0;
+        end
       end
 
       // Refresh and self-refresh wait tRP after every precharge of their banks
@@ -317,9 +370,12 @@ module cmb_bank_timing_chk
       ap_wait_q   <= '0;
       ref_wait_q  <= '0;
       exit_wait_q <= '0;
+      refsb_wait_q <= '0;
+      refsb_index_q <= '0;
     end else begin
       for (int a = 0; a < NumBa; a++) ref_wait_q[a] <= drain_span(span_t'(ref_wait_q[a]));
       exit_wait_q <= drain_span(span_t'(exit_wait_q));
+      refsb_wait_q <= drain_span(span_t'(refsb_wait_q));
       for (int b = 0; b < NumBanks; b++) begin
         since_act_q[b] <= age_since(since_act_q[b]);
         since_pre_q[b] <= age_since(since_pre_q[b]);
@@ -352,6 +408,8 @@ module cmb_bank_timing_chk
             CMD_REFSB, CMD_RFMSB: begin
               ref_wait_q[pack_issue_s3[i].ba] <=
                   drain_span(span_t'(pack_issue_s3[i].slot) + span_t'(tim.rfc_sb));
+              refsb_wait_q <= drain_span(span_t'(pack_issue_s3[i].slot) + span_t'(tim.refsbrd));
+              refsb_index_q <= pack_issue_s3[i].ba;
             end
             CMD_SRX: exit_wait_q <= drain_span(span_t'(pack_issue_s3[i].slot) + span_t'(tim.xs));
             CMD_PDX: exit_wait_q <= drain_span(span_t'(pack_issue_s3[i].slot) + span_t'(tim.xp));
@@ -416,6 +474,8 @@ module cmb_bank_timing_chk
   assert property (@(posedge clk) disable iff (!rst_n) ok_ref_rp);
   a_txs_txp :
   assert property (@(posedge clk) disable iff (!rst_n) ok_exit);
+  a_trefsbrd :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_refsbrd);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
@@ -432,5 +492,9 @@ bind cmb_bank_timing cmb_bank_timing_chk #(
     .faw_q               (faw_q),
     .self_refresh_q      (self_refresh_q),
     .power_down_q        (power_down_q),
+    .bank_row_q          (bank_row_q),
+    .arb_timing_ins_bank_s1 (arb_timing_ins_bank_s1),
+    .arb_timing_ins_valid_s1(arb_timing_ins_valid_s1),
+    .timing_sched_ins_row   (timing_sched_ins_row),
     .tim                 (cfg.tim)
 );

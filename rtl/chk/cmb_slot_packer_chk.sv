@@ -42,6 +42,36 @@ module cmb_slot_packer_chk
     end
   end
 
+  // Picks 0 to 2 hold a RD or WR, an ACT and a PRE, or nothing, and a bank command on
+  // the maintenance pick comes only while the pick of its kind is empty. The
+  // engine's lookups and the report's early fields rely on both.
+  cmb_cmd_e cas_cmd;
+  cmb_cmd_e act_cmd;
+  cmb_cmd_e pre_cmd;
+  cmb_cmd_e maint_cmd;
+
+  assign cas_cmd   = sched_pack_pick_s3[PICK_CAS].cmd;
+  assign act_cmd   = sched_pack_pick_s3[PICK_ACT].cmd;
+  assign pre_cmd   = sched_pack_pick_s3[PICK_PRE].cmd;
+  assign maint_cmd = sched_pack_pick_s3[PICK_MAINT].cmd;
+
+  a_cas_pick_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cas_cmd inside {CMD_NOP, CMD_RD, CMD_WR});
+  a_act_pick_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) act_cmd inside {CMD_NOP, CMD_ACT});
+  a_pre_pick_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_cmd inside {CMD_NOP, CMD_PRE});
+  a_maint_cas_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (maint_cmd inside {CMD_RD, CMD_WR}) |-> (cas_cmd == CMD_NOP));
+  a_maint_act_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (maint_cmd == CMD_ACT) |-> (act_cmd == CMD_NOP));
+  a_maint_pre_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (maint_cmd inside {CMD_PRE, CMD_PREA, CMD_PRESB}) |-> (pre_cmd == CMD_NOP));
+
   for (genvar i = 0; i < NumPicks; i++) begin : g_pick
     a_issue_is_pick :
     assert property (@(posedge clk) disable iff (!rst_n)
