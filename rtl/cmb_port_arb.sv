@@ -38,7 +38,11 @@ module cmb_port_arb
 
     // Insertion
     output cmb_line_req_t arb_sched_ins_req_s2,
-    output logic          arb_sched_ins_valid_s2
+    output logic          arb_sched_ins_valid_s2,
+
+    // Bank of the request granted this cycle, for the timing engine's row read
+    output logic [BankW-1:0] arb_timing_ins_bank_s1,
+    output logic             arb_timing_ins_valid_s1
 );
 
   // Requesters: port p read at 2p, port p write at 2p+1, scrubber last
@@ -196,6 +200,9 @@ module cmb_port_arb
     grant_line_req.row        = grant_addr.row;
     grant_line_req.col        = grant_addr.col;
   end
+
+  assign arb_timing_ins_bank_s1  = {grant_addr.bg, grant_addr.ba};
+  assign arb_timing_ins_valid_s1 = grant_valid;
 
   // Insertion register
   always_ff @(posedge clk or negedge rst_n) begin

@@ -60,10 +60,17 @@ module cmb_subchannel
   logic                                               arb_sched_ins_valid_s2;
   logic            [  QueueIdxW:0]                    sched_arb_rd_free;
   logic            [  QueueIdxW:0]                    sched_arb_wr_free;
+  logic            [      BankW-1:0]                  arb_timing_ins_bank_s1;
+  logic                                               arb_timing_ins_valid_s1;
 
   // Scheduler, timing and packer
   cmb_bank_ready_t                                    timing_sched_ready;
   cmb_open_row_t                                      timing_sched_open_row;
+  // The scheduler still reads the whole open-row array, until its insertion
+  // compare moves to this row
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [       RowW-1:0]                  timing_sched_ins_row;
+  /* verilator lint_on UNUSEDSIGNAL */
   cmb_ref_req_t                                       ref_sched_req;
   cmb_slot_t       [ NumPicks-1:0]                    sched_pack_pick_s3;
   cmb_slot_t       [ NumPicks-1:0]                    pack_timing_query_s3;
@@ -99,7 +106,9 @@ module cmb_subchannel
       .sched_arb_rd_free     (sched_arb_rd_free),
       .sched_arb_wr_free     (sched_arb_wr_free),
       .arb_sched_ins_req_s2  (arb_sched_ins_req_s2),
-      .arb_sched_ins_valid_s2(arb_sched_ins_valid_s2)
+      .arb_sched_ins_valid_s2(arb_sched_ins_valid_s2),
+      .arb_timing_ins_bank_s1 (arb_timing_ins_bank_s1),
+      .arb_timing_ins_valid_s1(arb_timing_ins_valid_s1)
   );
 
   cmb_sched #(
@@ -140,6 +149,9 @@ module cmb_subchannel
       .pack_issue_s3        (pack_issue_s3),
       .timing_sched_ready   (timing_sched_ready),
       .timing_sched_open_row(timing_sched_open_row),
+      .arb_timing_ins_bank_s1 (arb_timing_ins_bank_s1),
+      .arb_timing_ins_valid_s1(arb_timing_ins_valid_s1),
+      .timing_sched_ins_row (timing_sched_ins_row),
       .pack_timing_query_s3 (pack_timing_query_s3),
       .timing_pack_legal_s3 (timing_pack_legal_s3),
       .timing_regs_quiet    (sc_regs_timing_quiet)

@@ -81,6 +81,9 @@ module cmb_sched_tb;
       .pack_issue_s3          (pack_issue_s3),
       .timing_sched_ready     (timing_sched_ready),
       .timing_sched_open_row  (timing_sched_open_row),
+      .arb_timing_ins_bank_s1 ('0),
+      .arb_timing_ins_valid_s1(1'b0),
+      .timing_sched_ins_row   (),
       .pack_timing_query_s3   (pack_timing_query_s3),
       .timing_pack_legal_s3   (timing_pack_legal_s3),
       .timing_regs_quiet      ()
