@@ -220,12 +220,12 @@ module cmb_bank_timing
   // Picks 0 to 2 carry only a CAS, an ACT and a PRE. The maintenance pick carries
   // refresh, power and command list entries (PREA and PRESB among them), and a bank
   // command there is looked up in place of the pick of its kind, which is empty
-  // while the list runs. Each lookup takes its bank as an AND-OR of the two picks'
-  // bank fields under small decodes of their own commands, rather than a select of
-  // whole picks, so the bank bits reach the 32-way selects a few gates after the
-  // clock edge. The valid bits are never used, because the scheduler may clear
-  // them late in the cycle. While the pick of a kind holds a command of that kind,
-  // the maintenance pick gets no slot for one, so each kind has exactly one source.
+  // while the list runs. A pick that holds nothing has every field zero, so each
+  // lookup takes its bank as the OR of its own pick's fields and the maintenance
+  // pick's under a decode of its command, and the bank bits reach the 32-way
+  // selects a few gates after the clock edge. The valid bits are never used,
+  // because the scheduler may clear them late in the cycle. The bound checker
+  // holds the scheduler to both rules.
   // The lookups read the command and bank only
   /* verilator lint_off UNUSEDSIGNAL */
   cmb_slot_t                               cas_pick;
@@ -253,9 +253,8 @@ module cmb_bank_timing
     return (cmd == CMD_SRE) || (cmd == CMD_SRX) || (cmd == CMD_PDE) || (cmd == CMD_PDX);
   endfunction
 
-  function automatic cmb_slot_t merge_picks(cmb_slot_t own, logic own_kind, logic maint_kind);
-    return (own & {$bits(cmb_slot_t){own_kind}}) |
-        (pack_timing_query_s3[PICK_MAINT] & {$bits(cmb_slot_t){maint_kind}});
+  function automatic cmb_slot_t merge_picks(cmb_slot_t own, logic maint_kind);
+    return own | (pack_timing_query_s3[PICK_MAINT] & {$bits(cmb_slot_t){maint_kind}});
   endfunction
 
   logic cas_own;
@@ -272,12 +271,12 @@ module cmb_bank_timing
   assign cas_own        = is_cas_cmd(cas_pick.cmd);
   assign act_own        = (act_pick.cmd == CMD_ACT);
   assign pre_own        = (pre_pick.cmd == CMD_PRE);
-  assign cas_from_maint = is_cas_cmd(maint_pick.cmd) && !cas_own;
-  assign act_from_maint = (maint_pick.cmd == CMD_ACT) && !act_own;
-  assign pre_from_maint = is_pre_cmd(maint_pick.cmd) && !pre_own;
-  assign cas_query      = merge_picks(cas_pick, cas_own, cas_from_maint);
-  assign act_query      = merge_picks(act_pick, act_own, act_from_maint);
-  assign pre_query      = merge_picks(pre_pick, pre_own, pre_from_maint);
+  assign cas_from_maint = is_cas_cmd(maint_pick.cmd);
+  assign act_from_maint = (maint_pick.cmd == CMD_ACT);
+  assign pre_from_maint = is_pre_cmd(maint_pick.cmd);
+  assign cas_query      = merge_picks(cas_pick, cas_from_maint);
+  assign act_query      = merge_picks(act_pick, act_from_maint);
+  assign pre_query      = merge_picks(pre_pick, pre_from_maint);
 
   logic [BankW-1:0] cas_bank;
   logic [BankW-1:0] act_bank;
@@ -487,20 +486,21 @@ module cmb_bank_timing
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_hit_q     <= '0;
-      cas_hit_q     <= '0;
-      pre_hit_q     <= '0;
-      act_to_pre_q  <= '0;
-      cas_to_bank_q <= '0;
-      pre_to_act_q  <= '0;
+      act_hit_q <= '0;
+      cas_hit_q <= '0;
+      pre_hit_q <= '0;
     end else begin
-      act_hit_q     <= act_hit;
-      cas_hit_q     <= cas_hit;
-      pre_hit_q     <= pre_hit;
-      act_to_pre_q  <= BankWaitW'(act_to_pre);
-      cas_to_bank_q <= BankWaitW'(cas_to_bank);
-      pre_to_act_q  <= BankWaitW'(pre_to_act);
+      act_hit_q <= act_hit;
+      cas_hit_q <= cas_hit;
+      pre_hit_q <= pre_hit;
     end
+  end
+
+  // The new waits are only read where a hit bit is set
+  always_ff @(posedge clk) begin
+    act_to_pre_q  <= BankWaitW'(act_to_pre);
+    cas_to_bank_q <= BankWaitW'(cas_to_bank);
+    pre_to_act_q  <= BankWaitW'(pre_to_act);
   end
 
   assign bank_busy = act_hit_q | cas_hit_q | pre_hit_q;

@@ -70,13 +70,12 @@ module cmb_slot_packer
   logic                             occ_loaded_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      occ_q        <= '0;
-      occ_loaded_q <= 1'b0;
-    end else begin
-      occ_q        <= cfg.occ;
-      occ_loaded_q <= 1'b1;
-    end
+    if (!rst_n) occ_loaded_q <= 1'b0;
+    else occ_loaded_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    occ_q <= cfg.occ;
   end
 
   // Static per-pick attributes, from the registered picks only

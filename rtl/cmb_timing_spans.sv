@@ -79,66 +79,42 @@ module cmb_timing_spans
       (cfg.tim.rc > TimRcW'(cfg.tim.rp)) ? span_t'(cfg.tim.rc) - rp : '0
   );
 
+  // The spans are copies of registers and are loaded in every cycle, so they have
+  // no reset. Nothing reads them before spans_loaded_q has risen.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spans_loaded_q        <= 1'b0;
-      span_rp_q             <= '0;
-      span_ras_q            <= '0;
-      span_rcd_margin_q     <= '0;
-      span_rrd_s_q          <= '0;
-      span_rrd_l_q          <= '0;
-      span_ccd_s_q          <= '0;
-      span_ccd_l_q          <= '0;
-      span_faw_q            <= '0;
-      span_rtp_q            <= '0;
-      span_rtw_q            <= '0;
-      span_rfc_ab_q         <= '0;
-      span_rfc_sb_q         <= '0;
-      span_xs_q             <= '0;
-      span_xp_q             <= '0;
-      span_refsbrd_q        <= '0;
-      span_wr_recovery_q    <= '0;
-      span_wr_to_rd_l_q     <= '0;
-      span_wr_to_rd_s_q     <= '0;
-      span_rtp_rp_q         <= '0;
-      span_wr_recovery_rp_q <= '0;
-      fit_act_q             <= '0;
-      fit_rd_q              <= '0;
-      fit_wr_q              <= '0;
-      fit_pre_q             <= '0;
-      fit_refab_q           <= '0;
-      fit_refsb_q           <= '0;
-    end else begin
-      spans_loaded_q        <= 1'b1;
-      span_rp_q             <= rp;
-      span_ras_q            <= ras;
-      // Until the first CAS after an ACT the bank counter still runs down from
-      // that ACT, so tRCD has passed once it is at most this far from zero
-      span_rcd_margin_q     <= TimRcW'(ras - rcd);
-      span_rrd_s_q          <= span_t'(cfg.tim.rrd_s);
-      span_rrd_l_q          <= span_t'(cfg.tim.rrd_l);
-      span_ccd_s_q          <= span_t'(cfg.tim.ccd_s);
-      span_ccd_l_q          <= span_t'(cfg.tim.ccd_l);
-      span_faw_q            <= span_t'(cfg.tim.faw);
-      span_rtp_q            <= rtp;
-      span_rtw_q            <= span_t'(cfg.tim.rtw);
-      span_rfc_ab_q         <= span_t'(cfg.tim.rfc_ab);
-      span_rfc_sb_q         <= span_t'(cfg.tim.rfc_sb);
-      span_xs_q             <= span_t'(cfg.tim.xs);
-      span_xp_q             <= span_t'(cfg.tim.xp);
-      span_refsbrd_q        <= span_t'(cfg.tim.refsbrd);
-      span_wr_recovery_q    <= wr_recovery;
-      span_wr_to_rd_l_q     <= span_t'(cfg.tim.cwl) + span_t'(BurstTck) + span_t'(cfg.tim.wtr_l);
-      span_wr_to_rd_s_q     <= span_t'(cfg.tim.cwl) + span_t'(BurstTck) + span_t'(cfg.tim.wtr_s);
-      span_rtp_rp_q         <= rtp + rp;
-      span_wr_recovery_rp_q <= wr_recovery + rp;
-      fit_act_q             <= fit_of(cfg.occ[CMD_ACT]);
-      fit_rd_q              <= fit_of(cfg.occ[CMD_RD]);
-      fit_wr_q              <= fit_of(cfg.occ[CMD_WR]);
-      fit_pre_q             <= fit_of(cfg.occ[CMD_PRE]);
-      fit_refab_q           <= fit_of(cfg.occ[CMD_REFAB]);
-      fit_refsb_q           <= fit_of(cfg.occ[CMD_REFSB]);
-    end
+    if (!rst_n) spans_loaded_q <= 1'b0;
+    else spans_loaded_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    span_rp_q             <= rp;
+    span_ras_q            <= ras;
+    // Until the first CAS after an ACT the bank counter still runs down from
+    // that ACT, so tRCD has passed once it is at most this far from zero
+    span_rcd_margin_q     <= TimRcW'(ras - rcd);
+    span_rrd_s_q          <= span_t'(cfg.tim.rrd_s);
+    span_rrd_l_q          <= span_t'(cfg.tim.rrd_l);
+    span_ccd_s_q          <= span_t'(cfg.tim.ccd_s);
+    span_ccd_l_q          <= span_t'(cfg.tim.ccd_l);
+    span_faw_q            <= span_t'(cfg.tim.faw);
+    span_rtp_q            <= rtp;
+    span_rtw_q            <= span_t'(cfg.tim.rtw);
+    span_rfc_ab_q         <= span_t'(cfg.tim.rfc_ab);
+    span_rfc_sb_q         <= span_t'(cfg.tim.rfc_sb);
+    span_xs_q             <= span_t'(cfg.tim.xs);
+    span_xp_q             <= span_t'(cfg.tim.xp);
+    span_refsbrd_q        <= span_t'(cfg.tim.refsbrd);
+    span_wr_recovery_q    <= wr_recovery;
+    span_wr_to_rd_l_q     <= span_t'(cfg.tim.cwl) + span_t'(BurstTck) + span_t'(cfg.tim.wtr_l);
+    span_wr_to_rd_s_q     <= span_t'(cfg.tim.cwl) + span_t'(BurstTck) + span_t'(cfg.tim.wtr_s);
+    span_rtp_rp_q         <= rtp + rp;
+    span_wr_recovery_rp_q <= wr_recovery + rp;
+    fit_act_q             <= fit_of(cfg.occ[CMD_ACT]);
+    fit_rd_q              <= fit_of(cfg.occ[CMD_RD]);
+    fit_wr_q              <= fit_of(cfg.occ[CMD_WR]);
+    fit_pre_q             <= fit_of(cfg.occ[CMD_PRE]);
+    fit_refab_q           <= fit_of(cfg.occ[CMD_REFAB]);
+    fit_refsb_q           <= fit_of(cfg.occ[CMD_REFSB]);
   end
 
 endmodule

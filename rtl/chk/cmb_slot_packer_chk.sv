@@ -42,9 +42,10 @@ module cmb_slot_packer_chk
     end
   end
 
-  // Picks 0 to 2 hold a RD or WR, an ACT and a PRE, or nothing, and a bank command on
-  // the maintenance pick comes only while the pick of its kind is empty. The
-  // engine's lookups and the report's early fields rely on both.
+  // Picks 0 to 2 hold a RD or WR, an ACT and a PRE, or nothing with every field
+  // zero, and a bank command on the maintenance pick comes only while the pick of
+  // its kind is empty. The engine's lookups and the report's early fields rely on
+  // these.
   cmb_cmd_e cas_cmd;
   cmb_cmd_e act_cmd;
   cmb_cmd_e pre_cmd;
@@ -62,6 +63,14 @@ module cmb_slot_packer_chk
   assert property (@(posedge clk) disable iff (!rst_n) act_cmd inside {CMD_NOP, CMD_ACT});
   a_pre_pick_kind :
   assert property (@(posedge clk) disable iff (!rst_n) pre_cmd inside {CMD_NOP, CMD_PRE});
+  for (genvar p = 0; p < PICK_MAINT; p++) begin : g_empty
+    a_empty_pick_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (sched_pack_pick_s3[p].cmd == CMD_NOP) |->
+        ((sched_pack_pick_s3[p].bg == '0) && (sched_pack_pick_s3[p].ba == '0) &&
+         (sched_pack_pick_s3[p].addr == '0)));
+  end
+
   a_maint_cas_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       (maint_cmd inside {CMD_RD, CMD_WR}) |-> (cas_cmd == CMD_NOP));
