@@ -207,7 +207,7 @@ The state is small and sits in three places.
 State               Count  Meaning
 ==================  =====  ================================================================
 open                32     The bank is open
-row                 32     Row of the last ACT, read by the queues at insertion
+row                 32     Row of the last ACT, read for each insertion
 wait                32     Earliest PRE while the bank is open (tRAS and the CAS
                            recoveries), earliest ACT once it is closed (tRP after the
                            PRE or the auto-precharge)
@@ -225,6 +225,16 @@ self_refresh,       1      Set by SRE and PDE, cleared by SRX and PDX
 power_down
 spans               1      The timing and occupancy registers and the derived spans
 ==================  =====  ================================================================
+
+The rows sit in a 32 x 17 register file (a ``cmb_ram_rf`` macro) rather than in
+flops. It is written in every cycle whose ACT pick targets a closed bank,
+placed or not, because a closed bank's row is never read and a placed ACT
+leaves the row it wrote. The arbiter gives the bank of the request it grants in
+its grant cycle (``arb_timing_ins_bank_s1``), so the row is read in time for
+the insertion in the next cycle (``timing_sched_ins_row``). An ACT written at
+the same clock edge as that read is taken from a bypass register. For example,
+when an ACT to bank 9 is placed in the cycle the arbiter grants a read to bank
+9, the file still returns the old row, and the bypass gives the new one.
 
 tRCD is read from the bank's wait until the first CAS after the ACT, because
 until then the wait still runs down from the ACT. The bank is ready for a CAS
@@ -260,8 +270,9 @@ MRW, MPC          Nothing. They wait for every rfc and exit count
 Register write    The spans take the new value two cycles after the APB access. The
                   register lock only accepts a write while no count that depends on
                   it runs, so counts are never retimed
-Reset             Every bank closed, every count zero, spans empty. Nothing is placed
-                  in the first cycle after reset, before the spans have been loaded
+Reset             Every bank closed and every count zero. The spans have no reset,
+                  and nothing is placed in the first cycle after reset, before they
+                  have been loaded
 ================  ===================================================================
 
 A refresh, RFM, PREA, PRESB or SRE waits until the waits of the banks it

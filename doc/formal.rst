@@ -22,7 +22,9 @@ Proofs
 ------
 
 The run times are those measured by ``make formal`` on a shared machine with
-two cores or more.
+two cores or more. The two timing proofs were timed by running their scripts
+alone on a machine loaded about threefold, where they took 163 s and 115 s of
+processor time.
 
 .. list-table::
    :header-rows: 1
@@ -44,15 +46,16 @@ two cores or more.
      - unbounded
      - 16 s
    * - timing_bank
-     - ``cmb_bank_timing`` and ``cmb_slot_packer``, four banks in two bank groups
-     - smtbmc yices
+     - ``cmb_bank_timing`` and ``cmb_slot_packer``, four banks in two bank groups,
+       with the maintenance pick
+     - smtbmc bitwuzla
      - unbounded (k-induction, depth 8)
-     - 206 s
+     - 635 s
    * - timing_group
      - as timing_bank
-     - smtbmc yices
+     - smtbmc bitwuzla
      - unbounded (k-induction, depth 8)
-     - 25 s
+     - 489 s
    * - axi_port_rd
      - ``cmb_axi_port_rd`` with all 32 return slots, two IDs, two subchannels
      - abc bmc3
@@ -155,14 +158,19 @@ Per-bank timing
 ---------------
 
 The timing engine and the packer run together, and their picks are free: a RD
-or WR with or without auto-precharge, an ACT, and a PRE or PREA, each valid or
-not, to any of four banks (bank groups 0 and 1, banks 0 and 1). The maintenance
-pick stays idle, so refresh, mode register and power commands are not covered
-here. Slot occupancies are chosen freely (0 to 3) at reset and then held.
+or WR with or without auto-precharge, an ACT and a PRE, each held or empty and
+valid or cleared late, to any of four banks (bank groups 0 and 1, banks 0 and
+1). The maintenance pick carries a REFAB, REFSB, RFMAB, RFMSB, PREA, PRESB,
+SRE, SRX, PDE or PDX, the same-bank ones to bank index 0 or 1, or a list ACT,
+RD, WR or PRE while the pick of its kind is empty, which is what the scheduler
+gives. Slot occupancies are chosen freely (0 to 3) at reset and then held, and
+every maintenance command takes the fourth one.
 
 The timings are one fixed set, with every value different so that each rule
 can be the binding one. One ACT per cycle already spaces five ACTs by 32 tCK,
-so tFAW is set above that.
+so tFAW is set above that. The maintenance timings are tRFC_ab 21, tRFC_sb 15,
+tREFSBRD 13, tXS 17 and tXP 3, all short enough that k-induction sees every
+wait run out.
 
 .. list-table::
    :header-rows: 1
@@ -201,7 +209,10 @@ so tFAW is set above that.
 
 The reference tracker keeps, per bank, the tCK from its last ACT, PRE, RD and
 WR to the first slot of the cycle as saturating counters, the ages of the last
-four ACTs, and the wait an auto-precharge leaves before the next ACT. A command
+four ACTs, and the wait an auto-precharge leaves before the next ACT. For the
+maintenance pick it keeps which banks are open, the tRFC left per bank index,
+tREFSBRD after the last same-bank refresh or RFM and its index, the tXS or tXP
+left, and whether the device is in self-refresh or power-down. A command
 placed in slot ``k`` is checked against every bank's counters plus ``k`` and
 against the commands placed earlier in the same cycle. The rules are those of
 the timing engine contract in the specification.
@@ -211,7 +222,11 @@ rules and one for the bank group and subchannel rules. Both close by
 k-induction at depth 8, because a rule can only be broken by commands of the
 last six cycles. The auto-precharge wait needs one helper invariant
 (a_tracker_bound), which caps the tracker's wait at the longest CAS recovery
-plus tRP. Yosys turns the case tables of both units into ROMs, which
+plus tRP, and the maintenance waits another (a_maint_bound). Open banks and the
+power state never change while nothing is placed, so two more helpers tie the
+engine's open bits and power flags to the tracker's (a_open_state,
+a_sleep_state). The per-bank run uses bitwuzla, which closes it several times
+faster than yices. Yosys turns the case tables of both units into ROMs, which
 k-induction would treat as free state, so the scripts map them to logic first.
 
 .. list-table::
@@ -286,6 +301,39 @@ k-induction would treat as free state, so the scripts map them to logic first.
      - an ACT at least tFAW after the fourth ACT before it
      - group
      - a_tfaw
+   * - a_ref_closed
+     - REFAB, RFMAB and SRE find every bank closed, REFSB and RFMSB the banks of their index
+     - bank
+     - a_refab_closed, a_refsb_closed, a_sre_closed
+   * - a_ref_trp
+     - a refresh, RFM or SRE at least tRP after the last precharge or auto-precharge of its banks
+     - bank
+     - a_ref_trp
+   * - a_trfc
+     - ACT, PRE and refresh of a bank index at least tRFC after a refresh or RFM covering it
+     - bank
+     - a_trfc
+   * - a_open_state, a_maint_bound
+     - helper invariants of the tracker
+     - bank
+     - none (harness only)
+   * - a_trefsbrd
+     - any ACT, and a REFSB or RFMSB of another index, at least tREFSBRD after a REFSB or
+       RFMSB, also within one cycle
+     - group
+     - a_trefsbrd
+   * - a_txs_txp
+     - any command at least tXS after SRX and tXP after PDX
+     - group
+     - a_txs_txp
+   * - a_sleep
+     - only SRX and PDX in self-refresh or power-down
+     - group
+     - a_sleep_exit_only
+   * - a_sleep_state, a_maint_bound
+     - helper invariants of the tracker
+     - group
+     - none (harness only)
 
 The checker version tracks all 32 banks, PRESB as well, and reads the
 programmed timings, so it applies to every simulation.
@@ -498,10 +546,9 @@ build folder and runs its proof, which must fail. The faults are listed in
 Not covered
 -----------
 
-- Refresh, RFM, mode register and power commands in the timing proofs (the
-  maintenance pick is idle), and timings other than the fixed set. A run with
-  every timing free up to 15 tCK (harness parameter ``FreeTiming``) did not
-  close within seven minutes.
+- Mode register commands (MRW, MPC) in the timing proofs, and timings other
+  than the fixed set. A run with every timing free up to 15 tCK (harness
+  parameter ``FreeTiming``) did not close within seven minutes.
 - Patrol scrub drops in the scheduler proof, because scrub is not built yet.
 - Same-ID order beyond 12 cycles (see above), and more than two IDs.
 - Whether the scheduler serves an urgent refresh within the bound the refresh
