@@ -86,7 +86,7 @@ where a row says otherwise. The top-level runs used the testbench built with
 | Register test through the C header (DPI-C), both builds, with interrupts, power states and the timing write lock | 1,589 passed, 0 failed each | `make test-regs` |
 | DIMM model self-test | 121 passed, 0 failed | `make test-dimm` |
 | Top-level tests, 44 per build, 88 runs | 85 passed, 0 failed, 3 known failures (5 runs) | `make test-top` |
-| SymbiYosys proofs (queues, scheduler, per-bank and group timing, port same-ID order bounded at 12 cycles, refresh debt, activation counts) | 7 of 7 passed (2 to 31 s each) | `make formal` |
+| SymbiYosys proofs (queues, scheduler, per-bank and group timing with the maintenance pick, port same-ID order bounded at 12 cycles, refresh debt, activation counts) | 7 of 7 passed (2 to 43 s each, the two timing proofs 163 and 115 s of processor time) | `make formal` |
 | Murphi models (port 6,835 states on the port's new hand-over; pipeline 109,599 and starvation 215,853) | no error, no deadlock | `make model` |
 | Mutants of the ECC testbench's units (7 rows) | 7 killed | `make mutants-unit UNIT=ecc JOBS=1` |
 | Mutants of the register testbench's units (3 rows) | 2 killed, m39 a listed survivor (see known issues) | `make mutants-unit UNIT=regs JOBS=1 MUTANT_UNIT_OPT=-O0` |
@@ -153,6 +153,10 @@ the whole-build netlists above (`make sta-server`, `make sta-edge`):
 | server | -106.9 ps | -549.0 ps | scheduler pick register, engine bank lookup, packer placements, refresh manager's debt counter | +56.7 ps |
 | edge | -29.0 ps | -899.5 ps | scheduler pick register, engine bank lookup, packer placements, engine's group read counter | +56.7 ps |
 
+`make sta-server`, `make sta-edge` and `make sta-unit` time setup at the slow
+corner and hold at the fast corner, and fail on negative slack of either.
+The hold figures in the table were taken at the slow corner.
+
 Timing at 333 MHz is not met. Before this release's timing engine and packer
 the worst slack was -1,019.5 ps (server) and -982.5 ps (edge) on the same
 flow, on a path through the power sequencer's state, the scheduler hold, the
@@ -173,17 +177,27 @@ Misses against the requirements.
   per-bank conditions for every entry, which costs depth times 32 banks each,
   so meeting the budget needs per-bank summaries kept up to date at insertion
   and issue. The timing engine grew from about 10,700 with the registered spans
-  and one-cycle-late bank counters that shortened its path. This was the third
+  and one-cycle-late bank counters that shortened its path. Its 32 open rows
+  now also sit in a register file read at the arbiter's grant
+  (`timing_sched_ins_row`), but the flop array stays until the scheduler's
+  insertion compare reads that row instead, so `make synth-unit
+  UNIT=cmb_bank_timing` gives 14,217 (server) and 14,268 (edge) with both.
+  Dropping the array removes its 544 flops (about 1,600 cells), which leaves
+  the engine at about 12,600 against its 9,000. This was the third
   attempt at the limits, so the miss is listed here.
-- Timing at 333 MHz is not met (table above), by 106.9 ps on the server build
-  and 29.0 ps on the edge build. The worst paths run from the scheduler's
-  stage-three pick register (about 0.35 ns with its fan-out) through the
-  engine's bank lookup (about 1.0 ns) and the packer's four placements (about
-  1.1 ns) into the units that take the packer's issue report, now the refresh
-  manager's debt counter and the engine's group counters. Computing those
-  updates from the pick alone and gating them with the placed bits last, as the
-  queues now do, is the next step. This was the second attempt, so the miss is
-  listed here.
+- Timing at 333 MHz was not met on the whole builds of this release (table
+  above), by 106.9 ps on the server build and 29.0 ps on the edge build. The
+  worst paths ran from the scheduler's stage-three pick register through the
+  engine's bank lookup, the packer's four placements and into the refresh
+  manager's debt counter and the engine's group counters. The engine's lookups
+  now take the bank without a command select and read tRCD from a registered
+  per-bank flag, which shortened them from about 1.06 ns to about 0.8 ns
+  (`make sta-unit UNIT=cmb_bank_timing`). The edge build then met timing with
+  +9.9 ps of setup slack at the slow corner and +1.3 ps of hold slack at the
+  fast corner (`make synth-edge`, `make sta-edge`), still on the debt counter,
+  which the refresh manager's own rework of its placed-bit path takes off.
+  That run had the lookup and tREFSBRD changes but not yet the open-row
+  register file or the last lookup simplification.
 - The 2:1 read-write mix reaches 54.5% against 55% (server).
 - The idle page-hit latency is 10 cycles, exactly the limit. The port rework
   moved R onto the return banks, which took the one spare cycle.
@@ -239,8 +253,11 @@ Open checks and weaknesses.
   is low. The sequencer's checker asserts that `dram_reset_n` moves only on a
   list entry while `por_n` is high, but no test yet looks at the pin across a
   controller reset.
-- The timing engine does not keep tREFSBRD, and the DIMM model does not check
-  it. The power sequencer keeps the least time in power-down and self-refresh
+- The DIMM model does not check tREFSBRD yet, which the timing engine keeps
+  (timing register 19 at 0x08C). Only the engine's checker and the formal timing
+  proof cover it, and the throughput figures above were measured before it
+  was added, so each same-bank refresh now also holds every ACT for tREFSBRD.
+  The power sequencer keeps the least time in power-down and self-refresh
   (tPD and tCSSR, register `POWER_TIM`), but both reset to 0 and no test
   programs them or has the DIMM model check them, so only the sequencer's
   checker covers them.
