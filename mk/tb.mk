@@ -20,7 +20,9 @@ TB_SRC    := dv/tb/cmb_axi_if.sv dv/tb/cmb_apb_if.sv dv/tb/cmb_tb_pkg.sv \
 TB_INC    := $(wildcard dv/tb/*.svh dv/tests/*.svh)
 TB_RTL    := $(shell cat $(SERVER_F) 2>/dev/null) $(wildcard rtl/chk/*.sv)
 TB_CHK    := $(if $(wildcard $(CHK_F)),-f $(CHK_F),$(wildcard rtl/chk/*.sv))
-TB_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+# Every generated file is compiled on its own, so a change to one module recompiles
+# only its own files when a shared object cache is set up (OBJCACHE=ccache)
+TB_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --output-groups 0 \
              --x-assign unique --x-initial unique --timescale 1ns/1ps \
              +incdir+dv/tb +incdir+dv/tests --top-module cmb_tb_top \
              -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O0"
@@ -45,10 +47,10 @@ $(filter $(TB_BUILD)/run/server.%,$(TB_RUNS)): $(TB_BUILD)/run/server.%.res: $(T
 $(filter $(TB_BUILD)/run/edge.%,$(TB_RUNS)): $(TB_BUILD)/run/edge.%.res: $(TB_BUILD)/edge/Vcmb_tb_top
 $(TB_RUNS):
 	@mkdir -p $(TB_BUILD)/run
-	@name=$(basename $(notdir $@)); build=$${name%%.*}; test=$${name#*.}; \
+	@name=$(basename $(notdir $@)); build=$${name%%.*}; test=$${name#*.}; start=$$(date +%s); \
 	  timeout 540 $(TB_BUILD)/$$build/Vcmb_tb_top +TEST=$$test +SEED=$(TB_SEED) \
 	    +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 > $(TB_BUILD)/run/$$name.log 2>&1; \
-	  status=$$?; \
+	  status=$$?; echo "RUN TIME $$(($$(date +%s) - start)) s" >> $(TB_BUILD)/run/$$name.log; \
 	  if [ $$status -eq 0 ] && grep -q "^TEST PASSED $$test" $(TB_BUILD)/run/$$name.log; \
 	  then echo pass > $@; else echo fail > $@; fi
 

@@ -1,6 +1,27 @@
 // Top-level tests, one per +TEST name, included into the testbench top
 
 // ---------------------------------------------------------------------------
+// Test blocks
+// ---------------------------------------------------------------------------
+
+// Each test runs in an initial block of its own, because Verilator inlines every task a block
+// calls, and one block calling every test made a function too large for gcc to compile.
+// To add a test, write its task test_<name>, give it a CMB_TOP_TEST line (or its file's
+// variant) at the end of its file, and add the name to TB_TESTS in mk/tb.mk.
+bit test_known[string];
+bit test_go = 1'b0;
+
+`define CMB_TOP_TEST(name, run) \
+  initial begin \
+    test_known[name] = 1'b1; \
+    wait (test_go); \
+    if (test_name == name) begin \
+      run; \
+      finish_test(); \
+    end \
+  end
+
+// ---------------------------------------------------------------------------
 // Helpers
 // ---------------------------------------------------------------------------
 
@@ -1228,37 +1249,30 @@ initial begin
   controller_reset(10);
   $display("TEST START %s seed %0d build %s", test_name, seed, Edge ? "edge" : "server");
   if ($test$plusargs("DEBUG")) $display("after reset at %0d", cycle);
-  case (test_name)
-    "smoke": test_smoke();
-    "regs": test_regs();
-    "random_mix": test_random_mix();
-    "random_hot": test_random_hot();
-    "backpressure": test_backpressure();
-    "watermark_qos": test_watermark_qos();
-    "out_of_range": test_out_of_range();
-    "same_id_reverse": test_same_id_reverse();
-    "poison": test_poison();
-    "partial_chain": test_partial_chain();
-    "wrap_poison": test_wrap_poison();
-    "ecc": test_ecc();
-    "same_cycle_return": test_same_cycle_return();
-    "bypass_return": test_bypass_return();
-    "reset_traffic": test_reset_traffic();
-    "reset_midburst": test_reset_midburst();
-    "perf_stream": perf_run("stream_read", 0);
-    "perf_random": perf_run("random_read", 1);
-    "perf_mix": perf_run("mix_2to1", 2);
-    "perf_latency": test_perf_latency();
-    default: begin
-      bit found;
-      sched_dispatch();
-      found = sched_test_found;
-      if (!found) run_power_test(test_name, found);
-      if (!found) begin
-        $display("TEST FAILED %s: no such test", test_name);
-        $fatal(1, "unknown test");
-      end
-    end
-  endcase
-  finish_test();
+  if (!test_known.exists(test_name)) begin
+    $display("TEST FAILED %s: no such test", test_name);
+    $fatal(1, "unknown test");
+  end
+  test_go = 1'b1;
 end
+
+`CMB_TOP_TEST("smoke", test_smoke())
+`CMB_TOP_TEST("regs", test_regs())
+`CMB_TOP_TEST("random_mix", test_random_mix())
+`CMB_TOP_TEST("random_hot", test_random_hot())
+`CMB_TOP_TEST("backpressure", test_backpressure())
+`CMB_TOP_TEST("watermark_qos", test_watermark_qos())
+`CMB_TOP_TEST("out_of_range", test_out_of_range())
+`CMB_TOP_TEST("same_id_reverse", test_same_id_reverse())
+`CMB_TOP_TEST("poison", test_poison())
+`CMB_TOP_TEST("partial_chain", test_partial_chain())
+`CMB_TOP_TEST("wrap_poison", test_wrap_poison())
+`CMB_TOP_TEST("ecc", test_ecc())
+`CMB_TOP_TEST("same_cycle_return", test_same_cycle_return())
+`CMB_TOP_TEST("bypass_return", test_bypass_return())
+`CMB_TOP_TEST("reset_traffic", test_reset_traffic())
+`CMB_TOP_TEST("reset_midburst", test_reset_midburst())
+`CMB_TOP_TEST("perf_stream", perf_run("stream_read", 0))
+`CMB_TOP_TEST("perf_random", perf_run("random_read", 1))
+`CMB_TOP_TEST("perf_mix", perf_run("mix_2to1", 2))
+`CMB_TOP_TEST("perf_latency", test_perf_latency())

@@ -1100,21 +1100,18 @@ endtask
 // Dispatch of this file's tests
 // ---------------------------------------------------------------------------
 
-task automatic run_power_test(string name, output bit found);
-  found = 1'b1;
-  pwr_clear_counts();
-  case (name)
-    "power_idle": test_power_idle();
-    "power_sr_debt": test_power_sr_debt();
-    "power_sr_command": test_power_sr_command();
-    "reset_in_power_down": test_reset_in_power_down();
-    "reset_in_self_refresh": test_reset_in_self_refresh();
-    "reset_sr_exit": test_reset_sr_exit();
-    "scrub": test_scrub();
-    "chipkill_line": test_chipkill_line();
-    "irq": test_irq();
-    "sb_selfcheck": test_sb_selfcheck();
-    "model_cases": test_model_cases();
-    default: found = 1'b0;
-  endcase
-endtask
+// This file's tests run with a budget of 200,000 cycles and start with cleared slot counts
+`define CMB_POWER_TEST(name, run) \
+  `CMB_TOP_TEST(name, cycle_budget = 200_000; pwr_clear_counts(); run)
+
+`CMB_POWER_TEST("power_idle", test_power_idle())
+`CMB_POWER_TEST("power_sr_debt", test_power_sr_debt())
+`CMB_POWER_TEST("power_sr_command", test_power_sr_command())
+`CMB_POWER_TEST("reset_in_power_down", test_reset_in_power_down())
+`CMB_POWER_TEST("reset_in_self_refresh", test_reset_in_self_refresh())
+`CMB_POWER_TEST("reset_sr_exit", test_reset_sr_exit())
+`CMB_POWER_TEST("scrub", test_scrub())
+`CMB_POWER_TEST("chipkill_line", test_chipkill_line())
+`CMB_POWER_TEST("irq", test_irq())
+`CMB_POWER_TEST("sb_selfcheck", test_sb_selfcheck())
+`CMB_POWER_TEST("model_cases", test_model_cases())

@@ -111,6 +111,7 @@ function void check_rfm(int s, cmb_slot_t slot);
   owed = debt_owed_since[s] >= 0;
   needed = 1'b0;
   lowest = 4;
+  /*verilator unroll_disable*/
   for (int b = 0; b < NumBanks; b++) begin
     if (rh_rfm_thresh == 0 || slot_count[s][b] < rh_rfm_thresh) continue;
     if (covers(all_bank, 32'(slot.ba), b)) needed = 1'b1;
@@ -128,6 +129,7 @@ function void check_rfm(int s, cmb_slot_t slot);
     slot_error($sformatf("sc%0d RFMSB ba%0d in cycle %0d, lowest index at RFM_THRESH is %0d", s,
                          slot.ba, cycle, lowest));
   if (debt_owed_since[s] >= 0 && cycle - debt_owed_since[s] > RfmGrace)
+    /*verilator unroll_disable*/
     for (int b = 0; b < NumBanks; b++) begin
       if (!covers(all_bank, 32'(slot.ba), b) || rh_rfm_thresh == 0) continue;
       if (!covers(!ref_same_bank_mode, 32'(refsb_next[s]), b)) continue;
@@ -140,14 +142,18 @@ function void check_rfm(int s, cmb_slot_t slot);
 endfunction
 
 function void lower_counts(int s, bit all_bank, int unsigned index, int unsigned amount);
+  /*verilator unroll_disable*/
   for (int b = 0; b < NumBanks; b++)
     if (covers(all_bank, index, b))
       slot_count[s][b] = (slot_count[s][b] > amount) ? slot_count[s][b] - amount : 0;
 endfunction
 
+// The monitor's loops are kept as loops, because unrolled they made this block a function
+// of about 160,000 lines, which gcc compiles very slowly.
 always begin
   @(negedge clk);
   #0.05;
+  /*verilator unroll_disable*/
   for (int s = 0; s < NumSc; s++) begin
     int debt;
     bit refsb_now;
@@ -159,6 +165,7 @@ always begin
     refsb_now = 1'b0;
     act_now = 1'b0;
     if (!rst_n) continue;
+    /*verilator unroll_disable*/
     for (int k = 0; k < SlotsPerCycle; k++) begin
       cmb_slot_t slot;
       int unsigned bank;
@@ -1207,26 +1214,20 @@ endtask
 // Dispatch
 // ---------------------------------------------------------------------------
 
-bit sched_test_found;
+// This file's tests run with a budget of 200,000 cycles
+`define CMB_SCHED_TEST(name, run) `CMB_TOP_TEST(name, cycle_budget = 200_000; run)
 
-task automatic sched_dispatch();
-  sched_test_found = 1'b1;
-  cycle_budget = 200_000;
-  case (test_name)
-    "sched_reorder": test_sched_reorder();
-    "sched_bg_stream": test_sched_bg_stream();
-    "sched_hit_cap": test_sched_hit_cap();
-    "sched_watermark_share": test_sched_watermark_share();
-    "ref_same_bank": test_ref_same_bank();
-    "rh_rfm_block": test_rh_rfm_block();
-    "rh_rfm_hammer": test_rh_rfm_hammer();
-    "rh_refsb_decrement": test_rh_refsb_decrement();
-    "ref_rh_corner": test_ref_rh_corner();
-    "ref_act_same_cycle": test_ref_act_same_cycle();
-    "arb_qos": test_arb_qos();
-    "arb_aging": test_arb_aging();
-    "arb_cap": test_arb_cap();
-    "same_id_split": test_same_id_split();
-    default: sched_test_found = 1'b0;
-  endcase
-endtask
+`CMB_SCHED_TEST("sched_reorder", test_sched_reorder())
+`CMB_SCHED_TEST("sched_bg_stream", test_sched_bg_stream())
+`CMB_SCHED_TEST("sched_hit_cap", test_sched_hit_cap())
+`CMB_SCHED_TEST("sched_watermark_share", test_sched_watermark_share())
+`CMB_SCHED_TEST("ref_same_bank", test_ref_same_bank())
+`CMB_SCHED_TEST("rh_rfm_block", test_rh_rfm_block())
+`CMB_SCHED_TEST("rh_rfm_hammer", test_rh_rfm_hammer())
+`CMB_SCHED_TEST("rh_refsb_decrement", test_rh_refsb_decrement())
+`CMB_SCHED_TEST("ref_rh_corner", test_ref_rh_corner())
+`CMB_SCHED_TEST("ref_act_same_cycle", test_ref_act_same_cycle())
+`CMB_SCHED_TEST("arb_qos", test_arb_qos())
+`CMB_SCHED_TEST("arb_aging", test_arb_aging())
+`CMB_SCHED_TEST("arb_cap", test_arb_cap())
+`CMB_SCHED_TEST("same_id_split", test_same_id_split())
