@@ -411,3 +411,160 @@ benches outside the project's flow.
      - low
      - Not changed. Listed in the README.
      - None.
+
+Review of the engine and scheduler restructure
+----------------------------------------------
+
+The timing engine with its packer and the scheduler's eligibility stage were
+restructured to meet the cell limit and the 333 MHz clock, and the new design
+was written into the specification first. A reviewer who had no part in it
+read the requirements and the changed documents and worked cases through them
+cycle by cycle. Estimated cell figures are the reviewer's, from the described
+state, and measured ones come from the reworked RTL under the make target
+named. The reviewer ran nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A REFSB and an ACT to another bank index are placed in one cycle. The
+       ACT can only start in slot 3 (tRRD_S after the last ACT), and the
+       REFSB, placed after it, takes the free slot 0. The ACT follows the
+       REFSB by 3 tCK against tREFSBRD of 80.
+     - high
+     - The packer keeps a REFSB or RFMSB out of every slot up to the end of
+       an ACT placed in its cycle.
+     - Timing engine checker and group timing proof (``a_trefsbrd``), and
+       the DIMM model's tREFSBRD check in every same-bank refresh test
+   * - 2
+     - The text let a PREA cover its banks only once they were closed. With
+       a page left open, the self-refresh entry's PREA would never be
+       placed and the held scheduler could not close the bank.
+     - medium
+     - PREA and PRESB need the covered waits at zero, open or closed banks
+       alike. Refresh, RFM and SRE also need the banks closed.
+     - None. No test enters self-refresh with a page left open. The RTL
+       already used the waits alone.
+   * - 3
+     - The text gave a same-bank refresh four banks per index. A REFSB to
+       index 1 would then go out with bank group 5, bank 1 still open.
+     - low
+     - Eight banks, bank ``ba`` of every group. The RTL already used eight.
+     - ``top:ref_same_bank`` and the DIMM model's open-bank refresh check
+   * - 4
+     - The queues were to compare entry rows with the ACT pick's row only. A
+       list ACT travels on the maintenance pick with the ACT pick empty, so
+       a queued entry for row 0 of that bank would get a row hit and read
+       the wrong row after the list.
+     - medium
+     - The row is that of the pick carrying an ACT, chosen by command, as
+       the queues already did.
+     - None. No test runs a list with ACT while requests are queued.
+   * - 5
+     - The engine as described keeps the state and logic of the engine
+       measured at 14,024 cells, against a line of 9,000. The reworked
+       lookups measure 13,308, and open rows in a register file should bring
+       it to about 11,700 once the scheduler reads its rows from there.
+     - high
+     - Open rows in a register file, a one-bit CAS lookup and narrow ACT
+       and PRE lookups. No further saving keeps stage-one readiness exact,
+       so the rest is a listed miss unless another unit makes room.
+     - ``make synth-unit UNIT=cmb_bank_timing`` on both builds
+   * - 6
+     - Stage one as described comes to about 7,800 cells on the edge build,
+       and the scheduler measures 43,366 (server) and 23,469 (edge) against
+       40,000 and 20,000. With the engine above, the edge build would still
+       come to about 135,000 against its limit of 130,000. The server build
+       stays under its limit.
+     - high
+     - One lookup per entry of a per-bank vector combined by the open bit,
+       two age searches, hit counts in a register file. The remaining gap
+       is open and needs savings elsewhere or a listed miss.
+     - ``make synth-unit UNIT=cmb_sched`` and ``make synth-edge``
+   * - 7
+     - The cap was set when a late hit "brings" the count to ``HIT_CAP``.
+       Lowering ``HIT_CAP`` from 200 to 4 with the count at 100 would let
+       about 160 more late hits pass before the 8-bit count wraps.
+     - low
+     - Capped when the count after the CAS is at or above ``HIT_CAP``.
+     - ``sched:hitcap`` (its last round lowers the cap from 200 to 2 under a
+       stream of later hits)
+   * - 8
+     - The specification said a capped bank closes once the hits queued
+       before the miss are done, but the rule waits only for those of the
+       current direction.
+     - low
+     - The bound table and paragraph name the current direction.
+     - Scheduler checker hit-cap assertion, ``sched:random``
+   * - 9
+     - A free queue slot keeps its old bank. Written by an insertion in the
+       cycle of a CAS to that old bank, it registers a match and its new
+       entry is recounted into the wrong bank. A phantom free hit then keeps
+       a bank with a waiting miss open until an urgent refresh closes it.
+     - low
+     - The registered match bits are ANDed with the entry's valid bit.
+     - Scheduler checker flag rebuild compare, ``sched:random``
+   * - 10
+     - The text did not state the rule that a merge read needs a buffer
+       beyond the one a merge RD in stage three takes. With one buffer free,
+       merge reads to two banks are picked in consecutive cycles, and the
+       second RD finds no buffer and lands in the first one's, so a partial
+       write is merged with another line.
+     - medium
+     - Keep the stage-two rule (free buffers must exceed the merge RDs in
+       stage three) and state it. The RTL already had it.
+     - Scheduler checker (``a_merge_buffer``), ``sched:merge2``,
+       ``sched:random``
+   * - 11
+     - A merge read was counted as a miss whether a merge buffer was free or
+       not. With both buffers held by partial writes waiting for a write
+       batch, a buffer-less merge read in a bank that a read stream holds
+       marks the stream's hits late, so every ``HIT_CAP`` reads the bank is
+       closed and reopened on the same row, with one more ACT each time.
+     - medium
+     - Merge reads keep flags of their own, read only while a merge buffer
+       is free.
+     - ``sched:merge2``, ``sched:random`` and the flag rebuild assertion
+       (``a_bank_flags``). No test counts the ACTs of such a stream.
+
+Cases worked through and found sound:
+
+* An insertion, a CAS and an ACT on one bank in one cycle. Stage two never
+  picks both, the packer would withhold the second, and the inserted entry
+  takes its row hit and open bit as of the end of the cycle.
+* An urgent same-bank refresh while a page-hit stream holds the bank. Hits
+  stop three cycles after the request, the PRE waits out tRTP or the write
+  recovery, and the REFSB follows once the eight banks are closed.
+* A write dependency that clears in the cycle its read would be picked. The
+  read's eligibility is registered, so it is picked two cycles after the WR
+  at the earliest, and the WR's bank recount shows it ready.
+* A merge buffer that frees, or whose data arrives, while its partial write is
+  the only candidate. The buffer check is applied where the flags are read,
+  and the merge-data row adds the write to its bank (given the rule of
+  finding 10).
+* A controller reset in mid-traffic. Every entry, flag, count and span clears,
+  nothing is placed before the spans are loaded, and the recovery list's SRX,
+  PDX, PREA and REFAB are timed by the engine.
+* A REFSB followed in a later cycle by an ACT to another bank index. The
+  tREFSBRD count takes the REFSB's slot at the end of its cycle, so the ACT
+  is exact to the slot.
+* A PREA on the maintenance pick in a cycle whose CAS pick holds a bank. The
+  power sequencer's hold keeps stage two from making traffic picks in the
+  cycle its PREA is picked, and the packer would withhold the PREA anyway.
+* A register change of a timing between two commands. The lock admits it only
+  with every bank closed and no tRFC, tXS or tXP running, and the spans take
+  the value in time for the commands on ``phy_slot`` from three cycles later.
+* The command list's own commands. List ACT, RD, WR and PRE on the
+  maintenance pick are looked up exactly, because the other picks are empty
+  while the list holds the scheduler. List entries are at least five cycles
+  apart, which the sequencer gives but the specification does not state, so
+  REF and PREA never meet a bank wait that is one cycle late.
+* The registered CAS flag for tRCD. Its stale value for a bank activated in
+  the previous cycle is masked by the rule that no command follows one to the
+  same bank in the next cycle.
