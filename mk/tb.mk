@@ -22,9 +22,7 @@ TB_RTL    := $(shell cat $(SERVER_F) 2>/dev/null) $(wildcard rtl/chk/*.sv)
 TB_CHK    := $(if $(wildcard $(CHK_F)),-f $(CHK_F),$(wildcard rtl/chk/*.sv))
 # Every generated file is compiled on its own, so a change to one module recompiles
 # only its own files when a shared object cache is set up (OBJCACHE=ccache)
-# With random initial state a reset synchronizer can start at zero, and its output then has no
-# falling edge for the asynchronous resets behind it; --x-initial-edge gives that edge at time zero
-TB_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --output-groups 0 --x-initial-edge \
+TB_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --output-groups 0 \
              --x-assign unique --x-initial unique --timescale 1ns/1ps \
              +incdir+dv/tb +incdir+dv/tests --top-module cmb_tb_top \
              -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O0"
