@@ -24,6 +24,17 @@ module cmb_tb_top #(
   end
   always #1.5 clk = ~clk;
 
+  // Silicon resets on the level of the synchronized reset, but the simulator needs a falling
+  // edge. A synchronizer whose random initial state is zero gives none, so we start both at ones
+  // and let the reset at 1 ps clear them.
+  initial begin
+    force u_dut.u_reset_sync.sync_q = '1;
+    force u_dut.u_por_sync.sync_q = '1;
+    #0.0005;
+    release u_dut.u_reset_sync.sync_q;
+    release u_dut.u_por_sync.sync_q;
+  end
+
   // DUT wiring
   logic          [NumPorts-1:0]               s_axi_awvalid;
   logic          [NumPorts-1:0]               s_axi_awready;
