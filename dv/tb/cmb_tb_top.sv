@@ -26,11 +26,10 @@ module cmb_tb_top #(
 
   // Silicon resets on the level of the synchronized reset, but the simulator needs a falling
   // edge. A synchronizer whose random initial state is zero gives none, so we start both at ones
-  // and let the reset at 1 ps clear them.
+  // (a released variable keeps its forced value) and let the reset at 1 ps clear them.
   initial begin
     force u_dut.u_reset_sync.sync_q = '1;
     force u_dut.u_por_sync.sync_q = '1;
-    #0.0005;
     release u_dut.u_reset_sync.sync_q;
     release u_dut.u_por_sync.sync_q;
   end
