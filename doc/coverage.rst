@@ -20,10 +20,13 @@ What is counted
 ---------------
 
 Only the design files ``rtl/*.sv`` are counted. The bound checkers in
-``rtl/chk`` and the testbench are not. Points of one source location are merged
-over instances, over the two builds and over the benches, so a line that only
-the edge build can reach (an ``Edge`` branch, for example) is covered by the
-edge runs.
+``rtl/chk`` and the testbench are not. Each build is measured on its own: the
+server figures merge the server runs of the top-level testbench and of the
+scheduler and register benches with the ECC bench, and the edge figures do the
+same with the edge runs. Within one build, points of one source location are
+merged over instances and benches. Both builds must reach the thresholds, so a
+line that only one build can reach (an ``Edge`` branch, for example) counts as
+uncovered in the other.
 
 A line is a source line inside a statement block, and it is covered when every
 block that contains it has run. Verilator does not instrument continuous
@@ -31,8 +34,9 @@ assignments, so they are not counted as lines. A branch is one arm of an
 ``if`` (the implicit ``else`` included), one arm of a ``?:`` or one ``case``
 item, and it is covered when it was taken at least once.
 
-The report prints line and branch figures per unit and in total, then the
-cover points, and ends with four checks and ``coverage: N passed, N failed``:
+The report prints line and branch figures per unit and in total for each
+build, then the cover points, and ends with seven checks and
+``coverage: N passed, N failed``:
 
 .. list-table::
    :header-rows: 1
@@ -40,12 +44,15 @@ cover points, and ends with four checks and ``coverage: N passed, N failed``:
 
    * - check
      - passes when
-   * - lines
-     - at least 90% of the counted lines are covered
-   * - branches
-     - at least 90% of the counted branch arms are covered
+   * - lines server, lines edge
+     - at least 90% of the build's counted lines are covered
+   * - branches server, branches edge
+     - at least 90% of the build's counted branch arms are covered
+   * - data
+     - the merged data file of each build exists and every line of it parses
    * - cover points
-     - every cover property of ``dv/tb/cmb_cover.sv`` was hit at least once
+     - every cover property of ``dv/tb/cmb_cover.sv`` appears in the data and
+       was hit at least once on either build
    * - exclusions
      - every exclusion has a reason and still excludes at least one point
 
@@ -56,7 +63,9 @@ C++ and compile time dominates.
 Results
 -------
 
-Figures as measured by ``make coverage`` with the exclusions below. The data
+The figures below are from the last run of ``make coverage`` before this
+release, which merged both builds into one figure. The per-build report has not
+been run yet. They were measured with the exclusions below. The data
 come from 18 top-level tests on each build, the ECC bench, the register bench on
 each build and 14 scheduler bench runs. Line and branch figures are the union
 over all of them. In the measured run, ``random_mix`` on the server build ran

@@ -114,13 +114,17 @@ coverage: $(COV_RUNS)
 	  done; \
 	  echo "coverage runs: $$pass passed, $$fail failed ($$known known failures)"; \
 	  rm -f $(COV_RUNS); echo $$fail > $(COV_BUILD)/run_failures
-	@rm -rf $(COV_BUILD)/annotate $(COV_BUILD)/merged.dat
-	@dats=$$(ls $(COV_BUILD)/run/*.dat 2>/dev/null); \
-	  if [ -z "$$dats" ]; then echo "coverage: no data file written"; echo "coverage: 0 passed, 1 failed"; exit 1; fi; \
-	  verilator_coverage --write $(COV_BUILD)/merged.dat $$dats > $(COV_BUILD)/merge.log 2>&1 || \
-	    { cat $(COV_BUILD)/merge.log; echo "coverage: 0 passed, 1 failed"; exit 1; }
-	@verilator_coverage --annotate $(COV_BUILD)/annotate --annotate-min 1 $(COV_BUILD)/merged.dat \
-	  > $(COV_BUILD)/annotate.log 2>&1 || { cat $(COV_BUILD)/annotate.log; exit 1; }
-	@$(PYTHON) scripts/coverage_report.py --data $(COV_BUILD)/merged.dat --exclusions $(COV_EXCL) \
-	  --min $(COV_MIN) --uncovered $(COV_BUILD)/uncovered.txt
+	@rm -rf $(COV_BUILD)/annotate $(COV_BUILD)/merged.dat $(COV_BUILD)/server.dat $(COV_BUILD)/edge.dat
+	@for b in server edge; do \
+	  dats=$$(ls $(COV_BUILD)/run/top.$$b.*.dat $(COV_BUILD)/run/ecc.dat $(COV_BUILD)/run/regs.$$b.dat \
+	    $(COV_BUILD)/run/sched.$$b.*.dat 2>/dev/null); \
+	  if [ -z "$$dats" ]; then echo "coverage: no data file of the $$b build"; continue; fi; \
+	  verilator_coverage --write $(COV_BUILD)/$$b.dat $$dats > $(COV_BUILD)/merge.$$b.log 2>&1 || \
+	    { cat $(COV_BUILD)/merge.$$b.log; rm -f $(COV_BUILD)/$$b.dat; }; \
+	done
+	@verilator_coverage --write $(COV_BUILD)/merged.dat $(wildcard $(COV_BUILD)/server.dat $(COV_BUILD)/edge.dat) \
+	  > $(COV_BUILD)/merge.log 2>&1 && verilator_coverage --annotate $(COV_BUILD)/annotate --annotate-min 1 \
+	  $(COV_BUILD)/merged.dat > $(COV_BUILD)/annotate.log 2>&1 || echo "coverage: no annotated sources"
+	@$(PYTHON) scripts/coverage_report.py --data server=$(COV_BUILD)/server.dat --data edge=$(COV_BUILD)/edge.dat \
+	  --exclusions $(COV_EXCL) --min $(COV_MIN) --uncovered $(COV_BUILD)/uncovered.txt
 	@[ "$$(cat $(COV_BUILD)/run_failures)" = 0 ]

@@ -10,12 +10,15 @@ from collections import defaultdict
 COVER_FILE = "dv/tb/cmb_cover.sv"
 
 
-def parse_data(path):
+def parse_data(path, problems):
     points = []
     with open(path, encoding="utf-8", errors="replace") as handle:
-        for text in handle:
+        for number, text in enumerate(handle, 1):
+            if number == 1 and text.startswith("# SystemC::Coverage-"):
+                continue
             match = re.match(r"^C '(.*)' (\d+)\s*$", text)
             if not match:
+                problems.append(f"{path}:{number}: unparsed line: {text.strip()[:80]}")
                 continue
             fields = {}
             for part in match.group(1).split("\x01"):
@@ -25,6 +28,11 @@ def parse_data(path):
             fields["count"] = int(match.group(2))
             points.append(fields)
     return points
+
+
+def declared_cover_points():
+    with open(COVER_FILE, encoding="utf-8") as handle:
+        return set(re.findall(r"^\s*(cov_\w+)\s*:\s*$", handle.read(), re.M))
 
 
 def line_set(spec, default):
@@ -78,32 +86,13 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--data", required=True, help="merged coverage data file")
-    parser.add_argument("--exclusions", required=True, help="file:first-last reason, one a line")
-    parser.add_argument("--min", type=float, default=90.0, help="line and branch threshold in percent")
-    parser.add_argument("--uncovered", help="write every uncovered line and branch here")
-    args = parser.parse_args()
-
-    passed = 0
-    failed = 0
-
-    points = parse_data(args.data)
-    ranges, problems = read_exclusions(args.exclusions)
-    for problem in problems:
-        print(f"ERROR {problem}")
-    used = [0] * len(ranges)
-
-    # Points of one source location are merged over instances, parameter sets and benches
+def measure(points, ranges, used):
+    """Line and branch states of the RTL in one build's points."""
     code = defaultdict(int)
     code_lines = {}
-    cover = defaultdict(int)
     for point in points:
         name = os.path.normpath(point.get("f", ""))
         kind = point.get("t", "")
-        if kind == "user" and name == os.path.normpath(COVER_FILE):
-            cover[point.get("o", "?")] += point["count"]
         if kind not in ("line", "branch") or not rtl_file(name):
             continue
         line = int(point.get("l", 0))
@@ -134,12 +123,10 @@ def main():
             used[index] += 1
             continue
         branch_state[key] = count > 0
+    return line_state, branch_state
 
-    for index, (path, first, last, _, number) in enumerate(ranges):
-        if not used[index]:
-            problems.append(f"{args.exclusions}:{number}: {path}:{first}-{last} excludes no coverage point")
-            print(f"ERROR {problems[-1]}")
 
+def print_units(build, line_state, branch_state):
     per_unit = defaultdict(lambda: [0, 0, 0, 0])
     for (name, _), hit in line_state.items():
         per_unit[name][0] += hit
@@ -148,6 +135,7 @@ def main():
         per_unit[key[0]][2] += hit
         per_unit[key[0]][3] += 1
 
+    print(f"{build} build:")
     print(f"{'unit':<22}{'lines':>22}{'branches':>22}")
     totals = [0, 0, 0, 0]
     for name in sorted(per_unit):
@@ -157,12 +145,14 @@ def main():
         print(f"{unit:<22}{percent(lh, lt):>9.1f}% {lh:>5}/{lt:<5}{percent(bh, bt):>9.1f}% {bh:>5}/{bt:<5}")
     lh, lt, bh, bt = totals
     print(f"{'total':<22}{percent(lh, lt):>9.1f}% {lh:>5}/{lt:<5}{percent(bh, bt):>9.1f}% {bh:>5}/{bt:<5}")
-    print(f"excluded: {len(ranges)} ranges")
+    return totals
 
-    if args.uncovered:
-        with open(args.uncovered, "w", encoding="utf-8") as out:
-            out.write("# Uncovered RTL lines and branch arms, written by scripts/coverage_report.py\n")
-            sources = {}
+
+def write_uncovered(path, states):
+    with open(path, "w", encoding="utf-8") as out:
+        out.write("# Uncovered RTL lines and branch arms per build, written by scripts/coverage_report.py\n")
+        sources = {}
+        for build, (line_state, branch_state) in states.items():
             missing = sorted({(n, l, "line") for (n, l), hit in line_state.items() if not hit}
                              | {(k[0], k[1], k[3]) for k, hit in branch_state.items() if not hit})
             for name, line, what in missing:
@@ -173,20 +163,73 @@ def main():
                     except OSError:
                         sources[name] = []
                 text = sources[name][line - 1].strip() if line <= len(sources[name]) else ""
-                out.write(f"{name}:{line}: {what}: {text}\n")
+                out.write(f"{build}: {name}:{line}: {what}: {text}\n")
 
-    print("cover points:")
-    for label in sorted(cover):
-        print(f"  {label:<24} {'hit ' + str(cover[label]) if cover[label] else 'NOT HIT'}")
 
-    # One check per metric; an empty metric means nothing was measured
-    checks = [
-        ("lines", lt > 0 and percent(lh, lt) >= args.min, f"{percent(lh, lt):.1f}% of {lt}, need {args.min:g}%"),
-        ("branches", bt > 0 and percent(bh, bt) >= args.min, f"{percent(bh, bt):.1f}% of {bt}, need {args.min:g}%"),
-        ("cover points", bool(cover) and all(cover.values()),
-         f"{sum(1 for c in cover.values() if c)} of {len(cover)} hit"),
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--data", required=True, action="append", metavar="BUILD=FILE",
+                        help="merged coverage data of one build, given once per build")
+    parser.add_argument("--exclusions", required=True, help="file:first-last reason, one a line")
+    parser.add_argument("--min", type=float, default=90.0, help="line and branch threshold in percent")
+    parser.add_argument("--uncovered", help="write every uncovered line and branch here")
+    args = parser.parse_args()
+
+    checks = []
+    data_problems = []
+    ranges, problems = read_exclusions(args.exclusions)
+    for problem in problems:
+        print(f"ERROR {problem}")
+    used = [0] * len(ranges)
+
+    # Points of one source location are merged over instances and benches, per build
+    states = {}
+    cover = defaultdict(int)
+    for item in args.data:
+        build, _, path = item.partition("=")
+        if not path or not os.path.exists(path):
+            data_problems.append(f"no data file for the {build} build ({path or 'none given'})")
+            continue
+        points = parse_data(path, data_problems)
+        for point in points:
+            if point.get("t", "") == "user" and os.path.normpath(point.get("f", "")) == os.path.normpath(COVER_FILE):
+                cover[point.get("o", "?")] += point["count"]
+        states[build] = measure(points, ranges, used)
+    for problem in data_problems:
+        print(f"ERROR {problem}")
+
+    for build, (line_state, branch_state) in states.items():
+        lh, lt, bh, bt = print_units(build, line_state, branch_state)
+        checks.append((f"lines {build}", lt > 0 and percent(lh, lt) >= args.min,
+                       f"{percent(lh, lt):.1f}% of {lt}, need {args.min:g}%"))
+        checks.append((f"branches {build}", bt > 0 and percent(bh, bt) >= args.min,
+                       f"{percent(bh, bt):.1f}% of {bt}, need {args.min:g}%"))
+    print(f"excluded: {len(ranges)} ranges")
+
+    for index, (path, first, last, _, number) in enumerate(ranges):
+        if not used[index]:
+            problems.append(f"{args.exclusions}:{number}: {path}:{first}-{last} excludes no coverage point")
+            print(f"ERROR {problems[-1]}")
+
+    if args.uncovered:
+        write_uncovered(args.uncovered, states)
+
+    # Every cover property of the test plan must appear in the data, hit or not
+    declared = declared_cover_points()
+    print("cover points, both builds:")
+    for label in sorted(declared | set(cover)):
+        state = f"hit {cover[label]}" if cover.get(label) else ("NOT HIT" if label in cover else "MISSING")
+        print(f"  {label:<24} {state}")
+
+    checks += [
+        ("data", not data_problems and len(states) == len(args.data),
+         f"{len(states)} of {len(args.data)} builds read, {len(data_problems)} problems"),
+        ("cover points", bool(declared) and all(cover.get(label) for label in declared),
+         f"{sum(1 for label in declared if cover.get(label))} of {len(declared)} hit"),
         ("exclusions", not problems, f"{len(ranges)} ranges, {len(problems)} problems"),
     ]
+    passed = 0
+    failed = 0
     for name, ok, detail in checks:
         print(f"{'PASS' if ok else 'FAIL'} {name}: {detail}")
         passed += ok
