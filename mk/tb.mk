@@ -9,11 +9,20 @@ TB_TESTS  := smoke regs random_mix random_hot backpressure watermark_qos out_of_
              ref_act_same_cycle arb_qos arb_aging arb_cap same_id_split \
              power_idle power_sr_debt power_sr_command reset_in_power_down reset_in_self_refresh \
              reset_sr_exit scrub chipkill_line irq sb_selfcheck model_cases
+# The longest runs start first, so the last wave of a parallel make is short
+TB_FIRST  := random_mix random_hot backpressure reset_traffic perf_stream perf_random perf_mix \
+             watermark_qos out_of_range
+TB_ORDER  := $(filter $(TB_FIRST),$(TB_TESTS)) $(filter-out $(TB_FIRST),$(TB_TESTS))
 TB_SEED   ?= 1
 TB_JOBS   ?= 2
-# The design compiles to about 100 MB of C++, so only the evaluation code is optimized
-TB_OPT    ?= -O1
+# The 140 MB of C++ of a build compiles much faster at -O0, which changes speed only
+TB_OPT    ?= -O0
 TB_KNOWN  := dv/tests/known_failures.txt
+
+# A shared object cache when ccache is installed. Mutant copies point CCACHE_DIR at the main
+# build's cache, so a copy recompiles only the files its fault changed.
+TB_CCACHE ?= $(if $(shell command -v ccache 2>/dev/null),ccache)
+export CCACHE_DIR ?= $(BUILD)/ccache
 
 TB_SRC    := dv/tb/cmb_axi_if.sv dv/tb/cmb_apb_if.sv dv/tb/cmb_tb_pkg.sv \
              dv/tb/cmb_dimm_model.sv dv/tb/cmb_tb_top.sv
@@ -25,9 +34,9 @@ TB_CHK    := $(if $(wildcard $(CHK_F)),-f $(CHK_F),$(wildcard rtl/chk/*.sv))
 TB_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --output-groups 0 \
              --x-assign unique --x-initial unique --timescale 1ns/1ps \
              +incdir+dv/tb +incdir+dv/tests --top-module cmb_tb_top \
-             -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+             -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O0 OBJCACHE=$(TB_CCACHE)"
 
-TB_RUNS   := $(foreach b,$(TB_BUILDS),$(foreach t,$(TB_TESTS),$(TB_BUILD)/run/$(b).$(t).res))
+TB_RUNS   := $(foreach t,$(TB_ORDER),$(foreach b,$(TB_BUILDS),$(TB_BUILD)/run/$(b).$(t).res))
 
 .PHONY: test-top tb-build
 

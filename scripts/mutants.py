@@ -945,6 +945,8 @@ def command_run(args):
     if target not in BINARIES:
         sys.exit(f"mutants: {args.id} names no known test target: {row['test']}")
     copy = build_root() / args.id
+    # Copies share the main build's object cache, so each recompiles only what its fault changed
+    os.environ.setdefault("CCACHE_DIR", str(build_root().parent / "ccache"))
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
@@ -1006,6 +1008,12 @@ def command_run(args):
         if proved:
             return finish("equivalent", f"{detail}; {proof_detail}", EXIT_EQUIVALENT)
         detail = f"{detail}; {proof_detail}"
+    if state == "survived" and (PROOF_DIR / f"{row['id']}.sby").exists():
+        status = run_limited(["make", "-s", "-C", str(REPO), "mutant-proof", f"MUTANT={row['id']}",
+                              f"GATE={copy / 'rtl'}", f"BUILD={copy / 'build'}"], log, deadline)
+        if status == 0:
+            return finish("equivalent", f"{detail}; sby proved the mutant equivalent by k-induction", EXIT_EQUIVALENT)
+        detail = f"{detail}; sby did not prove equivalence (exit {status})"
     code = {"killed": EXIT_KILLED, "survived": EXIT_SURVIVED, "timeout": EXIT_TIMEOUT}.get(state, EXIT_ERROR)
     return finish(state, detail, code)
 

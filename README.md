@@ -63,12 +63,44 @@ make synth-unit UNIT=<module> [BUILD_KIND=edge]   # one unit alone, as the flow 
 make coverage  # line, branch and cover-point coverage (outside CI)
 ```
 
-CI runs `.ci/run`, which installs the Python package `galois` and runs
-`make lint`, `make elab`, `make test`, `make formal` and the mutants of the
-ECC, register and scheduler testbenches (`make mutants-unit UNIT=ecc`,
-`UNIT=regs`, and `UNIT=sched JOBS=1 MUTANT_UNIT_OPT=-O0`). Top-level tests
-listed in `dv/tests/known_failures.txt` are reported as known failures and do
-not fail `make test`.
+CI runs `.ci/run`, which installs the Debian package `ccache` and the Python
+package `galois` and runs `make lint`, `make elab`, `make test` (with
+`TB_JOBS` set to half the cores, so the two top-level builds compile side by
+side), `make formal` and the mutants of the ECC, register and scheduler
+testbenches (`make mutants-unit UNIT=ecc`, `UNIT=regs`, and `UNIT=sched JOBS=1
+MUTANT_UNIT_OPT=-O0`). Every Verilator build in CI goes through one ccache
+folder (`build/ccache`), and `scripts/mutants.py` points the mutant copies at
+the same folder, so a copy recompiles only the C++ files of the module its
+fault changed. Top-level tests listed in `dv/tests/known_failures.txt` are
+reported as known failures and do not fail `make test`.
+
+The top-level testbench is built at `-O0` (`TB_OPT`), and every generated C++
+file is compiled on its own (`--output-groups 0`). Each test runs in an
+initial block of its own, which keeps the generated function of a test below
+about 13,000 lines (the design's own largest is about 36,000). The run log of a
+top-level test ends with its wall-clock time (`RUN TIME`).
+
+The table gives the time of each part as measured in this release. The
+machine has 8 cores and was shared with other work, at the load average
+given (8 means fully busy), so an idle machine is faster.
+
+| part | make target | time | load |
+|---|---|---|---|
+| lint, both builds | `make -j2 lint` | 108 s | 19 |
+| elaboration, both builds | `make -j2 elab` | 74 s | 17 |
+| ECC bench | `make -j4 test-ecc` | 32 s | 15 |
+| register bench, both builds | `make -j4 test-regs` | 65 s | 15 |
+| DIMM model self-test | `make -j4 test-dimm` | 66 s | 18 |
+| ECC vectors regenerated and compared | `make ecc-vectors-check` | 449 s | 43 |
+| top-level builds at `-O0`, both at once with `TB_JOBS=4` | `make -j2 tb-build TB_OPT=-O0 TB_JOBS=4` | 1,203 s (server), 1,173 s (edge) | 25 to 38 |
+| top-level runs at `-O0`, six at a time (15 tests of the server build) | `make -j6 test-top TB_OPT=-O0` | 9 to 76 s for 10 tests, 146 s (`out_of_range`), 214 s (`watermark_qos`), 470 s (`backpressure`), over the 540-second limit (`random_mix`, `random_hot`) | 25 to 38 |
+
+The scheduler bench, the formal proofs, the mutant shares, the remaining
+top-level runs and the whole of `.ci/run` were not timed in this release,
+because the machine stayed at a load of 30 to 45. At that load a run gets
+about a tenth of a core, which is why `random_mix` and `random_hot` passed the
+540-second limit, so these wall-clock figures overstate an idle machine by
+several times.
 
 ## Measured results
 
