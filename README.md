@@ -92,10 +92,11 @@ given (8 means fully busy), so an idle machine is faster.
 | register bench, both builds | `make -j4 test-regs` | 65 s | 15 |
 | DIMM model self-test | `make -j4 test-dimm` | 66 s | 18 |
 | ECC vectors regenerated and compared | `make ecc-vectors-check` | 449 s | 43 |
+| SymbiYosys proofs, 7 passed | `make formal` | 877 s | 26 to 43 |
 | top-level builds at `-O0`, both at once with `TB_JOBS=4` | `make -j2 tb-build TB_OPT=-O0 TB_JOBS=4` | 1,203 s (server), 1,173 s (edge) | 25 to 38 |
 | top-level runs at `-O0`, six at a time (15 tests of the server build) | `make -j6 test-top TB_OPT=-O0` | 9 to 76 s for 10 tests, 146 s (`out_of_range`), 214 s (`watermark_qos`), 470 s (`backpressure`), over the 540-second limit (`random_mix`, `random_hot`) | 25 to 38 |
 
-The scheduler bench, the formal proofs, the mutant shares, the remaining
+The scheduler bench, the mutant shares, the remaining
 top-level runs and the whole of `.ci/run` were not timed in this release,
 because the machine stayed at a load of 30 to 45. At that load a run gets
 about a tenth of a core, which is why `random_mix` and `random_hot` passed the
