@@ -735,7 +735,8 @@ the debt past its limit. An owed refresh ends power-down.
 Activation counters
 ~~~~~~~~~~~~~~~~~~~
 
-Every bank has a rolling activation count from 0 to 511, which reset clears.
+Every bank has a rolling activation count from 0 to 511, which reset
+restarts as given under Counts across a controller reset below.
 Every command on the subchannel's slots changes it, including those sent by the
 command list:
 
@@ -789,6 +790,50 @@ for ACT, and while any decrement is outstanding no RFM is requested. Reset and
 a change of either threshold make the block compare every count again in the
 same way, which takes 32 cycles. The banks of each index stay blocked until
 their compare is done, and no RFM is requested meanwhile.
+
+Counts across a controller reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A controller reset (``rst_n`` alone) clears the controller's counts and
+thresholds, but the DRAM keeps its own counts. Before the reset no device count
+could pass the ``BLOCK_THRESH`` then in force, because the controller blocked
+every bank there. After the reset the controller therefore starts from counts
+that are at least the device's, and it keeps them at least as high from then
+on, because every command changes both by the same table. It never allows an
+ACT that the device count would not allow, and the price is a run of RFMs
+after the reset.
+
+The counts restart by two rules:
+
+1. The compare walk that reset starts sets each bank's count to 511 if
+   ``dram_reset_n`` has been high in every cycle since the block left reset,
+   and to 0 otherwise. After ``por_n`` the DRAM is in reset, so every count
+   starts at 0.
+2. Until the first ACT after the reset is on the slots, every change of the
+   thresholds that leaves ``BLOCK_THRESH`` nonzero lowers each count above
+   ``BLOCK_THRESH`` to ``BLOCK_THRESH``. This happens in the compare walk that
+   the change starts, so it is done 32 cycles after the register write.
+
+Rule 2 is safe only if the new ``BLOCK_THRESH`` is at least every device count.
+Firmware must therefore write a ``BLOCK_THRESH`` no lower than the one in force
+before the reset. Writing back the row-hammer registers it used before the
+reset does this, as long as blocking was on and the threshold was never lowered
+since the DRAM was last reset. Otherwise firmware leaves ``BLOCK_THRESH`` at 0
+until traffic has sent its first ACT, and the counts then come down from 511
+by refreshes and RFMs alone. With both thresholds at 0 the restarted counts
+have no effect. A power-up list run after a controller reset does not lower the
+counts again, which costs RFMs but is safe.
+
+As an example, take the typical setting (``RFM_THRESH`` 80, ``BLOCK_THRESH``
+480, both decrements 80) and the recovery list with ``POSTPONE`` = 2, with the
+row-hammer registers written before the list starts. The reset walk sets every
+count to 511, the register write lowers it to 480, and the two REFAB commands
+of the list bring it to 320. No bank is blocked when traffic starts, and every
+bank requests an RFM until its count is below 80, so each subchannel sends
+four RFMAB commands (or four RFMSB to each bank index) first. With the reference
+timing set that holds back the ACTs of each subchannel for about 400 cycles.
+If the registers are written after the list instead, the counts go from 511 to
+351 and five RFMAB commands follow.
 
 Registers
 ---------
@@ -1112,8 +1157,10 @@ when the later of the two releases has passed its synchronizer, and APB
 accepts transfers from the next cycle.
 
 Either reset clears every queue, slot, counter and register, including
-``CTRL.TRAFFIC_EN``, the refresh debt, the activation counters, the error log,
-the interrupt status and the power sequencer. All command slots are invalid
+``CTRL.TRAFFIC_EN``, the refresh debt, the error log, the interrupt status and
+the power sequencer. The activation counters restart as given under Counts
+across a controller reset, at 511 after ``rst_n`` alone while the DRAM runs, so
+with row hammer on the first traffic after a controller reset waits for RFMs. All command slots are invalid
 from the moment either reset is asserted. The AXI ready signals stay low
 until firmware enables traffic, either by writing ``CTRL.TRAFFIC_EN`` or by
 list op 26. The command list keeps its contents through both resets, and is
