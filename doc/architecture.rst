@@ -421,11 +421,47 @@ so the block covers every ACT placed up to the previous cycle. No legal
 sequence notices that extra cycle, because the next ACT to the bank is tRC
 away.
 
+After a controller reset the DRAM still holds its own counts, which the
+controller had kept at or below the blocking threshold. We restart the counts
+so that they stay at or above the device's, using two flags and the compare
+walk that reset already starts. While ``seed_q`` is set (from reset until the
+walk is over, or until ``dram_reset_n`` is seen low) a compare step writes 511
+instead of the stored count. While ``clamp_q`` is set (from reset until the
+first ACT is counted) a compare step with a nonzero blocking threshold writes
+the threshold instead of any count above it, so firmware's first write of
+``ROW_HAMMER0`` brings the counts down to the threshold in 32 cycles. The
+blocking flag is taken from the count before the clamp, which is at or above
+the threshold either way, and the RFM flag of a clamped count is the compare of
+the two thresholds, so the clamp adds no compare to the unit's path. The cost is one 9-bit multiplexer ahead of the adder and
+one after it, and the two flags. The refresh proof's reset run checks the rule
+against device counts that start anywhere up to the threshold.
+
+We considered two other ways. A recovery list that refreshes every bank first
+does not help, because a refresh lowers the device count by the same amount
+and leaves it unknown. Restarting at 511 alone is safe without any firmware
+rule, but with a low blocking threshold and small decrements it keeps the banks
+blocked for many refresh intervals after every reset.
+
 When an owed refresh covers a bank that wants an RFM, the refresh is made
 urgent at once and the RFMs covering that bank are held, because the RFM would
 stop the bank's queued requests while a non-urgent refresh waits for them.
 After the refresh the flags are recomputed from the lowered count, which
 decides whether the RFM is still needed.
+
+The packer reports its placements late in the cycle, after the engine's bank
+lookup and its four placements, while the command fields of each pick come
+straight from the scheduler's stage-three register. The manager therefore
+decodes refreshes, RFMs and power commands from the maintenance pick's fields
+alone, works out the next debt, interval count, round flags and self-refresh
+state both for the pick placed and for it withheld, and lets the pick's placed
+bit choose at the flops. The activation side only registers the placed
+commands, as before. We did not register the report and update the debt a
+cycle later instead. The request would then show a placed refresh one cycle
+after the scheduler's two-cycle pause following its pick has ended, so it could
+pick the same REFsb index twice, or a refresh that is no longer owed.
+In the unit alone (``make synth-unit`` and ``make sta-unit``) the placed bit of
+the maintenance pick now reaches the debt flops through 373 ps of logic,
+against 657 ps before, and the round flags through 134 ps, against 415 ps.
 
 The request toward the scheduler is ``cmb_ref_req_t``. In the cycle after a
 command is placed every field already accounts for it, except that an RFM

@@ -14,6 +14,7 @@ module cmb_refresh_rh
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        init_ref_hold,
     input  logic                        init_ref_freeze,
+    input  logic                        init_ref_dram_reset_n,
     input  cmb_issue_t   [NumPicks-1:0] pack_issue_s3,
     output cmb_ref_req_t                ref_sched_req,
     output logic         [RefDebtW-1:0] ref_regs_debt,
@@ -37,60 +38,53 @@ module cmb_refresh_rh
   // Placed commands
   // ---------------------------------------------------------------------------
 
-  // At most one ACT and one maintenance command are placed per cycle
+  // Refreshes, RFMs and power commands only come on the maintenance pick, and
+  // an ACT on the ACT pick or, from the command list, on the maintenance pick.
+  // The pick fields are ready early, while the placed bits come at the end of
+  // the packer, so the decode below uses the fields alone and every update
+  // takes the placed bit in its last gate.
+  cmb_cmd_e           maint_cmd;
+  logic     [BgW-1:0] maint_bg;
+  logic     [BaW-1:0] maint_pick_ba;
+  logic               maint_placed;
+  logic               pick_refab;
+  logic               pick_refsb;
+  logic               pick_rfm;
+  logic               pick_sre;
+  logic               pick_srx;
+  logic               pick_maint_act;
+
+  assign maint_cmd      = pack_issue_s3[PICK_MAINT].cmd;
+  assign maint_bg       = pack_issue_s3[PICK_MAINT].bg;
+  assign maint_pick_ba  = pack_issue_s3[PICK_MAINT].ba;
+  assign maint_placed   = pack_issue_s3[PICK_MAINT].valid;
+  assign pick_refab     = (maint_cmd == CMD_REFAB);
+  assign pick_refsb     = (maint_cmd == CMD_REFSB);
+  assign pick_rfm       = (maint_cmd == CMD_RFMAB) || (maint_cmd == CMD_RFMSB);
+  assign pick_sre       = (maint_cmd == CMD_SRE);
+  assign pick_srx       = (maint_cmd == CMD_SRX);
+  assign pick_maint_act = (maint_cmd == CMD_ACT);
+
   logic             refab_issued;
   logic             refsb_issued;
   logic [  BaW-1:0] refsb_ba;
-  logic             sre_issued;
-  logic             srx_issued;
   logic             act_issued;
   logic [BankW-1:0] act_bank;
   logic             rfm_issued;
   logic             maint_all_bank;
   logic [  BaW-1:0] maint_ba;
 
-  always_comb begin
-    refab_issued   = 1'b0;
-    refsb_issued   = 1'b0;
-    refsb_ba       = '0;
-    sre_issued     = 1'b0;
-    srx_issued     = 1'b0;
-    act_issued     = 1'b0;
-    act_bank       = '0;
-    rfm_issued     = 1'b0;
-    maint_all_bank = 1'b0;
-    maint_ba       = '0;
-    for (int i = 0; i < NumPicks; i++) begin
-      if (pack_issue_s3[i].valid) begin
-        unique case (pack_issue_s3[i].cmd)
-          CMD_ACT: begin
-            act_issued = 1'b1;
-            act_bank   = {pack_issue_s3[i].bg, pack_issue_s3[i].ba};
-          end
-          CMD_REFAB: begin
-            refab_issued   = 1'b1;
-            maint_all_bank = 1'b1;
-          end
-          CMD_REFSB: begin
-            refsb_issued = 1'b1;
-            refsb_ba     = pack_issue_s3[i].ba;
-            maint_ba     = pack_issue_s3[i].ba;
-          end
-          CMD_RFMAB: begin
-            rfm_issued     = 1'b1;
-            maint_all_bank = 1'b1;
-          end
-          CMD_RFMSB: begin
-            rfm_issued = 1'b1;
-            maint_ba   = pack_issue_s3[i].ba;
-          end
-          CMD_SRE: sre_issued = 1'b1;
-          CMD_SRX: srx_issued = 1'b1;
-          default: ;
-        endcase
-      end
-    end
-  end
+  assign refab_issued = maint_placed && pick_refab;
+  assign refsb_issued = maint_placed && pick_refsb;
+  assign refsb_ba = maint_pick_ba;
+  assign rfm_issued = maint_placed && pick_rfm;
+  assign maint_all_bank = (maint_cmd == CMD_REFAB) || (maint_cmd == CMD_RFMAB);
+  assign maint_ba = maint_pick_ba;
+
+  assign act_issued = (pack_issue_s3[PICK_ACT].valid && (pack_issue_s3[PICK_ACT].cmd == CMD_ACT)) ||
+      (maint_placed && pick_maint_act);
+  assign act_bank = pick_maint_act ? {maint_bg, maint_pick_ba} :
+      {pack_issue_s3[PICK_ACT].bg, pack_issue_s3[PICK_ACT].ba};
 
   // ---------------------------------------------------------------------------
   // Refresh interval and debt
@@ -100,31 +94,34 @@ module cmb_refresh_rh
   // The device keeps its own refresh count in self-refresh, so the interval and
   // the debt stand still between SRE and SRX, and through tXS after it.
   logic self_refresh_q;
-  logic frozen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) self_refresh_q <= 1'b0;
-    else if (sre_issued || srx_issued) self_refresh_q <= sre_issued;
+    else if (pick_sre || pick_srx) self_refresh_q <= maint_placed ? pick_sre : self_refresh_q;
   end
 
-  // The SRE cycle itself is frozen too, so no expiry slips in behind the
-  // entry check.
-  assign frozen = self_refresh_q || sre_issued || init_ref_freeze;
-
   // Interval counter
+  // The SRE cycle itself is frozen too, so no expiry slips in behind the
+  // entry check. Only that freeze waits for the placed bit.
   logic [RefIntervalW-1:0] interval_left_q;
+  logic                    interval_run;
+  logic                    interval_run_expired;
+  logic                    sre_stop;
   logic                    interval_en;
   logic                    interval_expired;
 
-  assign interval_en = cfg.ref_enable && !frozen;
-  assign interval_expired = interval_en && (interval_left_q == RefIntervalW'(1));
+  assign interval_run = cfg.ref_enable && !self_refresh_q && !init_ref_freeze;
+  assign interval_run_expired = interval_run && (interval_left_q == RefIntervalW'(1));
+  assign sre_stop = maint_placed && pick_sre;
+  assign interval_en = interval_run && !sre_stop;
+  assign interval_expired = interval_run_expired && !sre_stop;
 
   // A zero count after reset or a disable loads the interval without an expiry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) interval_left_q <= '0;
     else if (!cfg.ref_enable) interval_left_q <= '0;
     else if (interval_en) begin
-      if (interval_expired || (interval_left_q == '0)) interval_left_q <= cfg.ref_interval;
+      if (interval_run_expired || (interval_left_q == '0)) interval_left_q <= cfg.ref_interval;
       else interval_left_q <= interval_left_q - RefIntervalW'(1);
     end
   end
@@ -134,22 +131,24 @@ module cmb_refresh_rh
   // REFab refreshes every bank, so it also ends a partly done round.
   logic [NumIdx-1:0] round_done_q;
   logic [NumIdx-1:0] round_done_set;
-  logic              round_complete;
+  logic [NumIdx-1:0] round_done_placed;
+  logic              pick_round_complete;
   logic              round_partial;
   logic [   BaW-1:0] round_next;
 
   always_comb begin
     round_done_set = round_done_q;
-    if (refsb_issued) round_done_set[refsb_ba] = 1'b1;
+    round_done_set[maint_pick_ba] = 1'b1;
   end
 
-  assign round_complete = refsb_issued && (&round_done_set);
-  assign round_partial  = |round_done_q;
+  assign pick_round_complete = pick_refsb && (&round_done_set);
+  assign round_partial = |round_done_q;
+  assign round_done_placed = (pick_refab || pick_round_complete) ? '0 : round_done_set;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) round_done_q <= '0;
-    else if (refab_issued || round_complete) round_done_q <= '0;
-    else if (refsb_issued) round_done_q <= round_done_set;
+    else if (pick_refab || pick_refsb)
+      round_done_q <= maint_placed ? round_done_placed : round_done_q;
   end
 
   // Lowest index not done yet
@@ -162,37 +161,50 @@ module cmb_refresh_rh
 
   // Debt
   // A refresh beyond the pull-in floor is not credited, so the list's recovery
-  // refreshes never let the controller fall further behind the device.
+  // refreshes never let the controller fall further behind the device. Both
+  // outcomes of the maintenance pick are worked out ahead, and its placed bit
+  // picks one at the flop.
+  logic  pick_paid;
   logic  ref_paid;
   debt_t debt_q;
-  debt_t debt_d;
+  debt_t debt_up;
+  debt_t debt_down;
+  debt_t debt_idle;
+  debt_t debt_placed;
   debt_t debt_floor;
   debt_t debt_limit;
 
   logic  credit_drop;
 
-  assign ref_paid    = refab_issued || round_complete;
+  assign pick_paid   = pick_refab || pick_round_complete;
+  assign ref_paid    = maint_placed && pick_paid;
   assign debt_floor  = cfg.ref_enable ? -debt_t'({1'b0, cfg.ref_pullin}) : '0;
   assign debt_limit  = debt_t'({1'b0, cfg.ref_postpone});
   assign credit_drop = !cfg.ref_enable && (debt_q < debt_t'(0));
+  assign debt_up     = (debt_q != DebtMax) ? debt_q + debt_t'(1) : debt_q;
+  assign debt_down   = (debt_q > debt_floor) ? debt_q - debt_t'(1) : debt_q;
 
   // Refresh off
   // Credit from pulled-in refreshes is dropped when refresh is turned off, so
   // the count starts again from zero at the next enable whatever PULLIN says
   // then. Owed refreshes are kept.
   always_comb begin
-    debt_d = debt_q;
-    if (credit_drop) debt_d = '0;
-    else if (interval_expired && !ref_paid) begin
-      if (debt_q != DebtMax) debt_d = debt_q + debt_t'(1);
-    end else if (ref_paid && !interval_expired) begin
-      if (debt_q > debt_floor) debt_d = debt_q - debt_t'(1);
-    end
+    debt_idle = debt_q;
+    if (credit_drop) debt_idle = '0;
+    else if (interval_run_expired) debt_idle = debt_up;
+
+    debt_placed = debt_q;
+    if (credit_drop) debt_placed = '0;
+    else if (pick_sre) debt_placed = debt_q;
+    else if (interval_run_expired && !pick_paid) debt_placed = debt_up;
+    else if (pick_paid && !interval_run_expired) debt_placed = debt_down;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) debt_q <= '0;
-    else if (interval_expired || ref_paid || credit_drop) debt_q <= debt_d;
+    else if (interval_run_expired || pick_paid || credit_drop) begin
+      debt_q <= maint_placed ? debt_placed : debt_idle;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -358,6 +370,35 @@ module cmb_refresh_rh
     end
   end
 
+  // Restart after a controller reset
+  // The DRAM keeps its own counts through rst_n, and before the reset none of
+  // them passed the blocking threshold then in force. So while dram_reset_n
+  // has stayed high since reset, the reset walk seeds every count with the top
+  // value, and until the first ACT a compare walk lowers counts above a
+  // nonzero blocking threshold to it, which firmware sets no lower than before.
+  logic block_on;
+  logic settling;
+  logic seed_q;
+  logic clamp_q;
+  logic seed_step;
+  logic clamp_step;
+
+  assign block_on = (cfg.rh_block_thresh != '0);
+  assign settling = walk_q || (owe_now != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seed_q  <= 1'b1;
+      clamp_q <= 1'b1;
+    end else begin
+      if (!init_ref_dram_reset_n || !settling) seed_q <= 1'b0;
+      if (issue_q.act) clamp_q <= 1'b0;
+    end
+  end
+
+  assign seed_step  = seed_q && init_ref_dram_reset_n && (step_kind == OWE_EVAL) && !issue_q.act;
+  assign clamp_step = clamp_q && block_on && (step_kind == OWE_EVAL) && !issue_q.act;
+
   // Update unit
   localparam int unsigned SumW = RhCountW + 1;
 
@@ -365,14 +406,20 @@ module cmb_refresh_rh
 
   logic   [BankW-1:0] walk_bank;
   logic   [BankW-1:0] unit_bank;
+  count_t             unit_base;
   count_t             unit_dec;
   sum_t               unit_sum;
+  count_t             unit_raw;
+  logic               unit_raw_block;
+  logic               unit_clamped;
   count_t             unit_count;
   logic               unit_block_flag;
   logic               unit_rfm_flag;
+  logic               block_over_rfm;
 
   assign walk_bank = {step_bg, step_ba};
   assign unit_bank = issue_q.act ? issue_q.act_bank : walk_bank;
+  assign unit_base = seed_step ? CountMax : count_q[unit_bank];
 
   always_comb begin
     unit_dec = '0;
@@ -386,10 +433,16 @@ module cmb_refresh_rh
   end
 
   // A full count takes no more ACTs, and a decrement stops at zero
-  assign unit_sum = {1'b0, count_q[unit_bank]} + (issue_q.act ? sum_t'(1) : -sum_t'(unit_dec));
-  assign unit_count = unit_sum[SumW-1] ? (issue_q.act ? CountMax : '0) : unit_sum[RhCountW-1:0];
-  assign unit_block_flag = (unit_count >= cfg.rh_block_thresh);
-  assign unit_rfm_flag = (unit_count >= cfg.rh_rfm_thresh);
+  assign unit_sum = {1'b0, unit_base} + (issue_q.act ? sum_t'(1) : -sum_t'(unit_dec));
+  assign unit_raw = unit_sum[SumW-1] ? (issue_q.act ? CountMax : '0) : unit_sum[RhCountW-1:0];
+  assign unit_raw_block = (unit_raw >= cfg.rh_block_thresh);
+
+  // A clamped count sits exactly at the blocking threshold
+  assign block_over_rfm = (cfg.rh_block_thresh >= cfg.rh_rfm_thresh);
+  assign unit_clamped = clamp_step && unit_raw_block;
+  assign unit_count = unit_clamped ? cfg.rh_block_thresh : unit_raw;
+  assign unit_block_flag = unit_raw_block;
+  assign unit_rfm_flag = unit_clamped ? block_over_rfm : (unit_raw >= cfg.rh_rfm_thresh);
 
   // Counts and flags
   always_ff @(posedge clk or negedge rst_n) begin
@@ -411,14 +464,10 @@ module cmb_refresh_rh
   // Thresholds
   // While any walk is owed no RFM is requested, and a bank still owed one
   // counts as not wanting an RFM.
-  logic                block_on;
   logic                rfm_on;
-  logic                settling;
   logic [NumBanks-1:0] rfm_want;
 
-  assign block_on = (cfg.rh_block_thresh != '0);
   assign rfm_on   = (cfg.rh_rfm_thresh != '0);
-  assign settling = walk_q || (owe_now != '0);
   assign rfm_want = {NumBanks{rfm_on}} & rfm_q & ~{NumGroups{idx_owed}};
 
   // ---------------------------------------------------------------------------

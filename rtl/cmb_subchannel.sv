@@ -36,6 +36,7 @@ module cmb_subchannel
     // Command list
     input  logic      init_sched_hold,
     input  logic      init_ref_freeze,
+    input  logic      init_ref_dram_reset_n,
     output logic      ref_init_due,
     output logic      ref_init_sr_ok,
     input  cmb_slot_t init_sched_cmd,
@@ -157,16 +158,17 @@ module cmb_subchannel
   );
 
   cmb_refresh_rh u_refresh_rh (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg            (cfg),
-      .init_ref_hold  (init_sched_hold),
-      .init_ref_freeze(init_ref_freeze),
-      .ref_init_due   (ref_init_due),
-      .ref_init_sr_ok (ref_init_sr_ok),
-      .pack_issue_s3  (pack_issue_s3),
-      .ref_sched_req  (ref_sched_req),
-      .ref_regs_debt  (ref_regs_debt)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg                  (cfg),
+      .init_ref_hold        (init_sched_hold),
+      .init_ref_freeze      (init_ref_freeze),
+      .init_ref_dram_reset_n(init_ref_dram_reset_n),
+      .ref_init_due         (ref_init_due),
+      .ref_init_sr_ok       (ref_init_sr_ok),
+      .pack_issue_s3        (pack_issue_s3),
+      .ref_sched_req        (ref_sched_req),
+      .ref_regs_debt        (ref_regs_debt)
   );
 
   cmb_datapath #(

@@ -35,7 +35,15 @@ module cmb_refresh_rh_chk
     input logic         [(1<<BaW)-1:0]               idx_owed,
     input logic                                      update_act,
     input logic                                      update_step,
-    input logic         [     BaW-1:0]               update_ba
+    input logic         [     BaW-1:0]               update_ba,
+    input logic         [   BankW-1:0]               update_bank,
+    input logic                                      dram_reset_n,
+    input logic                                      seed_q,
+    input logic                                      clamp_q,
+    input logic                                      seed_step,
+    input logic                                      clamp_step,
+    input logic         [RhCountW-1:0]               unit_raw,
+    input logic         [RhCountW-1:0]               unit_count
 );
 
   logic signed [RefDebtW:0] debt_limit;
@@ -141,6 +149,29 @@ module cmb_refresh_rh_chk
     end
   end
 
+  // Refreshes, RFMs and power commands come on the maintenance pick only, and
+  // ACTs on the ACT or maintenance pick, placed or not, because the manager
+  // decodes them there before the placed bits are known
+  logic stray_cmd;
+
+  always_comb begin
+    stray_cmd = 1'b0;
+    for (int i = 0; i < NumPicks; i++) begin
+      if (i != int'(PICK_MAINT) && pack_issue_s3[i].cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB,
+                                                          CMD_RFMSB, CMD_SRE, CMD_SRX})
+        stray_cmd = 1'b1;
+      if (i != int'(PICK_MAINT) && i != int'(PICK_ACT) && pack_issue_s3[i].cmd == CMD_ACT)
+        stray_cmd = 1'b1;
+    end
+  end
+
+  a_maint_pick_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !stray_cmd);
+  a_one_act_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pack_issue_s3[PICK_ACT].valid && pack_issue_s3[PICK_ACT].cmd == CMD_ACT &&
+        pack_issue_s3[PICK_MAINT].cmd == CMD_ACT));
+
   a_act_apart_from_maint :
   assert property (@(posedge clk) disable iff (!rst_n)
       (act_issued && maint_count != '0) |->
@@ -217,6 +248,42 @@ module cmb_refresh_rh_chk
   a_walk_progress :
   assert property (@(posedge clk) disable iff (!rst_n) (settling && !update_act) |-> update_step);
 
+  // Restart across a controller reset
+  // A seeded count is the top value, or the blocking threshold when the same
+  // step clamps it. A clamp only lowers a count, and only to the threshold.
+  a_seed_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (update_step && seed_step) |-> (unit_count == (clamp_step && rh_block_thresh != '0 ?
+      rh_block_thresh : '1)));
+  a_clamp_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (update_step && clamp_step && unit_raw >= rh_block_thresh) |->
+      (unit_count == rh_block_thresh));
+  a_clamp_below :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (update_step && (unit_count != unit_raw)) |->
+      (clamp_step && unit_count < unit_raw && unit_count == rh_block_thresh));
+  a_count_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (update_step || update_act) |=> (count_q[$past(
+      update_bank
+  )] == $past(
+      unit_count
+  )));
+
+  // Seeding stops for good once dram_reset_n is low or the reset walk is over,
+  // and clamping at the first counted ACT
+  a_seed_needs_dram :
+  assert property (@(posedge clk) disable iff (!rst_n) seed_step |-> (seed_q && dram_reset_n));
+  a_seed_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) (!dram_reset_n || !settling) |=> !seed_q);
+  a_seed_stays_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !seed_q |=> !seed_q);
+  a_clamp_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) update_act |=> !clamp_q);
+  a_clamp_stays_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !clamp_q |=> !clamp_q);
+
   // Refresh before RFM
   logic [(1<<BaW)-1:0] idx_want;
 
@@ -279,5 +346,13 @@ bind cmb_refresh_rh cmb_refresh_rh_chk u_refresh_rh_chk (
     .idx_owed        (idx_owed),
     .update_act      (issue_q.act),
     .update_step     (step),
-    .update_ba       (unit_bank[BaW-1:0])
+    .update_ba       (unit_bank[BaW-1:0]),
+    .update_bank     (unit_bank),
+    .dram_reset_n    (init_ref_dram_reset_n),
+    .seed_q          (seed_q),
+    .clamp_q         (clamp_q),
+    .seed_step       (seed_step),
+    .clamp_step      (clamp_step),
+    .unit_raw        (unit_raw),
+    .unit_count      (unit_count)
 );
