@@ -14,7 +14,8 @@ and assumptions. Every property also exists as concurrent SVA in the unit's
 bound checker (``rtl/chk``), where it runs in every Verilator simulation.
 
 ``make formal`` runs every proof and prints ``formal: N passed, N failed``. A
-proof that errors, runs past five minutes or ends undecided counts as failed.
+proof that errors, runs past its wall-clock limit (``FORMAL_LIMIT``, 900 s) or
+ends undecided counts as failed.
 ``make formal-mutants`` applies one-line faults to copies of the RTL in the
 build folder and expects each proof to fail on its fault.
 
@@ -68,6 +69,11 @@ two cores or more.
      - smtbmc yices
      - unbounded (k-induction, depth 14)
      - 43 s
+   * - refresh_rh_reset
+     - as refresh_rh_count, after a controller reset that the DRAM kept through
+     - smtbmc yices
+     - unbounded (k-induction, depth 14)
+     - RESET_TIME
 
 Transaction queue
 -----------------
@@ -346,6 +352,17 @@ from the slot count. Twelve cycles cover reset, both bursts, linking, both
 return orders, a slot picked while a new line links and the first R beats of
 B.
 
+We also tried to prove it unbounded by k-induction (smtbmc yices at depth 12,
+with the assertions above as the only invariants). The induction step fails in
+about 10 s from a state that reset cannot reach: B's request has been sent
+while A was never accepted, busy slots hold a key that no accepted ID maps to,
+and the head and youngest flags do not describe one chain per ID. Closing it
+needs invariants that tie the harness bookkeeping to the slot array and, for
+each ID, rank the chain's slots so that the next-index register file forms one
+path from the head to the youngest slot, plus the contents of the metadata
+register file, the splitter and the request FIFOs. That is a harness of its
+own, so the proof stays bounded.
+
 Refresh debt and activation counts
 ----------------------------------
 
@@ -368,6 +385,18 @@ whose walk of the same kind is still owed. It also places ACTs only in banks 0,
 13, 22 and 31, one of each index in four bank groups, and proves that the other
 counts stay at zero. All 32 banks share one update unit, and with ACTs to every
 bank the induction did not close within the 15-minute limit.
+
+The maintenance pick may also be left unplaced, with its command fields set
+and its placed bit low, and only placed commands count. This checks that the
+manager decodes the pick's fields early and waits for the placed bit.
+
+The reset run ties ``dram_reset_n`` high, as after a controller reset, and
+starts the reference counts of banks 0 and 13 anywhere up to
+``BLOCK_THRESH``, which stands for device counts that the controller kept
+under the threshold before the reset. The configuration is chosen at reset and
+held, so the thresholds are written at once and the reset walk both seeds and
+clamps. The count run ties ``dram_reset_n`` low, as after power-up, so its
+counts start at zero like the reference's.
 
 The reference keeps its own interval counter, debt, round flags and
 self-refresh state from the placed commands by the rules of the
@@ -420,6 +449,15 @@ placement.
        counted, equals the reference
      - count
      - none (harness only)
+   * - a_ref_count_block_a, a_ref_count_block_b
+     - after a reset the DRAM kept through, the device counts never pass ``BLOCK_THRESH``
+     - reset
+     - a_seed_value, a_clamp_value, a_clamp_below (the restart values the rule gives)
+   * - a_cover_a, a_cover_b, a_seed_done
+     - the stored count of banks 0 and 13, with the decrements still owed, is at or above the
+       reference once the reset walk has seeded it
+     - reset
+     - a_seed_needs_dram, a_seed_ends, a_seed_stays_off, a_clamp_ends, a_clamp_stays_off
    * - a_flags, a_others_zero, a_thresh, a_no_eval, a_one_walk, a_walk_kind, a_act_clear
      - induction helpers: the flags describe the stored counts except where a compare is owed,
        banks without ACTs stay at zero, the thresholds are the configured ones after reset, a walk under way is not owed again,
@@ -494,6 +532,37 @@ build folder and runs its proof, which must fail. The faults are listed in
      - cmb_refresh_rh.sv
      - a decrement below zero saturates at the top
      - fails a_count_a (6 s)
+   * - refresh_rh_reset
+     - cmb_refresh_rh.sv
+     - the reset walk keeps the stored count instead of seeding 511
+     - MUT1
+   * - refresh_rh_reset
+     - cmb_refresh_rh.sv
+     - a clamp lowers the count to ``RFM_THRESH`` instead of ``BLOCK_THRESH``
+     - MUT2
+
+Equivalent mutant m39
+---------------------
+
+Mutant m39 of the mutant table changes the reset value of the command list's
+wait counter in ``cmb_init_power`` from zero to all ones. No test can see it,
+because the sequencer loads the counter from the list entry in its load state,
+before the wait state that alone reads it. We prove the mutant equivalent with
+a sequential miter, the way mcy does. ``dv/mutants/m39_miter.sv`` places the
+original module and the mutant (with its module renamed) side by side, resets
+both in the first cycle, then drives both resets and every other input freely
+and identically, and asserts that every output is equal. It closes by
+k-induction at depth 8 (``dv/mutants/m39.sby``, smtbmc yices) with two kinds
+of helper: every other register is equal in both copies, and the wait counters
+are equal outside the four states before an entry is loaded. The list register
+file of both copies reads one shared free word, which covers every list
+content. That is sound because the list accesses of each copy follow from its
+state, which the proof shows to be the same in both.
+
+``make mutant-proof MUTANT=m39`` applies the row to a fresh copy, renames the
+module and runs the proof in a few seconds. With ``GATE=<copy>/rtl`` it proves
+a copy that the mutant runner has made. A copy whose wait count is loaded off
+by one fails a_wait_count at step 5, so the proof does tell the two apart.
 
 Not covered
 -----------

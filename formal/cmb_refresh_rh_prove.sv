@@ -6,16 +6,21 @@ module cmb_refresh_rh_prove
     parameter int unsigned Bound     = 1,
     parameter int unsigned MaxThresh = 31,
     // The debt proof turns row hammer off, and the count proof checks counts only
-    parameter bit          RowHammer = 1'b1
+    parameter bit          RowHammer = 1'b1,
+    // The DRAM kept its counts through the reset, which the reference starts from
+    parameter bit          Kept      = 1'b0
 ) (
     input logic clk,
 
-    input cmb_cfg_t             cfg_in,
-    input logic                 act_valid,
-    input logic     [BankW-1:0] act_bank_in,
-    input logic     [      2:0] maint_sel,
-    input logic     [  BaW-1:0] maint_ba_in,
-    input logic                 freeze
+    input cmb_cfg_t                cfg_in,
+    input logic                    act_valid,
+    input logic     [   BankW-1:0] act_bank_in,
+    input logic     [         2:0] maint_sel,
+    input logic     [     BaW-1:0] maint_ba_in,
+    input logic                    maint_placed,
+    input logic                    freeze,
+    input logic     [RhCountW-1:0] start_count_a,
+    input logic     [RhCountW-1:0] start_count_b
 );
 
   localparam int unsigned NumIdx = 1 << BaW;
@@ -58,12 +63,21 @@ module cmb_refresh_rh_prove
     end
     assume (cfg.rh_ref_dec <= count_t'(MaxThresh));
     assume (cfg.rh_rfm_dec <= count_t'(MaxThresh));
+
+    // Before the reset the device counts stayed at the blocking threshold or
+    // below, and firmware sets it no lower afterwards
+    if (!rst_n && cfg_in.rh_block_thresh != '0) begin
+      assume (start_count_a <= cfg_in.rh_block_thresh);
+      assume (start_count_b <= cfg_in.rh_block_thresh);
+    end
   end
 
   // Command path
-  // At most one ACT and one maintenance command a cycle, placed in picks 1 and 3
+  // At most one ACT and one maintenance command a cycle, placed in picks 1 and 3.
+  // A maintenance pick may also be left unplaced, and only placed commands count.
   cmb_ref_req_t                req;
   cmb_issue_t   [NumPicks-1:0] issue;
+  cmb_cmd_e                    pick_cmd;
   cmb_cmd_e                    maint_cmd;
   logic         [RefDebtW-1:0] regs_debt;
   logic                        init_due;
@@ -71,14 +85,15 @@ module cmb_refresh_rh_prove
 
   always_comb begin
     unique case (maint_sel)
-      3'd1:    maint_cmd = CMD_REFAB;
-      3'd2:    maint_cmd = CMD_REFSB;
-      3'd3:    maint_cmd = CMD_RFMAB;
-      3'd4:    maint_cmd = CMD_RFMSB;
-      3'd5:    maint_cmd = CMD_SRE;
-      3'd6:    maint_cmd = CMD_SRX;
-      default: maint_cmd = CMD_NOP;
+      3'd1:    pick_cmd = CMD_REFAB;
+      3'd2:    pick_cmd = CMD_REFSB;
+      3'd3:    pick_cmd = CMD_RFMAB;
+      3'd4:    pick_cmd = CMD_RFMSB;
+      3'd5:    pick_cmd = CMD_SRE;
+      3'd6:    pick_cmd = CMD_SRX;
+      default: pick_cmd = CMD_NOP;
     endcase
+    maint_cmd = maint_placed ? pick_cmd : CMD_NOP;
 
     issue = '0;
     issue[PICK_ACT].valid = act_valid;
@@ -86,21 +101,22 @@ module cmb_refresh_rh_prove
     issue[PICK_ACT].bg = act_bank_in[BankW-1:BaW];
     issue[PICK_ACT].ba = act_bank_in[BaW-1:0];
     issue[PICK_MAINT].valid = (maint_cmd != CMD_NOP);
-    issue[PICK_MAINT].cmd = maint_cmd;
+    issue[PICK_MAINT].cmd = pick_cmd;
     issue[PICK_MAINT].ba = maint_ba_in;
   end
 
   cmb_refresh_rh u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg            (cfg),
-      .init_ref_hold  (1'b0),
-      .init_ref_freeze(freeze),
-      .pack_issue_s3  (issue),
-      .ref_sched_req  (req),
-      .ref_regs_debt  (regs_debt),
-      .ref_init_due   (init_due),
-      .ref_init_sr_ok (sr_ok)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg                  (cfg),
+      .init_ref_hold        (1'b0),
+      .init_ref_freeze      (freeze),
+      .init_ref_dram_reset_n(Kept),
+      .pack_issue_s3        (issue),
+      .ref_sched_req        (req),
+      .ref_regs_debt        (regs_debt),
+      .ref_init_due         (init_due),
+      .ref_init_sr_ok       (sr_ok)
   );
 
   // Reference bookkeeping
@@ -174,8 +190,8 @@ module cmb_refresh_rh_prove
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ref_count_a_q <= '0;
-      ref_count_b_q <= '0;
+      ref_count_a_q <= Kept ? start_count_a : '0;
+      ref_count_b_q <= Kept ? start_count_b : '0;
     end else begin
       ref_count_a_q <= next_count(ref_count_a_q, RefBankA);
       ref_count_b_q <= next_count(ref_count_b_q, RefBankB);
@@ -278,6 +294,17 @@ module cmb_refresh_rh_prove
     return count;
   endfunction
 
+  // A bank whose count the reset walk has still to seed
+  function automatic logic seed_owed(int unsigned bank);
+    int index;
+    int group;
+    index = bank % NumIdx;
+    group = bank / NumIdx;
+    return u_dut.seed_q && (u_dut.owe_now[2][index] ||
+        (u_dut.walk_q && u_dut.walk_ba_q == BaW'(index) && u_dut.walk_kind_q == 2 &&
+         BgW'(group) >= u_dut.walk_bg_q));
+  endfunction
+
   // Flags of every bank that owes no compare
   logic flags_match;
 
@@ -332,23 +359,30 @@ module cmb_refresh_rh_prove
     end
 
     if (rst_n && RowHammer) begin
-      // No count passes the blocking threshold
+      // No count passes the blocking threshold. After a reset that the DRAM
+      // kept through, the unit's counts may sit above it, blocked.
       if (cfg.rh_block_thresh != '0) begin
-        a_count_block : assert (counts_within);
+        if (!Kept) a_count_block : assert (counts_within);
         a_ref_count_block_a : assert (ref_count_a_q <= cfg.rh_block_thresh);
         a_ref_count_block_b : assert (ref_count_b_q <= cfg.rh_block_thresh);
       end
 
       // The unit's counts, with the decrements still owed, follow the
-      // reference a cycle later
-      a_count_a : assert (owed_count(RefBankA) == ref_count_a_q);
-      a_count_b : assert (owed_count(RefBankB) == ref_count_b_q);
+      // reference a cycle later, or stay at or above it once seeded
+      if (!Kept) begin
+        a_count_a : assert (owed_count(RefBankA) == ref_count_a_q);
+        a_count_b : assert (owed_count(RefBankB) == ref_count_b_q);
+      end else begin
+        a_cover_a : assert (seed_owed(RefBankA) || owed_count(RefBankA) >= ref_count_a_q);
+        a_cover_b : assert (seed_owed(RefBankB) || owed_count(RefBankB) >= ref_count_b_q);
+        if (!u_dut.seed_q) a_seed_done : assert (!seed_owed(RefBankA) && !seed_owed(RefBankB));
+      end
 
       // Induction helpers: the flags describe the stored counts except where
       // a compare is owed, the thresholds are the configured ones once reset
       // is over, and every ACT is counted on a bank whose index owes nothing
       a_flags : assert (flags_match);
-      a_others_zero : assert (others_zero);
+      if (!Kept) a_others_zero : assert (others_zero);
       if (run_age_q >= 2'd2)
         a_thresh : assert (u_dut.thresh_q == {cfg.rh_block_thresh, cfg.rh_rfm_thresh});
       if (run_age_q >= 2'd2) a_no_eval : assert (u_dut.owe_q[2] == '0 || !u_dut.thresh_changed);
