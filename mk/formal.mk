@@ -9,12 +9,13 @@ FORMAL_BUILD ?= $(BUILD)/formal
 # fails the proof.
 FORMAL_LIMIT ?= 900
 
-FORMAL_PROOFS := txn_queue sched timing_bank timing_group axi_port_rd refresh_rh_debt refresh_rh_count
+FORMAL_PROOFS := txn_queue sched timing_bank timing_group axi_port_rd refresh_rh_debt refresh_rh_count \
+                 refresh_rh_reset
 
 # One-line faults, one per proof
 FORMAL_MUTANTS ?= $(TOP)/formal/cmb_formal_mutants.txt
 
-.PHONY: formal formal-mutants
+.PHONY: formal formal-mutants mutant-proof
 
 # A proof passes only when SymbiYosys reports PASS within the limit
 formal:
@@ -61,3 +62,33 @@ formal-mutants:
 	done < $(FORMAL_MUTANTS); \
 	echo "formal-mutants: $$caught caught, $$missed missed"; \
 	[ $$missed -eq 0 ]
+
+# Sequential equivalence of a surviving mutant with the original, for the mutant
+# runner: make mutant-proof MUTANT=m39 [GATE=<mutant copy>/rtl]. Without GATE the
+# row is applied to a fresh copy first. The mutant's module is renamed so that
+# both copies sit side by side in one miter.
+MUTANT_PROOF_UNIT_m39 := cmb_init_power
+MUTANT_PROOF_WORK      = $(BUILD)/mutant-proof/$(MUTANT)
+
+mutant-proof:
+	@test -n "$(MUTANT_PROOF_UNIT_$(MUTANT))" || { echo "mutant-proof: no proof for '$(MUTANT)'"; exit 1; }
+	@rm -rf $(MUTANT_PROOF_WORK)
+	@mkdir -p $(MUTANT_PROOF_WORK)/gate
+	@gate="$(GATE)"; \
+	if [ -z "$$gate" ]; then \
+	  $(PYTHON) scripts/mutants.py apply $(MUTANT) $(MUTANT_PROOF_WORK)/copy > /dev/null || exit 1; \
+	  gate=$(MUTANT_PROOF_WORK)/copy/rtl; \
+	fi; \
+	unit=$(MUTANT_PROOF_UNIT_$(MUTANT)); \
+	sed -e "s/^module $$unit\b/module $${unit}_gate/" $$gate/$$unit.sv > $(MUTANT_PROOF_WORK)/gate/$${unit}_gate.sv; \
+	sed -e "s#@GOLD@#$(TOP)/rtl#; s#@GATE@#$(MUTANT_PROOF_WORK)/gate#; s#@MITER@#$(TOP)/dv/mutants#" \
+	  $(TOP)/dv/mutants/$(MUTANT).sby > $(MUTANT_PROOF_WORK)/$(MUTANT).sby
+	@start=$$(date +%s); \
+	(cd $(MUTANT_PROOF_WORK) && timeout $(FORMAL_LIMIT) $(SBY) -f -d run $(MUTANT).sby) > $(MUTANT_PROOF_WORK).log 2>&1; \
+	took=$$(( $$(date +%s) - start )); \
+	if grep -q 'DONE (PASS' $(MUTANT_PROOF_WORK).log; then \
+	  echo "mutant-proof $(MUTANT): equivalent ($$took s)"; \
+	else \
+	  echo "mutant-proof $(MUTANT): not proved ($$took s, log $(MUTANT_PROOF_WORK).log)"; \
+	  grep -m 5 -E 'failed assertion|ERROR|DONE' $(MUTANT_PROOF_WORK).log; exit 1; \
+	fi
