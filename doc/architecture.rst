@@ -460,8 +460,10 @@ cycle later instead. The request would then show a placed refresh one cycle
 after the scheduler's two-cycle pause following its pick has ended, so it could
 pick the same REFsb index twice, or a refresh that is no longer owed.
 In the unit alone (``make synth-unit`` and ``make sta-unit``) the placed bit of
-the maintenance pick now reaches the debt flops through 373 ps of logic,
-against 657 ps before, and the round flags through 134 ps, against 415 ps.
+the maintenance pick now reaches the debt flops through 351 ps of logic,
+against 657 ps before, and the round flags through 135 ps, against 415 ps.
+The unit alone comes to 3,296 cells in either build, against 3,356 before the
+rework and the reset rule, because only the maintenance pick is decoded now.
 
 The request toward the scheduler is ``cmb_ref_req_t``. In the cycle after a
 command is placed every field already accounts for it, except that an RFM

@@ -22,8 +22,8 @@ build folder and expects each proof to fail on its fault.
 Proofs
 ------
 
-The run times are those measured by ``make formal`` on a shared machine with
-two cores or more.
+The run times are those of one ``make formal`` run on a shared, busy machine
+with eight cores, 340 s in all.
 
 .. list-table::
    :header-rows: 1
@@ -38,42 +38,43 @@ two cores or more.
      - ``cmb_txn_queue``, depth 4, two request vectors
      - abc pdr
      - unbounded
-     - 4 s
+     - 3 s
    * - sched
      - ``cmb_sched`` with both queues at depth 4
      - abc pdr
      - unbounded
-     - 16 s
+     - 57 s
    * - timing_bank
      - ``cmb_bank_timing`` and ``cmb_slot_packer``, four banks in two bank groups
      - smtbmc yices
      - unbounded (k-induction, depth 8)
-     - 206 s
+     - 55 s
    * - timing_group
      - as timing_bank
      - smtbmc yices
      - unbounded (k-induction, depth 8)
-     - 25 s
+     - 16 s
    * - axi_port_rd
      - ``cmb_axi_port_rd`` with all 32 return slots, two IDs, two subchannels
      - abc bmc3
      - bounded, 12 cycles
-     - 37 s
+     - 65 s
    * - refresh_rh_debt
      - ``cmb_refresh_rh``, row hammer off
      - smtbmc yices
      - unbounded (k-induction, depth 22)
-     - 6 s
+     - 7 s
    * - refresh_rh_count
      - ``cmb_refresh_rh``, ACTs to banks 0, 13, 22 and 31, thresholds up to 31
      - smtbmc yices
      - unbounded (k-induction, depth 14)
-     - 43 s
+     - 46 s
    * - refresh_rh_reset
-     - as refresh_rh_count, after a controller reset that the DRAM kept through
-     - smtbmc yices
-     - unbounded (k-induction, depth 14)
-     - RESET_TIME
+     - as refresh_rh_count with thresholds up to 7, after a controller reset that the DRAM kept
+       through
+     - abc bmc3
+     - bounded, 24 cycles
+     - 91 s
 
 Transaction queue
 -----------------
@@ -398,6 +399,15 @@ held, so the thresholds are written at once and the reset walk both seeds and
 clamps. The count run ties ``dram_reset_n`` low, as after power-up, so its
 counts start at zero like the reference's.
 
+The reset run is bounded to 24 cycles, with both thresholds and both
+decrements at 7 or less. That covers the seeding and clamping of banks 0 and
+13 by the reset walk, a same-bank decrement walk and, for bank 0, enough ACTs
+to pass any threshold. k-induction at depths 10 and 14 did not finish within
+the 15-minute limit on this harness, although it closes the count run in about
+a minute. The count run's exact equality with the reference is what makes its
+induction easy, and after the reset the stored counts only bound the device's
+from above. abc pdr did not converge in the few minutes we gave it either.
+
 The reference keeps its own interval counter, debt, round flags and
 self-refresh state from the placed commands by the rules of the
 specification, and its own activation counts of banks 0 and 13, updated at
@@ -535,11 +545,11 @@ build folder and runs its proof, which must fail. The faults are listed in
    * - refresh_rh_reset
      - cmb_refresh_rh.sv
      - the reset walk keeps the stored count instead of seeding 511
-     - MUT1
+     - fails a_cover_a (9 s)
    * - refresh_rh_reset
      - cmb_refresh_rh.sv
      - a clamp lowers the count to ``RFM_THRESH`` instead of ``BLOCK_THRESH``
-     - MUT2
+     - fails a_cover_a (9 s)
 
 Equivalent mutant m39
 ---------------------
@@ -573,6 +583,10 @@ Not covered
   close within seven minutes.
 - Patrol scrub drops in the scheduler proof, because scrub is not built yet.
 - Same-ID order beyond 12 cycles (see above), and more than two IDs.
+- The activation counts after a controller reset beyond 24 cycles, with
+  thresholds above 7, with a threshold written after the reset walk, and with
+  ``dram_reset_n`` changing during the walk. The checker's assertions of the
+  seed and clamp values check them wherever a simulation reaches them.
 - Whether the scheduler serves an urgent refresh within the bound the refresh
   proof assumes, and the command list's own refreshes (its hold is not
   driven). The refresh proof also fixes the interval at 9 to 12 cycles and the

@@ -832,8 +832,9 @@ of the list bring it to 320. No bank is blocked when traffic starts, and every
 bank requests an RFM until its count is below 80, so each subchannel sends
 four RFMAB commands (or four RFMSB to each bank index) first. With the reference
 timing set that holds back the ACTs of each subchannel for about 400 cycles.
-If the registers are written after the list instead, the counts go from 511 to
-351 and five RFMAB commands follow.
+If the registers are written after the list instead, its REFAB commands find
+``REF_DEC`` still at 0, so the counts stay at 511 until the register write
+lowers them to 480, and six RFMAB commands follow.
 
 Registers
 ---------

@@ -275,13 +275,13 @@ module cmb_refresh_rh_prove
 
   // Count with the decrements still owed to it and the ACT being counted
   // applied, in placement order because no ACT is counted on an owed bank
-  function automatic count_t owed_count(int unsigned bank);
+  function automatic count_t owed_from(count_t start, int unsigned bank);
     count_t count;
     int     index;
     int     group;
     index = bank % NumIdx;
     group = bank / NumIdx;
-    count = u_dut.count_q[bank];
+    count = start;
     if (u_dut.owe_now[0][index] ||
         (u_dut.walk_q && u_dut.walk_ba_q == BaW'(index) && u_dut.walk_kind_q == 0 &&
          BgW'(group) >= u_dut.walk_bg_q))
@@ -293,6 +293,15 @@ module cmb_refresh_rh_prove
     if (u_dut.act_hit[bank] && count != '1) count = count + 1'b1;
     return count;
   endfunction
+
+  function automatic count_t owed_count(int unsigned bank);
+    return owed_from(u_dut.count_q[bank], bank);
+  endfunction
+
+  // Value a seed writes, before any clamp is turned off by an ACT
+  count_t seed_value;
+
+  assign seed_value = (u_dut.clamp_q && cfg.rh_block_thresh != '0) ? cfg.rh_block_thresh : '1;
 
   // A bank whose count the reset walk has still to seed
   function automatic logic seed_owed(int unsigned bank);
@@ -375,6 +384,13 @@ module cmb_refresh_rh_prove
       end else begin
         a_cover_a : assert (seed_owed(RefBankA) || owed_count(RefBankA) >= ref_count_a_q);
         a_cover_b : assert (seed_owed(RefBankB) || owed_count(RefBankB) >= ref_count_b_q);
+
+        // Induction helpers: a count still to be seeded will cover the
+        // reference once the seed and the decrements owed after it are in
+        if (seed_owed(RefBankA))
+          a_seed_cover_a : assert (owed_from(seed_value, RefBankA) >= ref_count_a_q);
+        if (seed_owed(RefBankB))
+          a_seed_cover_b : assert (owed_from(seed_value, RefBankB) >= ref_count_b_q);
         if (!u_dut.seed_q) a_seed_done : assert (!seed_owed(RefBankA) && !seed_owed(RefBankB));
       end
 

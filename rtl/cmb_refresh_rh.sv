@@ -45,7 +45,7 @@ module cmb_refresh_rh
   // takes the placed bit in its last gate.
   cmb_cmd_e           maint_cmd;
   logic     [BgW-1:0] maint_bg;
-  logic     [BaW-1:0] maint_pick_ba;
+  logic     [BaW-1:0] maint_ba;
   logic               maint_placed;
   logic               pick_refab;
   logic               pick_refsb;
@@ -56,7 +56,7 @@ module cmb_refresh_rh
 
   assign maint_cmd      = pack_issue_s3[PICK_MAINT].cmd;
   assign maint_bg       = pack_issue_s3[PICK_MAINT].bg;
-  assign maint_pick_ba  = pack_issue_s3[PICK_MAINT].ba;
+  assign maint_ba       = pack_issue_s3[PICK_MAINT].ba;
   assign maint_placed   = pack_issue_s3[PICK_MAINT].valid;
   assign pick_refab     = (maint_cmd == CMD_REFAB);
   assign pick_refsb     = (maint_cmd == CMD_REFSB);
@@ -72,18 +72,16 @@ module cmb_refresh_rh
   logic [BankW-1:0] act_bank;
   logic             rfm_issued;
   logic             maint_all_bank;
-  logic [  BaW-1:0] maint_ba;
 
   assign refab_issued = maint_placed && pick_refab;
   assign refsb_issued = maint_placed && pick_refsb;
-  assign refsb_ba = maint_pick_ba;
+  assign refsb_ba = maint_ba;
   assign rfm_issued = maint_placed && pick_rfm;
   assign maint_all_bank = (maint_cmd == CMD_REFAB) || (maint_cmd == CMD_RFMAB);
-  assign maint_ba = maint_pick_ba;
 
   assign act_issued = (pack_issue_s3[PICK_ACT].valid && (pack_issue_s3[PICK_ACT].cmd == CMD_ACT)) ||
       (maint_placed && pick_maint_act);
-  assign act_bank = pick_maint_act ? {maint_bg, maint_pick_ba} :
+  assign act_bank = pick_maint_act ? {maint_bg, maint_ba} :
       {pack_issue_s3[PICK_ACT].bg, pack_issue_s3[PICK_ACT].ba};
 
   // ---------------------------------------------------------------------------
@@ -138,7 +136,7 @@ module cmb_refresh_rh
 
   always_comb begin
     round_done_set = round_done_q;
-    round_done_set[maint_pick_ba] = 1'b1;
+    round_done_set[maint_ba] = 1'b1;
   end
 
   assign pick_round_complete = pick_refsb && (&round_done_set);
