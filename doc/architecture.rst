@@ -432,9 +432,10 @@ the threshold instead of any count above it, so firmware's first write of
 ``ROW_HAMMER0`` brings the counts down to the threshold in 32 cycles. The
 blocking flag is taken from the count before the clamp, which is at or above
 the threshold either way, and the RFM flag of a clamped count is the compare of
-the two thresholds, so the clamp adds no compare to the unit's path. The cost is one 9-bit multiplexer ahead of the adder and
-one after it, and the two flags. The refresh proof's reset run checks the rule
-against device counts that start anywhere up to the threshold.
+the two thresholds, so the clamp adds no compare to the unit's path. The cost
+is one 9-bit multiplexer ahead of the adder and one after it, and the two
+flags. The refresh proof's reset run checks the rule for 24 cycles against
+device counts that start anywhere up to the threshold.
 
 We considered two other ways. A recovery list that refreshes every bank first
 does not help, because a refresh lowers the device count by the same amount
@@ -459,6 +460,7 @@ commands, as before. We did not register the report and update the debt a
 cycle later instead. The request would then show a placed refresh one cycle
 after the scheduler's two-cycle pause following its pick has ended, so it could
 pick the same REFsb index twice, or a refresh that is no longer owed.
+
 In the unit alone (``make synth-unit`` and ``make sta-unit``) the placed bit of
 the maintenance pick now reaches the debt flops through 351 ps of logic,
 against 657 ps before, and the round flags through 135 ps, against 415 ps.
