@@ -357,7 +357,7 @@ Traffic to the other bank indices goes on during a same-bank refresh. An urgent
 refresh and an RFM are served alike: no new ACT or hit to their banks, the open
 ones are closed, and the command goes out when they are all closed. An RFM that
 shares a bank with a pending refresh waits for that refresh, which the refresh
-manager marks urgent for that reason. ``act_block`` keeps the ACT of a bank out
+manager marks urgent for that reason, or withdraws if it is only pulled in. ``act_block`` keeps the ACT of a bank out
 of stage one, and stage three drops an ACT whose bank became blocked after it
 was picked.
 
@@ -443,11 +443,15 @@ and leaves it unknown. Restarting at 511 alone is safe without any firmware
 rule, but with a low blocking threshold and small decrements it keeps the banks
 blocked for many refresh intervals after every reset.
 
-When an owed refresh covers a bank that wants an RFM, the refresh is made
-urgent at once and the RFMs covering that bank are held, because the RFM would
-stop the bank's queued requests while a non-urgent refresh waits for them.
-After the refresh the flags are recomputed from the lowered count, which
-decides whether the RFM is still needed.
+When a due refresh (owed, or finishing a same-bank round) meets an RFM on a
+bank, the refresh is made urgent at once and the RFM is held, because the RFM
+would stop the bank's queued requests while a non-urgent refresh waits for
+them. After the refresh the flags are recomputed from the lowered count, which
+decides whether the RFM is still needed. A refresh that is only pulled in
+yields instead. Its request is dropped while an RFM that meets it is
+requested, because making it urgent would spend up to ``PULLIN`` refreshes on
+a bank that one RFM serves. An RFMsb in same-bank mode meets only the REFsb of
+its own index, and an RFMab or a REFab meets everything.
 
 The packer reports its placements late in the cycle, after the engine's bank
 lookup and its four placements, while the command fields of each pick come

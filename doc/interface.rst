@@ -684,7 +684,9 @@ again, not three. The device can then be up to the dropped credit plus
 allows.
 
 A refresh is requested while the debt is above zero, while it is above minus
-``PULLIN`` with ``REF_EN`` set, or while a same-bank round is partly done. The
+``PULLIN`` with ``REF_EN`` set, or while a same-bank round is partly done. A
+refresh that is only pulled in is not requested while an RFM that meets it is
+requested (see Activation counters). The
 request stays raised until a refresh is sent, like the refresh counter of the
 reference design (A Design of DDR SDRAM Controller, section 2.2). Below the
 postponement limit the scheduler sends a refresh only when no queued request
@@ -768,17 +770,23 @@ row-hammer fields may be changed only while traffic is disabled. Counts
 gathered before a threshold is turned on are kept, so a bank already at or
 above a new ``BLOCK_THRESH`` stays blocked until refreshes bring it down.
 
-When a refresh is owed (debt above zero) and a bank that the next refresh
-covers has reached ``RFM_THRESH``, the refresh goes first and is urgent at
-once, whatever the debt, and every RFM that covers that bank is held back. The
-next refresh is the REFAB in all-bank mode and the REFSB of the next index of
-the round in same-bank mode. After the refresh the RFM is requested only if
-the bank's count is still at or above ``RFM_THRESH``. Without the urgent
-refresh the held RFM would stop the bank's queued requests, and a refresh that
-is not urgent would wait for those same requests. For example, with
-``RFM_THRESH`` = 40, ``REF_DEC`` = 16 and one refresh owed, the ACT that takes
-bank 5 to 40 is followed by the urgent REFAB. The count falls to 24 and no RFM
-is sent. RFMs and refreshes that do not meet on a bank in this way are
+An RFM meets a refresh when they cover a common bank. The next refresh is the
+REFAB in all-bank mode and the REFSB of the next index of the round in
+same-bank mode, so an RFMSB in same-bank mode meets it only when the RFM's
+index is that index, and every other pairing always meets. A refresh is due
+when it is owed (debt above zero) or when it finishes a partly done same-bank
+round. When a refresh is due and an RFM would meet it, the refresh goes first
+and is urgent at once, whatever the debt, and the RFM is held back. After the
+refresh the RFM is requested only if a count is still at or above
+``RFM_THRESH``. Without the urgent refresh the held RFM would stop the bank's
+queued requests, and a refresh that is not urgent would wait for those same
+requests. For example, with ``RFM_THRESH`` = 40, ``REF_DEC`` = 16 and one
+refresh owed, the ACT that takes bank 5 to 40 is followed by the urgent REFAB.
+The count falls to 24 and no RFM is sent.
+
+When no refresh is due, a refresh that is only pulled in gives way. Its request
+is withdrawn while an RFM that meets it is requested, so the RFM goes first and
+the pull-in resumes afterwards. RFMs and refreshes that do not meet are
 independent, and their order on the slots is free.
 
 The counts are updated one at a time, with the ACT of each cycle first. The
