@@ -443,15 +443,16 @@ and leaves it unknown. Restarting at 511 alone is safe without any firmware
 rule, but with a low blocking threshold and small decrements it keeps the banks
 blocked for many refresh intervals after every reset.
 
-When a due refresh (owed, or finishing a same-bank round) meets an RFM on a
-bank, the refresh is made urgent at once and the RFM is held, because the RFM
-would stop the bank's queued requests while a non-urgent refresh waits for
-them. After the refresh the flags are recomputed from the lowered count, which
-decides whether the RFM is still needed. A refresh that is only pulled in
-yields instead. Its request is dropped while an RFM that meets it is
-requested, because making it urgent would spend up to ``PULLIN`` refreshes on
-a bank that one RFM serves. An RFMsb in same-bank mode meets only the REFsb of
-its own index, and an RFMab or a REFab meets everything.
+When an owed refresh covers a bank that wants an RFM, the refresh is made
+urgent at once and the RFMs covering that bank are held, because the RFM would
+stop the bank's queued requests while a non-urgent refresh waits for them.
+After the refresh the flags are recomputed from the lowered count, which
+decides whether the RFM is still needed. A requested RFM can still meet the
+next refresh on a bank (an RFMab meets any REFsb, and an RFMsb meets a REFab).
+A refresh that is owed or finishes a same-bank round is then made urgent as
+well. A refresh that is only pulled in yields instead, and its request is
+dropped while the RFM is requested, because making it urgent would spend up to
+``PULLIN`` refreshes on a bank that one RFM serves.
 
 The packer reports its placements late in the cycle, after the engine's bank
 lookup and its four placements, while the command fields of each pick come
@@ -466,10 +467,8 @@ after the scheduler's two-cycle pause following its pick has ended, so it could
 pick the same REFsb index twice, or a refresh that is no longer owed.
 
 In the unit alone (``make synth-unit`` and ``make sta-unit``) the placed bit of
-the maintenance pick now reaches the debt flops through 351 ps of logic,
-against 657 ps before, and the round flags through 135 ps, against 415 ps.
-The unit alone comes to 3,296 cells in either build, against 3,356 before the
-rework and the reset rule, because only the maintenance pick is decoded now.
+the maintenance pick now reaches the debt flops through 395 ps of logic,
+against 657 ps before, and the round flags through 134 ps, against 415 ps.
 
 The request toward the scheduler is ``cmb_ref_req_t``. In the cycle after a
 command is placed every field already accounts for it, except that an RFM

@@ -770,24 +770,27 @@ row-hammer fields may be changed only while traffic is disabled. Counts
 gathered before a threshold is turned on are kept, so a bank already at or
 above a new ``BLOCK_THRESH`` stays blocked until refreshes bring it down.
 
-An RFM meets a refresh when they cover a common bank. The next refresh is the
-REFAB in all-bank mode and the REFSB of the next index of the round in
-same-bank mode, so an RFMSB in same-bank mode meets it only when the RFM's
-index is that index, and every other pairing always meets. A refresh is due
-when it is owed (debt above zero) or when it finishes a partly done same-bank
-round. When a refresh is due and an RFM would meet it, the refresh goes first
-and is urgent at once, whatever the debt, and the RFM is held back. After the
-refresh the RFM is requested only if a count is still at or above
-``RFM_THRESH``. Without the urgent refresh the held RFM would stop the bank's
-queued requests, and a refresh that is not urgent would wait for those same
-requests. For example, with ``RFM_THRESH`` = 40, ``REF_DEC`` = 16 and one
-refresh owed, the ACT that takes bank 5 to 40 is followed by the urgent REFAB.
-The count falls to 24 and no RFM is sent.
+When a refresh is owed (debt above zero) and a bank that the next refresh
+covers has reached ``RFM_THRESH``, the refresh goes first and is urgent at
+once, whatever the debt, and every RFM that covers that bank is held back. The
+next refresh is the REFAB in all-bank mode and the REFSB of the next index of
+the round in same-bank mode. After the refresh the RFM is requested only if
+the bank's count is still at or above ``RFM_THRESH``. Without the urgent
+refresh the held RFM would stop the bank's queued requests, and a refresh that
+is not urgent would wait for those same requests. For example, with
+``RFM_THRESH`` = 40, ``REF_DEC`` = 16 and one refresh owed, the ACT that takes
+bank 5 to 40 is followed by the urgent REFAB. The count falls to 24 and no RFM
+is sent.
 
-When no refresh is due, a refresh that is only pulled in gives way. Its request
-is withdrawn while an RFM that meets it is requested, so the RFM goes first and
-the pull-in resumes afterwards. RFMs and refreshes that do not meet are
-independent, and their order on the slots is free.
+An RFM that is requested can still meet the next refresh, that is cover one of
+its banks. An RFMSB in same-bank mode meets it only when the RFM's index is the
+next index of the round, and every other pairing always meets (an RFMAB meets
+any REFSB, for example). A refresh that is owed, or that finishes a partly done
+same-bank round, is then urgent too, and the RFM goes after it. A refresh that
+is only pulled in gives way instead. Its request is withdrawn while the RFM
+that meets it is requested, so the RFM goes first and the pull-in resumes
+afterwards. RFMs and refreshes that do not meet are independent, and their
+order on the slots is free.
 
 The counts are updated one at a time, with the ACT of each cycle first. The
 decrement of a REF or RFM is applied to its banks one bank group per cycle in

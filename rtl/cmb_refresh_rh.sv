@@ -483,11 +483,12 @@ module cmb_refresh_rh
   end
 
   // Refresh before RFM
-  // A due refresh (owed, or finishing a round) whose banks meet an RFM goes
-  // first and is urgent at once, because the RFM would stop that bank's queued
-  // requests and a refresh that is not urgent waits for them. The RFM is
-  // re-evaluated on the lowered count once the walk has passed the bank. A
-  // refresh that is only pulled in gives way to the RFM instead.
+  // An owed refresh whose banks include one that wants an RFM goes first and is
+  // urgent at once, because the RFM would stop that bank's queued requests and
+  // a refresh that is not urgent waits for them. The RFM is re-evaluated on the
+  // lowered count once the walk has passed the bank. Any other due refresh
+  // (owed, or finishing a round) that meets a requested RFM is made urgent
+  // too, and a refresh that is only pulled in gives way to the RFM instead.
   logic              owed;
   logic              ref_due;
   logic              pull_in;
@@ -508,8 +509,8 @@ module cmb_refresh_rh
 
   always_comb begin
     idx_held = '0;
-    if (ref_due) begin
-      if (rfm_by_index) idx_held[round_next] = idx_want[round_next];
+    if (owed) begin
+      if (ref_same_bank) idx_held[round_next] = idx_want[round_next];
       else idx_held = idx_want;
     end
     ref_first = |idx_held;
@@ -534,8 +535,8 @@ module cmb_refresh_rh
   always_comb begin
     ref_sched_req = '0;
     ref_sched_req.pending = (ref_due || (pull_in && !rfm_meets_ref)) && !self_refresh_q;
-    ref_sched_req.urgent = ((owed && (debt_q >= debt_limit)) || ref_first) &&
-        !init_ref_hold && !self_refresh_q;
+    ref_sched_req.urgent = ((owed && (debt_q >= debt_limit)) || ref_first ||
+                            (ref_due && rfm_meets_ref)) && !init_ref_hold && !self_refresh_q;
     ref_sched_req.same_bank = ref_same_bank;
     ref_sched_req.ba = ref_same_bank ? round_next : '0;
     ref_sched_req.rfm_same_bank = cfg.rh_rfm_same_bank;
