@@ -467,8 +467,10 @@ after the scheduler's two-cycle pause following its pick has ended, so it could
 pick the same REFsb index twice, or a refresh that is no longer owed.
 
 In the unit alone (``make synth-unit`` and ``make sta-unit``) the placed bit of
-the maintenance pick now reaches the debt flops through 395 ps of logic,
-against 657 ps before, and the round flags through 134 ps, against 415 ps.
+the maintenance pick now reaches the debt flops through 451 ps of logic,
+against 657 ps before, and the round flags through 214 ps, against 415 ps.
+Earlier syntheses of nearly the same logic gave 351 to 395 ps to the debt,
+so the mapping moves these figures by about 100 ps from run to run.
 
 The request toward the scheduler is ``cmb_ref_req_t``. In the cycle after a
 command is placed every field already accounts for it, except that an RFM
