@@ -470,7 +470,10 @@ In the unit alone (``make synth-unit`` and ``make sta-unit``) the placed bit of
 the maintenance pick now reaches the debt flops through 451 ps of logic,
 against 657 ps before, and the round flags through 214 ps, against 415 ps.
 Earlier syntheses of nearly the same logic gave 351 to 395 ps to the debt,
-so the mapping moves these figures by about 100 ps from run to run.
+so the mapping moves these figures by about 100 ps from run to run. In the
+whole server build (``make synth-server`` and ``make sta-server``, run before
+the last change to the RFM request, which does not touch this path) the worst
+path into the debt counter has 225 ps of slack, where it had -107 ps.
 
 The request toward the scheduler is ``cmb_ref_req_t``. In the cycle after a
 command is placed every field already accounts for it, except that an RFM
