@@ -357,7 +357,7 @@ Traffic to the other bank indices goes on during a same-bank refresh. An urgent
 refresh and an RFM are served alike: no new ACT or hit to their banks, the open
 ones are closed, and the command goes out when they are all closed. An RFM that
 shares a bank with a pending refresh waits for that refresh, which the refresh
-manager marks urgent for that reason, or withdraws if it is only pulled in. ``act_block`` keeps the ACT of a bank out
+manager marks urgent for that reason. ``act_block`` keeps the ACT of a bank out
 of stage one, and stage three drops an ACT whose bank became blocked after it
 was picked.
 
@@ -447,12 +447,7 @@ When an owed refresh covers a bank that wants an RFM, the refresh is made
 urgent at once and the RFMs covering that bank are held, because the RFM would
 stop the bank's queued requests while a non-urgent refresh waits for them.
 After the refresh the flags are recomputed from the lowered count, which
-decides whether the RFM is still needed. A requested RFM can still meet the
-next refresh on a bank (an RFMab meets any REFsb, and an RFMsb meets a REFab).
-A refresh that is owed or finishes a same-bank round is then made urgent as
-well. A refresh that is only pulled in yields instead, and its request is
-dropped while the RFM is requested, because making it urgent would spend up to
-``PULLIN`` refreshes on a bank that one RFM serves.
+decides whether the RFM is still needed.
 
 The packer reports its placements late in the cycle, after the engine's bank
 lookup and its four placements, while the command fields of each pick come
@@ -467,13 +462,14 @@ after the scheduler's two-cycle pause following its pick has ended, so it could
 pick the same REFsb index twice, or a refresh that is no longer owed.
 
 In the unit alone (``make synth-unit`` and ``make sta-unit``) the placed bit of
-the maintenance pick now reaches the debt flops through 451 ps of logic,
-against 657 ps before, and the round flags through 214 ps, against 415 ps.
-Earlier syntheses of nearly the same logic gave 351 to 395 ps to the debt,
-so the mapping moves these figures by about 100 ps from run to run. In the
-whole server build (``make synth-server`` and ``make sta-server``, run before
-the last change to the RFM request, which does not touch this path) the worst
-path into the debt counter has 225 ps of slack, where it had -107 ps.
+the maintenance pick now reaches the debt flops through 351 ps of logic,
+against 657 ps before, and the round flags through 135 ps, against 415 ps.
+The unit alone comes to 3,296 cells in either build, against 3,356 before the
+rework and the reset rule, because only the maintenance pick is decoded now.
+Other syntheses of nearly the same logic gave up to 451 ps to the debt, so
+the mapping moves these figures by about 100 ps from run to run. In the whole
+server build (``make synth-server`` and ``make sta-server``) the worst path
+into the debt counter has 225 ps of slack, where it had -107 ps.
 
 The request toward the scheduler is ``cmb_ref_req_t``. In the cycle after a
 command is placed every field already accounts for it, except that an RFM

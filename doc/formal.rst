@@ -23,7 +23,7 @@ Proofs
 ------
 
 The run times are those of one ``make formal`` run on a shared, busy machine
-with eight cores, 541 s in all.
+with eight cores, 340 s in all.
 
 .. list-table::
    :header-rows: 1
@@ -38,43 +38,43 @@ with eight cores, 541 s in all.
      - ``cmb_txn_queue``, depth 4, two request vectors
      - abc pdr
      - unbounded
-     - 6 s
+     - 3 s
    * - sched
      - ``cmb_sched`` with both queues at depth 4
      - abc pdr
      - unbounded
-     - 173 s
+     - 57 s
    * - timing_bank
      - ``cmb_bank_timing`` and ``cmb_slot_packer``, four banks in two bank groups
      - smtbmc yices
      - unbounded (k-induction, depth 8)
-     - 123 s
+     - 55 s
    * - timing_group
      - as timing_bank
      - smtbmc yices
      - unbounded (k-induction, depth 8)
-     - 22 s
+     - 16 s
    * - axi_port_rd
      - ``cmb_axi_port_rd`` with all 32 return slots, two IDs, two subchannels
      - abc bmc3
      - bounded, 12 cycles
-     - 58 s
+     - 65 s
    * - refresh_rh_debt
      - ``cmb_refresh_rh``, row hammer off
      - smtbmc yices
      - unbounded (k-induction, depth 22)
-     - 8 s
+     - 7 s
    * - refresh_rh_count
      - ``cmb_refresh_rh``, ACTs to banks 0, 13, 22 and 31, thresholds up to 31
      - smtbmc yices
      - unbounded (k-induction, depth 14)
-     - 62 s
+     - 46 s
    * - refresh_rh_reset
      - as refresh_rh_count with thresholds up to 7, after a controller reset that the DRAM kept
        through
      - abc bmc3
      - bounded, 24 cycles
-     - 89 s
+     - 91 s
 
 Transaction queue
 -----------------
@@ -587,9 +587,6 @@ Not covered
   thresholds above 7, with a threshold written after the reset walk, and with
   ``dram_reset_n`` changing during the walk. The checker's assertions of the
   seed and clamp values check them wherever a simulation reaches them.
-- The urgency of a due refresh that a requested RFM meets, and the pull-in
-  that gives way to it. Only the checker's a_due_meets_urgent and
-  a_pull_in_yields cover them, in simulation.
 - Whether the scheduler serves an urgent refresh within the bound the refresh
   proof assumes, and the command list's own refreshes (its hold is not
   driven). The refresh proof also fixes the interval at 9 to 12 cycles and the

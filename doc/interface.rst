@@ -684,9 +684,7 @@ again, not three. The device can then be up to the dropped credit plus
 allows.
 
 A refresh is requested while the debt is above zero, while it is above minus
-``PULLIN`` with ``REF_EN`` set, or while a same-bank round is partly done. A
-refresh that is only pulled in is not requested while an RFM that meets it is
-requested (see Activation counters). The
+``PULLIN`` with ``REF_EN`` set, or while a same-bank round is partly done. The
 request stays raised until a refresh is sent, like the refresh counter of the
 reference design (A Design of DDR SDRAM Controller, section 2.2). Below the
 postponement limit the scheduler sends a refresh only when no queued request
@@ -780,17 +778,8 @@ refresh the held RFM would stop the bank's queued requests, and a refresh that
 is not urgent would wait for those same requests. For example, with
 ``RFM_THRESH`` = 40, ``REF_DEC`` = 16 and one refresh owed, the ACT that takes
 bank 5 to 40 is followed by the urgent REFAB. The count falls to 24 and no RFM
-is sent.
-
-An RFM that is requested can still meet the next refresh, that is cover one of
-its banks. An RFMSB in same-bank mode meets it only when the RFM's index is the
-next index of the round, and every other pairing always meets (an RFMAB meets
-any REFSB, for example). A refresh that is owed, or that finishes a partly done
-same-bank round, is then urgent too, and the RFM goes after it. A refresh that
-is only pulled in gives way instead. Its request is withdrawn while the RFM
-that meets it is requested, so the RFM goes first and the pull-in resumes
-afterwards. RFMs and refreshes that do not meet are independent, and their
-order on the slots is free.
+is sent. RFMs and refreshes that do not meet on a bank in this way are
+independent, and their order on the slots is free.
 
 The counts are updated one at a time, with the ACT of each cycle first. The
 decrement of a REF or RFM is applied to its banks one bank group per cycle in

@@ -486,26 +486,18 @@ module cmb_refresh_rh
   // An owed refresh whose banks include one that wants an RFM goes first and is
   // urgent at once, because the RFM would stop that bank's queued requests and
   // a refresh that is not urgent waits for them. The RFM is re-evaluated on the
-  // lowered count once the walk has passed the bank. Any other due refresh
-  // (owed, or finishing a round) that meets a requested RFM is made urgent
-  // too, and a refresh that is only pulled in gives way to the RFM instead.
+  // lowered count once the walk has passed the bank.
   logic              owed;
-  logic              ref_due;
   logic              pull_in;
   logic              ref_same_bank;
-  logic              rfm_by_index;
   logic              ref_first;
-  logic              rfm_request;
-  logic              rfm_meets_ref;
   logic [NumIdx-1:0] idx_held;
   logic [NumIdx-1:0] idx_ready;
   logic [   BaW-1:0] rfm_ba;
 
   assign owed          = (debt_q > debt_t'(0));
-  assign ref_due       = owed || round_partial;
   assign pull_in       = cfg.ref_enable && (debt_q > debt_floor);
   assign ref_same_bank = cfg.ref_same_bank;
-  assign rfm_by_index  = ref_same_bank && cfg.rh_rfm_same_bank;
 
   always_comb begin
     idx_held = '0;
@@ -526,22 +518,17 @@ module cmb_refresh_rh
   // debt keeps counting, and the register block raises the debt interrupt from
   // the reported debt whatever holds the refresh.
   always_comb begin
-    if (cfg.rh_rfm_same_bank) rfm_request = |idx_ready;
-    else rfm_request = (idx_want != '0) && !ref_first;
-    rfm_request   = rfm_request && !settling;
-    rfm_meets_ref = rfm_request && (!rfm_by_index || (rfm_ba == round_next));
-  end
-
-  always_comb begin
     ref_sched_req = '0;
-    ref_sched_req.pending = (ref_due || (pull_in && !rfm_meets_ref)) && !self_refresh_q;
-    ref_sched_req.urgent = ((owed && (debt_q >= debt_limit)) || ref_first ||
-                            (ref_due && rfm_meets_ref)) && !init_ref_hold && !self_refresh_q;
+    ref_sched_req.pending = (owed || pull_in || round_partial) && !self_refresh_q;
+    ref_sched_req.urgent = ((owed && (debt_q >= debt_limit)) || ref_first) &&
+        !init_ref_hold && !self_refresh_q;
     ref_sched_req.same_bank = ref_same_bank;
     ref_sched_req.ba = ref_same_bank ? round_next : '0;
     ref_sched_req.rfm_same_bank = cfg.rh_rfm_same_bank;
     ref_sched_req.rfm_ba = cfg.rh_rfm_same_bank ? rfm_ba : '0;
-    ref_sched_req.rfm_pending = rfm_request && !self_refresh_q;
+    if (cfg.rh_rfm_same_bank) ref_sched_req.rfm_pending = |idx_ready;
+    else ref_sched_req.rfm_pending = (idx_want != '0) && !ref_first;
+    ref_sched_req.rfm_pending &= !settling && !self_refresh_q;
     ref_sched_req.act_block = {NumGroups{idx_owed}} | ({NumBanks{block_on}} & (block_q | act_hit));
   end
 

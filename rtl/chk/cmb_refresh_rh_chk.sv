@@ -304,25 +304,6 @@ module cmb_refresh_rh_chk
   a_rfm_all_bank_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (debt_q > 0 && !ref_sched_req.same_bank) |-> !ref_sched_req.rfm_pending);
-
-  // A due refresh is owed or finishes a round. RFMSB in same-bank mode meets
-  // only the refresh of its own index, and every other pairing meets.
-  logic ref_due;
-  logic rfm_meets;
-
-  assign ref_due = (debt_q > 0) || (round_done_q != '0);
-  assign rfm_meets = ref_sched_req.rfm_pending &&
-      (!(ref_sched_req.same_bank && ref_sched_req.rfm_same_bank) ||
-       (ref_sched_req.rfm_ba == ref_sched_req.ba));
-
-  a_due_meets_urgent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (ref_due && rfm_meets && !init_ref_hold) |-> ref_sched_req.urgent);
-
-  // A refresh that is only pulled in gives way to an RFM that meets it
-  a_pull_in_yields :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!ref_due && rfm_meets) |-> !ref_sched_req.pending);
   a_rfm_needed :
   assert property (@(posedge clk) disable iff (!rst_n)
       ref_sched_req.rfm_pending |-> (idx_want != '0) && !settling && !self_refresh_q);
