@@ -5,6 +5,7 @@ module cmb_dimm_model #(
 ) (
     input  logic                                 clk,
     input  logic                                 dram_reset_n,
+    input  logic                                 ctrl_reset_n,
     input  cmb_pkg::cmb_slot_vec_t               phy_slot,
     input  logic         [cmb_pkg::PhyDataW-1:0] phy_wrdata,
     input  logic                                 phy_wrdata_valid,
@@ -68,6 +69,11 @@ module cmb_dimm_model #(
   longint t_xs = 814;
   longint t_xp = 20;
 
+  // Checked only once programmed, because they reset to 0 in the controller
+  longint t_pd = 0;
+  longint t_cssr = 0;
+  longint t_refsbrd = 0;
+
   // PHY delays, refresh and row hammer (controller cycles)
   int unsigned rd_lat = 8;
   int unsigned wr_dly = 8;
@@ -96,6 +102,9 @@ module cmb_dimm_model #(
   longint last_srx = Never;
   longint srx_hold_end = Never;
   longint last_pdx = Never;
+  longint last_pde = Never;
+  longint last_sre = Never;
+  longint last_refsb[4];
   longint faw_window[$];
   power_e power = Awake;
 
@@ -162,7 +171,10 @@ module cmb_dimm_model #(
       bank_acts_max[b] = 0;
       bank_acts_total[b] = 0;
     end
-    for (int i = 0; i < 4; i++) round_done[i] = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      round_done[i] = 1'b0;
+      last_refsb[i] = Never;
+    end
     for (int g = 0; g < NumBg; g++) begin
       group_act[g] = Never;
       group_rd[g] = Never;
@@ -216,6 +228,9 @@ module cmb_dimm_model #(
       "tCWL": t_cwl = tck_t'(value);
       "tXS": t_xs = tck_t'(value);
       "tXP": t_xp = tck_t'(value);
+      "tPD": t_pd = tck_t'(value);
+      "tCSSR": t_cssr = tck_t'(value);
+      "tREFSBRD": t_refsbrd = tck_t'(value);
       "RD_LAT": begin
         if (value < 1) $fatal(1, "dimm sc%0d: RD_LAT must be at least 1", ScIndex);
         rd_lat = value;
@@ -555,6 +570,18 @@ module cmb_dimm_model #(
     refresh_busy(mask, tck, what, precharge);
   endfunction
 
+  // tREFSBRD runs from a REFSB to an ACT or REFSB of another index. The own index is held
+  // by tRFC_SB, which is the longer of the two, so a late command counts once.
+  function void refsb_to_other_index(int unsigned index, longint tck, string what);
+    int latest;
+    latest = -1;
+    for (int i = 0; i < 4; i++)
+      if (i != int'(index) && last_refsb[i] != Never && (latest < 0 || last_refsb[i] > last_refsb[latest]))
+        latest = i;
+    if (latest >= 0)
+      need("tREFSBRD", $sformatf("REFSB ba%0d", latest), last_refsb[latest], what, tck, t_refsbrd);
+  endfunction
+
   function void start_refresh(bit bank_mask[NumBanks], longint tck, cmb_cmd_e code, string what);
     bit all_bank;
     all_bank = (code == CMD_REFAB || code == CMD_RFMAB);
@@ -649,6 +676,7 @@ module cmb_dimm_model #(
     other = latest_other_group(group_act, group);
     need("tRRD_S", $sformatf("ACT bg%0d", other), group_act[other], what, tck, t_rrd_s);
     if (faw_window.size() == 4) need("tFAW", "fourth previous ACT", faw_window[0], what, tck, t_faw);
+    refsb_to_other_index(bank % 4, tck, what);
     bank_busy(bank, tck, what);
 
     bank_open[bank] = 1'b1;
@@ -736,7 +764,7 @@ module cmb_dimm_model #(
       rec.due = cycle + tck_t'(wr_dly);
       rec.key = key;
       rec.id = next_write_id++;
-      rec.reset_seen = (dram_reset_n !== 1'b1);
+      rec.reset_seen = (dram_reset_n !== 1'b1) || (ctrl_reset_n !== 1'b1);
       rec.scrub = scrub_expect.exists(key);
       if (rec.scrub) begin
         scrub_expect[key]--;
@@ -807,6 +835,8 @@ module cmb_dimm_model #(
             uncount(mask, rh_ref_dec);
           end
           CMD_REFSB: begin
+            refsb_to_other_index(32'(slot.ba), tck, what);
+            last_refsb[slot.ba] = tck;
             refsb_round(32'(slot.ba), tck);
             uncount(mask, rh_ref_dec);
           end
@@ -816,15 +846,21 @@ module cmb_dimm_model #(
       CMD_SRE: begin
         enter_self_refresh(tck);
         power = SelfRefresh;
+        last_sre = tck;
       end
-      CMD_PDE: power = PowerDown;
+      CMD_PDE: begin
+        power = PowerDown;
+        last_pde = tck;
+      end
       CMD_SRX: begin
+        need("tCSSR", "SRE", last_sre, what, tck, t_cssr);
         power = Awake;
         last_srx = tck;
         srx_hold_end = cycle + ((t_xs + tck_t'(SlotsPerCycle) - 1) / tck_t'(SlotsPerCycle) > 1 ?
                                 (t_xs + tck_t'(SlotsPerCycle) - 1) / tck_t'(SlotsPerCycle) : 1);
       end
       CMD_PDX: begin
+        need("tPD", "PDE", last_pde, what, tck, t_pd);
         power = Awake;
         last_pdx = tck;
       end
@@ -848,10 +884,11 @@ module cmb_dimm_model #(
   function void take_write_data();
     bit taken;
     taken = 1'b0;
-    if (dram_reset_n !== 1'b1) foreach (write_q[w]) write_q[w].reset_seen = 1'b1;
+    if (dram_reset_n !== 1'b1 || ctrl_reset_n !== 1'b1)
+      foreach (write_q[w]) write_q[w].reset_seen = 1'b1;
 
-    // A controller reset drives dram_reset_n low, so a word missing after a low dram_reset_n was
-    // lost to that reset. The line becomes undefined (all ones, uncorrectable) without a violation.
+    // A word that is missing after either reset was lost to it, which the controller may do.
+    // The line becomes undefined (all ones, uncorrectable) without a violation.
     while (write_q.size() > 0 && write_q[0].due <= cycle) begin
       write_rec_t rec;
       rec = write_q.pop_front();

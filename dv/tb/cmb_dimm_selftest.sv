@@ -8,6 +8,7 @@ module cmb_dimm_selftest;
   always #5 clk = ~clk;
 
   logic dram_reset_n = 1'b1;
+  logic ctrl_reset_n = 1'b1;
   cmb_slot_vec_t phy_slot = '0;
   word_t phy_wrdata = '0;
   logic phy_wrdata_valid = 1'b0;
@@ -23,6 +24,7 @@ module cmb_dimm_selftest;
   ) server_dimm (
       .clk             (clk),
       .dram_reset_n    (dram_reset_n),
+      .ctrl_reset_n    (ctrl_reset_n),
       .phy_slot        (phy_slot),
       .phy_wrdata      (phy_wrdata),
       .phy_wrdata_valid(phy_wrdata_valid),
@@ -36,6 +38,7 @@ module cmb_dimm_selftest;
   ) edge_dimm (
       .clk             (clk),
       .dram_reset_n    (dram_reset_n),
+      .ctrl_reset_n    (ctrl_reset_n),
       .phy_slot        (phy_slot),
       .phy_wrdata      (phy_wrdata),
       .phy_wrdata_valid(phy_wrdata_valid),
@@ -47,6 +50,7 @@ module cmb_dimm_selftest;
   cmb_slot_vec_t slot_plan[longint];
   word_t write_plan[longint];
   bit reset_plan[longint];
+  bit ctrl_reset_plan[longint];
   word_t server_expect[longint];
   word_t edge_expect[longint];
 
@@ -89,6 +93,7 @@ module cmb_dimm_selftest;
     phy_wrdata_valid <= write_plan.exists(cycle);
     phy_wrdata <= write_plan.exists(cycle) ? write_plan[cycle] : '0;
     dram_reset_n <= !reset_plan.exists(cycle);
+    ctrl_reset_n <= !ctrl_reset_plan.exists(cycle);
     cycle = cycle + 1;
   end
 
@@ -601,6 +606,32 @@ module cmb_dimm_selftest;
     cmd(64, CMD_SRX);
     end_case(1, "SRE_OPEN");
 
+    // Least time in power-down and self-refresh
+    set_both("tPD", 30);
+    set_both("tCSSR", 50);
+    begin_case("PDX one tCK inside tPD");
+    cmd(0, CMD_PDE);
+    cmd(29, CMD_PDX);
+    end_case(1, "tPD");
+
+    begin_case("PDX at exact tPD");
+    cmd(0, CMD_PDE);
+    cmd(30, CMD_PDX);
+    end_case(0, "");
+
+    begin_case("SRX one tCK inside tCSSR");
+    cmd(0, CMD_SRE);
+    cmd(49, CMD_SRX);
+    end_case(1, "tCSSR");
+
+    begin_case("SRX at exact tCSSR");
+    cmd(0, CMD_SRE);
+    cmd(50, CMD_SRX);
+    end_case(0, "");
+
+    set_both("tPD", 0);
+    set_both("tCSSR", 0);
+
     // Slot occupancy and fields
     begin_case("ACT in the last slot");
     act(7, 7, 0, 51);
@@ -808,6 +839,50 @@ module cmb_dimm_selftest;
     refsb(226, 3);
     end_case(1, "SRE_ROUND");
 
+    // tREFSBRD at 30 against tRFC_SB at 60
+    set_both("tREFSBRD", 30);
+    begin_case("ACT to another index one tCK inside tREFSBRD");
+    refsb(0, 0);
+    act(29, 1, 1, 95);
+    pre(69, 1, 1);
+    refsb(90, 1);
+    refsb(120, 2);
+    refsb(150, 3);
+    end_case(1, "tREFSBRD");
+
+    begin_case("ACT to another index at exact tREFSBRD");
+    refsb(0, 0);
+    act(30, 1, 1, 95);
+    pre(70, 1, 1);
+    refsb(90, 1);
+    refsb(120, 2);
+    refsb(150, 3);
+    end_case(0, "");
+
+    begin_case("REFSB to another index one tCK inside tREFSBRD");
+    refsb(0, 0);
+    refsb(29, 1);
+    refsb(60, 2);
+    refsb(90, 3);
+    end_case(1, "tREFSBRD");
+
+    begin_case("REFSB to another index at exact tREFSBRD");
+    refsb(0, 0);
+    refsb(30, 1);
+    refsb(60, 2);
+    refsb(90, 3);
+    end_case(0, "");
+
+    begin_case("ACT to the refreshed index inside tREFSBRD counts once");
+    refsb(0, 2);
+    act(20, 3, 2, 96);
+    pre(60, 3, 2);
+    refsb(100, 0);
+    refsb(130, 1);
+    refsb(160, 3);
+    end_case(1, "tRFC_SB");
+    set_both("tREFSBRD", 0);
+
     set_both("REF_SAME_BANK", 0);
     begin_case("REFSB in all-bank mode");
     refsb(0, 0);
@@ -906,6 +981,17 @@ module cmb_dimm_selftest;
     end_case(0, "");
     expect_true(server_dimm.act_count(5) == 2 && edge_dimm.act_count(5) == 2,
                 "count kept through a DRAM reset");
+
+    // The DRAM does not see a controller reset, so its timing and counts run on
+    begin_case("ACT inside tRC across a controller reset");
+    act(0, 1, 1, 92);
+    pre(40, 1, 1);
+    for (longint c = 5; c < 7; c++) ctrl_reset_plan[base+c] = 1'b1;
+    act(61, 1, 1, 92);
+    pre(120, 1, 1);
+    end_case(1, "tRC");
+    expect_true(server_dimm.act_count(5) == 4 && edge_dimm.act_count(5) == 4,
+                "count kept through a controller reset");
     set_both("RH_BLOCK", 0);
     set_both("RH_REF_DEC", 1 << RhCountW);
     set_both("RH_RFM_DEC", 1 << RhCountW);
@@ -963,6 +1049,18 @@ module cmb_dimm_selftest;
     cmd(100 * 8, CMD_SRX);
     end_case(1, "REF_DEBT", 170);
     set_both("REF_CHECK", 0);
+
+    begin_case("debt kept through a controller reset");
+    set_both("POSTPONE", 2);
+    set_both("REF_CHECK", 1);
+    for (longint c = 50; c < 55; c++) ctrl_reset_plan[base+c] = 1'b1;
+    cmd(95 * 8, CMD_REFAB);
+    cmd(110 * 8, CMD_REFAB);
+    end_case(0, "");
+    set_both("REF_CHECK", 0);
+    set_both("POSTPONE", 1);
+    expect_true(server_dimm.max_debt_seen() == 2 && edge_dimm.max_debt_seen() == 2,
+                "debt reached 2 across a controller reset");
 
     begin_case("same-bank debt held by whole rounds");
     set_both("REF_SAME_BANK", 1);
@@ -1038,10 +1136,24 @@ module cmb_dimm_selftest;
     begin_case("write word lost to a controller reset");
     act(0, 1, 0, 68);
     wr(20, 1, 0, 1, '0, 1'b0, 1'b0);
-    for (longint c = 3; c < 9; c++) reset_plan[base+c] = 1'b1;
+    for (longint c = 3; c < 9; c++) ctrl_reset_plan[base+c] = 1'b1;
     rd(96, 1, 0, 1, 1'b0, '1, '1);
     end_case(0, "");
     expect_true(edge_dimm.line_undefined(1, 0, 68, 1), "line_undefined after a reset");
+
+    begin_case("write word lost to a DRAM reset");
+    act(0, 1, 0, 70);
+    wr(20, 1, 0, 1, '0, 1'b0, 1'b0);
+    for (longint c = 3; c < 9; c++) reset_plan[base+c] = 1'b1;
+    rd(96, 1, 0, 1, 1'b0, '1, '1);
+    end_case(0, "");
+
+    begin_case("missing write word after a controller reset has ended");
+    for (longint c = 0; c < 3; c++) ctrl_reset_plan[base+c] = 1'b1;
+    act(40, 1, 1, 73);
+    wr(60, 1, 1, 1, '0, 1'b0, 1'b0);
+    rd(96, 1, 1, 1, 1'b0, '1, '1);
+    end_case(1, "WDATA_MISSING");
 
     // Symbol flips, expected bits worked out from the symbol mapping tables
     word_a = pattern(69);
@@ -1133,7 +1245,7 @@ module cmb_dimm_selftest;
     edge_dimm.clear_faults();
 
     expect_true(server_dimm.command_count(32'(CMD_REFAB)) == server_dimm.refresh_count() &&
-                server_dimm.refresh_count() == 22, "REFAB count");
+                server_dimm.refresh_count() == 24, "REFAB count");
     repeat (20) @(negedge clk);
     between_cases();
     $display("dimm: %0d passed, %0d failed", passed, failed);

@@ -68,7 +68,7 @@ module cmb_tb_top #(
   logic          [   NumSc-1:0][PhyDataW-1:0] phy_rddata;
   logic          [   NumSc-1:0]               phy_rddata_valid;
   logic                                       dram_reset_n;
-  logic                                       dimm_reset_n;
+  logic                                       controller_reset_n;
   logic                                       irq;
 
   cmb_apb_if u_apb (.clk(clk));
@@ -191,17 +191,17 @@ module cmb_tb_top #(
       .irq             (irq)
   );
 
-  // The DIMM model excuses a write word lost to a reset only while its reset
-  // input is low, and a controller reset no longer reaches dram_reset_n, so the
-  // model also sees rst_n. It keeps its contents through either reset.
-  assign dimm_reset_n = dram_reset_n && rst_n;
+  // The DIMM model gets dram_reset_n unchanged. It sees the controller's own
+  // reset only to excuse a write word that the reset cut off.
+  assign controller_reset_n = rst_n && por_n;
 
   cmb_dimm_model #(
       .Edge   (Edge),
       .ScIndex(0)
   ) u_dimm0 (
       .clk             (clk),
-      .dram_reset_n    (dimm_reset_n),
+      .dram_reset_n    (dram_reset_n),
+      .ctrl_reset_n    (controller_reset_n),
       .phy_slot        (phy_slot[0]),
       .phy_wrdata      (phy_wrdata[0]),
       .phy_wrdata_valid(phy_wrdata_valid[0]),
@@ -214,7 +214,8 @@ module cmb_tb_top #(
       .ScIndex(1)
   ) u_dimm1 (
       .clk             (clk),
-      .dram_reset_n    (dimm_reset_n),
+      .dram_reset_n    (dram_reset_n),
+      .ctrl_reset_n    (controller_reset_n),
       .phy_slot        (phy_slot[1]),
       .phy_wrdata      (phy_wrdata[1]),
       .phy_wrdata_valid(phy_wrdata_valid[1]),
