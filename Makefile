@@ -23,6 +23,7 @@ include mk/sched.mk
 include mk/regs.mk
 include mk/dimm.mk
 include mk/tb.mk
+include mk/seeds.mk
 include mk/model.mk
 include mk/syn.mk
 include mk/mutants.mk

@@ -1,0 +1,32 @@
+# Seed sweep of the random top-level tests on both builds, outside CI
+SEED_TESTS := random_mix random_hot backpressure reset_traffic perf_mix
+SEED_COUNT ?= 20
+SEED_DIR   := $(TB_BUILD)/seeds
+SEED_RUNS  := $(foreach b,$(TB_BUILDS),$(foreach t,$(SEED_TESTS),$(foreach s,$(shell seq 1 $(SEED_COUNT)),$(SEED_DIR)/$(b).$(t).$(s).res)))
+
+.PHONY: test-seeds
+
+$(filter $(SEED_DIR)/server.%,$(SEED_RUNS)): $(SEED_DIR)/server.%.res: $(TB_BUILD)/server/Vcmb_tb_top
+$(filter $(SEED_DIR)/edge.%,$(SEED_RUNS)): $(SEED_DIR)/edge.%.res: $(TB_BUILD)/edge/Vcmb_tb_top
+$(SEED_RUNS):
+	@mkdir -p $(SEED_DIR)
+	@name=$(basename $(notdir $@)); build=$${name%%.*}; rest=$${name#*.}; test=$${rest%.*}; seed=$${rest##*.}; \
+	  timeout 900 $(TB_BUILD)/$$build/Vcmb_tb_top +TEST=$$test +SEED=$$seed \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 > $(SEED_DIR)/$$name.log 2>&1; \
+	  status=$$?; \
+	  if [ $$status -eq 0 ] && grep -q "^TEST PASSED $$test" $(SEED_DIR)/$$name.log; \
+	  then echo pass > $@; else echo fail > $@; fi
+
+# One line per failing run with its first error; the run fails if any seed does
+test-seeds: $(SEED_RUNS)
+	@pass=0; fail=0; \
+	  for r in $(SEED_RUNS); do \
+	    name=$$(basename $$r .res); \
+	    if [ "$$(cat $$r)" = pass ]; then pass=$$((pass + 1)); continue; fi; \
+	    fail=$$((fail + 1)); \
+	    first=$$(grep -m 1 -E "ERROR|CHECK FAILED|VIOLATION|WATCHDOG|%Error|Assertion|FAILED" $(SEED_DIR)/$$name.log); \
+	    echo "FAIL $$name: $${first:-no error line, see $(SEED_DIR)/$$name.log}"; \
+	  done; \
+	  echo "seeds: $$pass passed, $$fail failed"; \
+	  rm -f $(SEED_RUNS); \
+	  [ $$fail -eq 0 ]
