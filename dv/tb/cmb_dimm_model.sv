@@ -68,11 +68,11 @@ module cmb_dimm_model #(
   longint t_cwl = 42;
   longint t_xs = 814;
   longint t_xp = 20;
+  longint t_refsbrd = 80;
 
-  // Checked only once programmed, because they reset to 0 in the controller
+  // POWER_TIM resets to 0, which keeps no minimum
   longint t_pd = 0;
   longint t_cssr = 0;
-  longint t_refsbrd = 0;
 
   // PHY delays, refresh and row hammer (controller cycles)
   int unsigned rd_lat = 8;
@@ -105,6 +105,7 @@ module cmb_dimm_model #(
   longint last_pde = Never;
   longint last_sre = Never;
   longint last_refsb[4];
+  string last_refsb_cmd[4];
   longint faw_window[$];
   power_e power = Awake;
 
@@ -174,6 +175,7 @@ module cmb_dimm_model #(
     for (int i = 0; i < 4; i++) begin
       round_done[i] = 1'b0;
       last_refsb[i] = Never;
+      last_refsb_cmd[i] = "REFSB";
     end
     for (int g = 0; g < NumBg; g++) begin
       group_act[g] = Never;
@@ -570,8 +572,8 @@ module cmb_dimm_model #(
     refresh_busy(mask, tck, what, precharge);
   endfunction
 
-  // tREFSBRD runs from a REFSB to an ACT or REFSB of another index. The own index is held
-  // by tRFC_SB, which is the longer of the two, so a late command counts once.
+  // tREFSBRD runs from a REFSB or RFMSB to an ACT, REFSB or RFMSB of another index. The own
+  // index is held by tRFC_SB, which is the longer of the two, so a late command counts once.
   function void refsb_to_other_index(int unsigned index, longint tck, string what);
     int latest;
     latest = -1;
@@ -579,7 +581,7 @@ module cmb_dimm_model #(
       if (i != int'(index) && last_refsb[i] != Never && (latest < 0 || last_refsb[i] > last_refsb[latest]))
         latest = i;
     if (latest >= 0)
-      need("tREFSBRD", $sformatf("REFSB ba%0d", latest), last_refsb[latest], what, tck, t_refsbrd);
+      need("tREFSBRD", last_refsb_cmd[latest], last_refsb[latest], what, tck, t_refsbrd);
   endfunction
 
   function void start_refresh(bit bank_mask[NumBanks], longint tck, cmb_cmd_e code, string what);
@@ -827,6 +829,11 @@ module cmb_dimm_model #(
         for (int b = 0; b < NumBanks; b++) mask[b] = !same_bank || (b % 4 == int'(slot.ba));
         refresh_banks_ready(mask, tck, what);
         refresh_busy(mask, tck, what);
+        if (same_bank) begin
+          refsb_to_other_index(32'(slot.ba), tck, what);
+          last_refsb[slot.ba] = tck;
+          last_refsb_cmd[slot.ba] = what;
+        end
         start_refresh(mask, tck, code, what);
         case (code)
           CMD_REFAB: begin
@@ -835,8 +842,6 @@ module cmb_dimm_model #(
             uncount(mask, rh_ref_dec);
           end
           CMD_REFSB: begin
-            refsb_to_other_index(32'(slot.ba), tck, what);
-            last_refsb[slot.ba] = tck;
             refsb_round(32'(slot.ba), tck);
             uncount(mask, rh_ref_dec);
           end

@@ -275,6 +275,7 @@ module cmb_dimm_selftest;
     set_both("tCWL", 16);
     set_both("tXS", 110);
     set_both("tXP", 12);
+    set_both("tREFSBRD", 0);
     set_both("RD_LAT", 32'(rd_lat));
     set_both("WR_DLY", 32'(wr_dly));
     set_both("OCC_1", 2);
@@ -881,6 +882,16 @@ module cmb_dimm_selftest;
     refsb(130, 1);
     refsb(160, 3);
     end_case(1, "tRFC_SB");
+
+    begin_case("RFMSB inside tREFSBRD of a REFSB, and an ACT inside tREFSBRD of the RFMSB");
+    refsb(0, 0);
+    put(29, CMD_RFMSB, 0, 1, 0);
+    act(58, 2, 2, 97);
+    pre(98, 2, 2);
+    refsb(90, 1);
+    refsb(120, 2);
+    refsb(150, 3);
+    end_case(2, "tREFSBRD tREFSBRD");
     set_both("tREFSBRD", 0);
 
     set_both("REF_SAME_BANK", 0);
