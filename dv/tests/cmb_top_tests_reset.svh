@@ -1,0 +1,392 @@
+// Top-level tests of the controller reset alone, the least power-state times and row hammer across a reset
+
+// ---------------------------------------------------------------------------
+// dram_reset_n watch
+// ---------------------------------------------------------------------------
+
+bit     dram_reset_watch = 1'b0;
+longint dram_reset_low = 0;
+
+always @(negedge clk) if (dram_reset_watch && dram_reset_n !== 1'b1) dram_reset_low++;
+
+// The slot monitor's activation counts restart as the controller's do: at 511 after a
+// controller reset while the DRAM runs, and at 0 after a power-on reset. Until the first ACT
+// a threshold write with BLOCK_THRESH set lowers every count above it to BLOCK_THRESH.
+bit rh_clamp_pending = 1'b0;
+
+always @(negedge clk) begin
+  if (!rst_n) begin
+    for (int s = 0; s < NumSc; s++)
+    for (int b = 0; b < NumBanks; b++) slot_count[s][b] = (por_n && dram_reset_n === 1'b1) ? 511 : 0;
+    rh_rfm_thresh = 0;
+    rh_block_thresh = 0;
+    rh_ref_dec = 0;
+    rh_rfm_dec = 0;
+    rh_rfm_same_bank = 1'b0;
+    rh_clamp_pending = 1'b1;
+  end else if (rh_clamp_pending)
+    for (int s = 0; s < NumSc; s++)
+    for (int k = 0; k < SlotsPerCycle; k++)
+    if (phy_slot[s][k].valid === 1'b1 && phy_slot[s][k].cmd == CMD_ACT) rh_clamp_pending = 1'b0;
+end
+
+function void rh_thresholds_written();
+  if (!rh_clamp_pending || rh_block_thresh == 0) return;
+  for (int s = 0; s < NumSc; s++)
+  for (int b = 0; b < NumBanks; b++)
+  if (slot_count[s][b] > rh_block_thresh) slot_count[s][b] = rh_block_thresh;
+endfunction
+
+// STATUS in the first APB access after a controller reset: the DRAM reset level kept,
+// traffic off, no list, no debt, active
+task automatic status_after_reset();
+  int unsigned st;
+  int unsigned irq_status;
+  apb.read(RegStatus, st);
+  check(st[2] && !st[3] && !st[1] && !st[0] && st[15:8] == 0 && st[17:16] == 0 && !st[18],
+        $sformatf("STATUS 0x%08h after a controller reset", st));
+  apb.read(RegIrqStatus, irq_status);
+  check(irq_status == 0, $sformatf("IRQ_STATUS 0x%02h after a controller reset", irq_status));
+  check(irq === 1'b0, "irq high after a controller reset");
+endtask
+
+// ---------------------------------------------------------------------------
+// Controller reset alone
+// ---------------------------------------------------------------------------
+
+// rst_n alone in mid-traffic: dram_reset_n stays high, the DRAM keeps its contents and its
+// own refresh debt, and held accesses go through in the first cycle the ports are ready
+task automatic test_reset_ctrl_alone();
+  longint unsigned base;
+  int debt_at_reset[NumSc];
+  int unsigned refs_at_reset[NumSc];
+  int unsigned refs_after_list[NumSc];
+  cfg.set_hashed_map();
+  cfg.set_reference_refresh();
+  bring_up();
+  base = 64'h2800;
+  durable_block(base, 64);
+  dram_reset_watch = 1'b1;
+
+  // Traffic over the durable block
+  for (int p = 0; p < int'(NumPorts); p++) begin
+    master[p].addr_lo = base << 6;
+    master[p].addr_hi = (base + 64) << 6;
+  end
+  backpressure(10, 80);
+  fork
+    random_traffic(100000, 50);
+  join_none
+  wait_cycles(1200 + $urandom_range(600));
+
+  // Land the reset while the DRAM owes a refresh on both subchannels
+  for (int i = 0; i < 4000 && (u_dimm0.refresh_debt() < 1 || u_dimm1.refresh_debt() < 1); i++)
+    @(posedge clk);
+  traffic_stop = 1'b1;
+  @(posedge clk);
+  traffic_stop = 1'b0;
+  check(sb.open_reads() + sb.open_writes() > 0, "reset did not land in mid-traffic");
+
+  // The device may owe up to M = 4 refreshes across a controller reset
+  dimm_param("POSTPONE", 4);
+  debt_at_reset[0] = u_dimm0.refresh_debt();
+  debt_at_reset[1] = u_dimm1.refresh_debt();
+  refs_at_reset[0] = u_dimm0.command_count(CMD_REFAB);
+  refs_at_reset[1] = u_dimm1.command_count(CMD_REFAB);
+  controller_reset(8);
+  status_after_reset();
+  check(debt_at_reset[0] >= 1 && debt_at_reset[1] >= 1, $sformatf(
+        "scenario not reached: the DRAM owed %0d and %0d refreshes at the reset", debt_at_reset[0],
+        debt_at_reset[1]));
+  check(u_dimm0.refresh_debt() >= debt_at_reset[0] && u_dimm1.refresh_debt() >= debt_at_reset[1],
+        $sformatf("DRAM refresh debt fell across the reset (sc0 %0d to %0d, sc1 %0d to %0d)",
+                  debt_at_reset[0], u_dimm0.refresh_debt(), debt_at_reset[1],
+                  u_dimm1.refresh_debt()));
+
+  // Recovery with a held read and write on every port
+  backpressure(0, 100);
+  recover_with_held_access(base + 32);
+  refs_after_list[0] = u_dimm0.command_count(CMD_REFAB) - refs_at_reset[0];
+  refs_after_list[1] = u_dimm1.command_count(CMD_REFAB) - refs_at_reset[1];
+  check(refs_after_list[0] >= cfg.ref_postpone && refs_after_list[1] >= cfg.ref_postpone,
+        $sformatf("%0d and %0d REFAB since the reset, the recovery list sends %0d",
+                  refs_after_list[0], refs_after_list[1], cfg.ref_postpone));
+
+  // More traffic, then every durable line read back
+  for (int p = 0; p < int'(NumPorts); p++) begin
+    master[p].addr_lo = base << 6;
+    master[p].addr_hi = (base + 64) << 6;
+  end
+  random_traffic(400, 50);
+  drain();
+  read_block(base, 64);
+  dram_reset_watch = 1'b0;
+  check(dram_reset_low == 0, $sformatf("dram_reset_n low or unknown in %0d cycles after bring-up",
+                                       dram_reset_low));
+  check(u_dimm0.max_debt_seen() <= 4 && u_dimm1.max_debt_seen() <= 4,
+        "refresh debt past the device limit across the reset");
+  $display("reset_ctrl_alone: DRAM debt at reset %0d/%0d, most owed %0d/%0d",
+           debt_at_reset[0], debt_at_reset[1], u_dimm0.max_debt_seen(), u_dimm1.max_debt_seen());
+endtask
+
+// ---------------------------------------------------------------------------
+// Least time in power-down and self-refresh
+// ---------------------------------------------------------------------------
+
+localparam int unsigned MinPdTck = 240;
+localparam int unsigned MinCssrTck = 255;
+
+int unsigned exits_held = 0;
+int unsigned wakes_judged = 0;
+
+// Power-up with POWER_TIM written while nothing has run yet, so the timing lock lets it in
+task automatic bring_up_power_tim();
+  cmb_list_op_t list[$];
+  apb.program_timing();
+  apb.program_map();
+  apb.write(RegPowerTim, MinPdTck | (MinCssrTck << 16));
+  apb.read_expect(RegPowerTim, MinPdTck | (MinCssrTck << 16));
+  dimm_param("tPD", MinPdTck);
+  dimm_param("tCSSR", MinCssrTck);
+  apb.init_list(list);
+  apb.load_list(list);
+  apb.start_list(1'b1);
+  apb.wait_list_done();
+  enable_refresh();
+endtask
+
+task automatic wait_asleep(int unsigned max_cycles);
+  int unsigned waited;
+  waited = 0;
+  while (!(pwr_asleep[0] && pwr_asleep[1]) && waited < max_cycles) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(pwr_asleep[0] && pwr_asleep[1], $sformatf("no entry within %0d cycles", max_cycles));
+endtask
+
+// Wake by a read some cycles after the entry. The exit may not reach the slots later than
+// 8 cycles after the AR handshake or ceil(t / 8) + 8 cycles after the entry, whichever is later.
+// A refresh falling due can wake power-down first, and such a round is not judged.
+task automatic wake_after_entry(longint unsigned line, int unsigned delay, int unsigned min_tck);
+  cmb_axi_burst b;
+  int unsigned count;
+  count = (min_tck + 7) / 8;
+  wait_cycles(delay);
+  b = line_read(0, line, 8'h31);
+  send(0, b);
+  drain();
+  for (int s = 0; s < NumSc; s++) begin
+    longint exit_time;
+    longint entry;
+    longint bound;
+    if (!pwr_asleep_at(s, b.addr_time, exit_time)) continue;
+    check(exit_time >= 0, $sformatf("sc%0d never woke for the AR handshake of cycle %0d", s,
+                                    b.addr_time));
+    entry = -1;
+    foreach (pwr_sleep_times[s][i]) if (pwr_sleep_times[s][i] < b.addr_time) entry = pwr_sleep_times[s][i];
+    bound = b.addr_time + 8;
+    if (entry + count + 8 > bound) bound = entry + count + 8;
+    check(exit_time <= bound, $sformatf(
+          "sc%0d exit at cycle %0d, entry at %0d, AR handshake at %0d, bound %0d", s, exit_time,
+          entry, b.addr_time, bound));
+    wakes_judged++;
+    if (b.addr_time < entry + count) exits_held++;
+  end
+endtask
+
+task automatic test_power_min_time();
+  longint unsigned base;
+  int unsigned at_start[NumSc][NumCmdCodes];
+  cycle_budget = 120_000;
+  cfg.set_reference_refresh();
+  bring_up_power_tim();
+  base = 64'h4800;
+  durable_block(base, 32);
+  for (int s = 0; s < NumSc; s++)
+  for (int c = 0; c < NumCmdCodes; c++) at_start[s][c] = pwr_count[s][c];
+
+  // Power-down by the idle timer, woken by reads inside and after tPD
+  power_timers(40, 0);
+  for (int round = 0; round < 8; round++) begin
+    send(0, line_read(0, base + round, 8'h30));
+    drain();
+    wait_asleep(400);
+    wake_after_entry(base + 8 + round, round < 4 ? round * 3 : 20 + $urandom_range(30), MinPdTck);
+  end
+
+  // Self-refresh by the idle timer, woken the same way
+  power_timers(0, 200);
+  for (int round = 0; round < 4; round++) begin
+    send(0, line_read(0, base + round, 8'h30));
+    drain();
+    wait_asleep(1000);
+    wake_after_entry(base + 16 + round, round < 2 ? round * 5 : 30 + $urandom_range(30),
+                     MinCssrTck);
+    wait_power(PowerActive);
+  end
+
+  // Self-refresh by SR_ENTER, and SR_EXIT written at once
+  power_timers(0, 0);
+  for (int round = 0; round < 3; round++) begin
+    apb.write(RegPowerCmd, SrEnter);
+    wait_asleep(1000);
+    apb.write(RegPowerCmd, SrExit);
+    wait_power(PowerActive);
+    check(!pwr_asleep[0] && !pwr_asleep[1], "SR_EXIT left the DRAM in self-refresh");
+  end
+
+  // SR_ENTER in power-down, so power-down ends by command, then SR_EXIT at once
+  power_timers(40, 0);
+  for (int round = 0; round < 3; round++) begin
+    send(0, line_read(0, base + round, 8'h30));
+    drain();
+    wait_asleep(400);
+    apb.write(RegPowerCmd, SrEnter);
+    wait_power(PowerSelfRefresh);
+    wait_asleep(200);
+    apb.write(RegPowerCmd, SrExit);
+    wait_power(PowerActive);
+  end
+  power_timers(0, 0);
+
+  for (int s = 0; s < NumSc; s++)
+  check(pwr_count[s][CMD_PDX] - at_start[s][CMD_PDX] >= 11 && pwr_count[s][CMD_SRX] - at_start[s][CMD_SRX] >= 10,
+        $sformatf("sc%0d saw %0d PDX and %0d SRX", s, pwr_count[s][CMD_PDX] - at_start[s][CMD_PDX],
+                  pwr_count[s][CMD_SRX] - at_start[s][CMD_SRX]));
+  check(wakes_judged >= 16 && exits_held >= 8, $sformatf(
+        "%0d wake-ups judged, %0d of them inside tPD or tCSSR", wakes_judged, exits_held));
+  read_block(base, 32);
+  $display("power_min_time: %0d wake-ups inside the least time, tPD and tCSSR violations %0d/%0d",
+           exits_held, u_dimm0.violations_of("tPD") + u_dimm1.violations_of("tPD"),
+           u_dimm0.violations_of("tCSSR") + u_dimm1.violations_of("tCSSR"));
+endtask
+
+// ---------------------------------------------------------------------------
+// Row hammer across a controller reset
+// ---------------------------------------------------------------------------
+
+// Serial reads alternating two rows of one bank on subchannel 0, each needing its own ACT
+task automatic hammer_bank(int unsigned bg, int unsigned ba, int unsigned reads, int unsigned row);
+  for (int i = 0; i < int'(reads); i++) begin
+    send(0, line_read(0, cfg.line_of(0, bg, ba, row + i % 2, i % row_lines()), 8'h4));
+    drain(20_000);
+  end
+endtask
+
+// Row-hammer fields written with traffic still off, mirrored by the monitor and the DIMM model
+task automatic write_row_hammer_fields(int unsigned rfm_thresh, int unsigned block_thresh,
+                                       int unsigned ref_dec, int unsigned rfm_dec,
+                                       bit rfm_same_bank);
+  apb.write(RegRowHammer0, (rfm_thresh & 511) | ((block_thresh & 511) << 16) | (rfm_same_bank << 31));
+  apb.write(RegRowHammer1, (ref_dec & 511) | ((rfm_dec & 511) << 16));
+  rh_rfm_thresh = rfm_thresh;
+  rh_block_thresh = block_thresh;
+  rh_ref_dec = ref_dec;
+  rh_rfm_dec = rfm_dec;
+  rh_rfm_same_bank = rfm_same_bank;
+  rh_thresholds_written();
+  dimm_param("RH_BLOCK", block_thresh);
+  dimm_param("RH_REF_DEC", ref_dec);
+  dimm_param("RH_RFM_DEC", rfm_dec);
+endtask
+
+// Blocking alone up to the threshold, a controller reset with reads to the blocked bank
+// queued, and hammering again with RFM on. The fields are written before the recovery list,
+// with the same BLOCK_THRESH as before the reset. The small REF_DEC leaves the DRAM's count
+// at 12 after the list's two REFAB, so a controller that counted from 0 again would let the
+// count pass BLOCK_THRESH before its first RFM.
+task automatic test_rh_reset();
+  localparam int unsigned BlockThresh = 16;
+  localparam int unsigned RfmThresh = 12;
+  localparam int unsigned RefDec = 2;
+  localparam int unsigned RfmDec = 8;
+  cmb_list_op_t list[$];
+  int unsigned bank;
+  int unsigned acts_before;
+  int unsigned acts_after;
+  int unsigned rfms_before;
+  int unsigned peak_before;
+  int unsigned count_at_reset;
+  cycle_budget = 150_000;
+  mirror_row_hammer_reset();
+  cfg.set_reference_refresh();
+  bring_up();
+  program_page(0, 8);
+  bank = bank_of(3, 2);
+
+  // RFM off, so only blocking holds the count, and serial reads until it is at the threshold
+  program_row_hammer(0, BlockThresh, RefDec, 0, 1'b0);
+  for (int i = 0; i < int'(2 * BlockThresh) && u_dimm0.act_count(bank) < BlockThresh; i++) begin
+    send(0, line_read(0, cfg.line_of(0, 3, 2, 17'h300 + i % 2, i % row_lines()), 8'h4));
+    drain(20_000);
+  end
+  peak_before = u_dimm0.max_act_count(bank);
+  check(peak_before == BlockThresh, $sformatf(
+        "scenario not reached: the DRAM's count rose to %0d before the reset, BLOCK_THRESH %0d",
+        peak_before, BlockThresh));
+
+  // Reset with reads to the blocked bank waiting in the queue
+  for (int i = 0; i < 4; i++)
+  send(0, line_read(0, cfg.line_of(0, 3, 2, 17'h302 + i % 2, i), 8'h5));
+  wait_cycles(20);
+  check(sb.open_reads() > 0, "reset did not land with reads waiting");
+  count_at_reset = u_dimm0.act_count(bank);
+  check(count_at_reset + RefDec >= BlockThresh, $sformatf(
+        "scenario not reached: the DRAM's count was %0d at the reset", count_at_reset));
+  dimm_param("POSTPONE", 4);
+  controller_reset(6);
+
+  // Recovery with the fields written first
+  apb.program_timing();
+  apb.program_map();
+  program_page(0, 8);
+  write_row_hammer_fields(RfmThresh, BlockThresh, RefDec, RfmDec, 1'b1);
+  apb.recovery_list(list);
+  apb.load_list(list);
+  apb.start_list(1'b1);
+  apb.wait_list_done();
+  enable_refresh();
+
+  acts_before = u_dimm0.total_acts(bank);
+  rfms_before = u_dimm0.command_count(CMD_RFMSB);
+  hammer_bank(3, 2, 2 * BlockThresh, 17'h300);
+  acts_after = u_dimm0.total_acts(bank) - acts_before;
+  check(acts_after >= 2 * BlockThresh, $sformatf(
+        "scenario not reached: %0d ACT after the reset for %0d reads", acts_after, 2 * BlockThresh));
+  check(u_dimm0.max_act_count(bank) <= BlockThresh, $sformatf(
+        "the DRAM's activation count of bg3 ba2 reached %0d, BLOCK_THRESH %0d",
+        u_dimm0.max_act_count(bank), BlockThresh));
+  check(u_dimm0.command_count(CMD_RFMSB) > rfms_before, "no RFMSB after the reset");
+  $display("rh_reset: count %0d at the reset, %0d ACT and %0d RFMSB after it, highest count %0d, %0d RH_BLOCK violations",
+           count_at_reset, acts_after, u_dimm0.command_count(CMD_RFMSB) - rfms_before,
+           u_dimm0.max_act_count(bank), u_dimm0.violations_of("RH_BLOCK"));
+endtask
+
+// ---------------------------------------------------------------------------
+// Dispatch of this file's tests
+// ---------------------------------------------------------------------------
+
+class cmb_reset_runner;
+  task reset_ctrl_alone();
+    test_reset_ctrl_alone();
+  endtask
+  task power_min_time();
+    test_power_min_time();
+  endtask
+  task rh_reset();
+    test_rh_reset();
+  endtask
+endclass
+
+task automatic run_reset_test(string name, output bit found);
+  cmb_reset_runner runner = new();
+  found = 1'b1;
+  pwr_clear_counts();
+  case (name)
+    "reset_ctrl_alone": runner.reset_ctrl_alone();
+    "power_min_time": runner.power_min_time();
+    "rh_reset": runner.rh_reset();
+    default: found = 1'b0;
+  endcase
+endtask
