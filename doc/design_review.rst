@@ -243,7 +243,7 @@ changed design documents and worked cases through them. Nothing was run.
      - A controller reset drives ``dram_reset_n`` low, which resets a real DRAM and loses its mode registers and refresh state, so the recovery list cannot keep contents.
      - high
      - A separate power-on reset input, ``por_n``, alone resets the ``dram_reset_n`` flop, so a controller reset leaves the pin high and runs the recovery list.
-     - Sequencer checker assertion (``dram_reset_n`` moves only on a list entry while ``por_n`` is high). No top-level test watches the pin across a controller reset yet.
+     - Sequencer checker assertion (``dram_reset_n`` moves only on a list entry while ``por_n`` is high), and ``top:reset_ctrl_alone``, which watches the pin through a controller reset in mid-traffic with the DIMM model wired to ``dram_reset_n`` alone.
    * - 2
      - Clearing ``TRAFFIC_EN`` with bursts in flight held their read lines and W beats, so ``STATUS.IDLE`` never came and the timing-change procedure hung.
      - high

@@ -2,7 +2,8 @@
 SEED_TESTS := random_mix random_hot backpressure reset_traffic perf_mix
 SEED_COUNT ?= 20
 SEED_DIR   := $(TB_BUILD)/seeds
-SEED_RUNS  := $(foreach b,$(TB_BUILDS),$(foreach t,$(SEED_TESTS),$(foreach s,$(shell seq 1 $(SEED_COUNT)),$(SEED_DIR)/$(b).$(t).$(s).res)))
+# Seed by seed, so that a sweep stopped early has covered every test and build alike
+SEED_RUNS  := $(foreach s,$(shell seq 1 $(SEED_COUNT)),$(foreach b,$(TB_BUILDS),$(foreach t,$(SEED_TESTS),$(SEED_DIR)/$(b).$(t).$(s).res)))
 
 .PHONY: test-seeds
 

@@ -1221,6 +1221,7 @@ endtask
 
 `include "cmb_top_tests_sched.svh"
 `include "cmb_top_tests_power.svh"
+`include "cmb_top_tests_reset.svh"
 
 // ---------------------------------------------------------------------------
 // Dispatch

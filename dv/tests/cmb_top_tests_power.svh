@@ -951,7 +951,25 @@ task automatic test_irq();
   apb.wait_list_done();
   wait_cycles(150);
   apb.write(RegIrqStatus, 1 << IrqListDone);
+
+  // With POSTPONE 1 every interval end puts the debt at the limit and sets the source again,
+  // so the interval is stopped and the clear is checked once the owed refresh has been paid
+  apb.write(RegRefresh, 1 << 4);
+  dimm_param("REF_CHECK", 0);
+  wait_debt_paid();
   irq_cycle(IrqRefDebt, "refresh debt at limit");
+endtask
+
+task automatic wait_debt_paid();
+  int unsigned power;
+  int unsigned debt0;
+  int unsigned debt1;
+  bit pending;
+  for (int i = 0; i < 200; i++) begin
+    read_status(power, pending, debt0, debt1);
+    if (debt0 == 0 && debt1 == 0) return;
+  end
+  check(1'b0, $sformatf("refresh debt %0d and %0d never paid with REF_EN clear", debt0, debt1));
 endtask
 
 // ---------------------------------------------------------------------------

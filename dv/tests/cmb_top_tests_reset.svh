@@ -367,26 +367,6 @@ endtask
 // Dispatch of this file's tests
 // ---------------------------------------------------------------------------
 
-class cmb_reset_runner;
-  task reset_ctrl_alone();
-    test_reset_ctrl_alone();
-  endtask
-  task power_min_time();
-    test_power_min_time();
-  endtask
-  task rh_reset();
-    test_rh_reset();
-  endtask
-endclass
-
-task automatic run_reset_test(string name, output bit found);
-  cmb_reset_runner runner = new();
-  found = 1'b1;
-  pwr_clear_counts();
-  case (name)
-    "reset_ctrl_alone": runner.reset_ctrl_alone();
-    "power_min_time": runner.power_min_time();
-    "rh_reset": runner.rh_reset();
-    default: found = 1'b0;
-  endcase
-endtask
+`CMB_POWER_TEST("reset_ctrl_alone", test_reset_ctrl_alone())
+`CMB_POWER_TEST("power_min_time", test_power_min_time())
+`CMB_POWER_TEST("rh_reset", test_rh_reset())

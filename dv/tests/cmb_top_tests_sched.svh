@@ -285,6 +285,7 @@ task automatic program_row_hammer(int unsigned rfm_thresh, int unsigned block_th
   rh_ref_dec = ref_dec;
   rh_rfm_dec = rfm_dec;
   rh_rfm_same_bank = rfm_same_bank;
+  rh_thresholds_written();
   dimm_param("RH_BLOCK", block_thresh);
   dimm_param("RH_REF_DEC", ref_dec);
   dimm_param("RH_RFM_DEC", rfm_dec);
@@ -565,11 +566,33 @@ endtask
 
 // Hammer one bank with row misses: RFM at the first threshold (RFMSB, then RFMAB), never past
 // the blocking threshold, and with the RFM off the bank blocks at the second threshold until
-// refresh lowers its count
+// refresh lowers its count. Two rows alternate with one read outstanding per row, and a read
+// is sent only once the read before it, to the other row, is on the slots. Its row is then
+// closed, so every read needs its own ACT whatever the scheduler reorders.
 task automatic hammer(int p, int unsigned sc, int unsigned bg, int unsigned ba, int unsigned reads);
+  cmb_axi_burst row_read[2];
+  longint unsigned previous_key;
+  longint previous_sent;
+  row_read[0] = null;
+  row_read[1] = null;
+  previous_key = 0;
+  previous_sent = -1;
   for (int i = 0; i < int'(reads); i++) begin
-    send(p, line_read(p, cfg.line_of(sc, bg, ba, 17'h100 + i % 2, i % row_lines()), 8'(i % 4)));
-    while (master[p].ar_q.size() > 4) @(posedge clk);
+    longint unsigned line;
+    int unsigned waited;
+    line = cfg.line_of(sc, bg, ba, 17'h100 + i % 2, i % row_lines());
+    waited = 0;
+    while (waited < 20_000 && ((row_read[i%2] != null && row_read[i%2].r_seen < row_read[i%2].beats)
+           || (previous_sent >= 0 && !(mon_rd_time.exists(previous_key)
+                                       && mon_rd_time[previous_key] >= previous_sent)))) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 20_000, $sformatf("hammer read %0d held back for %0d cycles", i, waited));
+    row_read[i%2] = line_read(p, line, 8'(i % 2));
+    previous_key = cfg.line_key(line);
+    previous_sent = cycle;
+    send(p, row_read[i%2]);
   end
 endtask
 
@@ -1023,6 +1046,13 @@ endtask
 // granted within the next 2 x NumPorts + 1 cycles in which a write entry is free. Only writes
 // wait, and every WR on the subchannel frees an entry, so the grant comes by the
 // (2 x NumPorts + 1)th WR after the head is aged.
+// The edge build's one other port cannot outrun a queue that drains over all 32 banks, so
+// there its writes go to random rows of two banks, which drain one WR per row cycle each.
+function longint unsigned slow_sc0_line(int unsigned row_base);
+  return cfg.line_of(0, $urandom_range(1) ? 1 : 6, 2, row_base + $urandom_range(63),
+                     $urandom_range(row_lines() - 1));
+endfunction
+
 localparam int unsigned AgeToHead = 8;  // AW handshake to the head of the FIFO, allowance
 localparam int unsigned AgeGrantToB = 8;  // entry freed to B handshake, allowance
 
@@ -1041,7 +1071,7 @@ task automatic arb_age_phase(int unsigned age_limit, int unsigned cycles, output
     for (int p = 1; p < int'(NumPorts); p++)
     if (master[p].aw_q.size() < 4) begin
       cmb_axi_burst b;
-      b = line_write(p, random_sc0_line(17'h500), 8'($urandom_range(7)));
+      b = line_write(p, Edge ? slow_sc0_line(17'h500) : random_sc0_line(17'h500), 8'($urandom_range(7)));
       b.qos = 4'hF;
       send(p, b);
     end
