@@ -2,7 +2,7 @@
 TB_BUILD  := $(BUILD)/tb
 TB_BUILDS := server edge
 TB_TESTS  := smoke regs random_mix random_hot backpressure watermark_qos out_of_range same_id_reverse poison partial_chain \
-             wrap_poison ecc reset_ctrl_alone power_min_time rh_reset \
+             wrap_poison ecc reset_ctrl_alone power_min_time rh_reset sr_entry_open_page list_act_queued \
              same_cycle_return bypass_return reset_traffic reset_midburst \
              perf_stream perf_random perf_mix perf_latency \
              sched_reorder sched_bg_stream sched_hit_cap sched_watermark_share ref_same_bank rh_rfm_block rh_rfm_hammer rh_refsb_decrement ref_rh_corner \

@@ -439,6 +439,11 @@ module cmb_dimm_model #(
     return round_done[0] || round_done[1] || round_done[2] || round_done[3];
   endfunction
 
+  function bit any_bank_open();
+    foreach (bank_open[b]) if (bank_open[b]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function bit asleep();
     return power != Awake;
   endfunction

@@ -364,9 +364,70 @@ task automatic test_rh_reset();
 endtask
 
 // ---------------------------------------------------------------------------
+// Cases from the review of the engine and scheduler rework
+// ---------------------------------------------------------------------------
+
+// Traffic leaves pages open in open-page mode, then firmware stops traffic and enters
+// self-refresh by command. The entry closes the banks itself and the data reads back.
+task automatic test_sr_entry_open_page();
+  longint unsigned base;
+  cfg.set_reference_refresh();
+  bring_up();
+  program_page(0, 8);
+  base = 64'h5800;
+  durable_block(base, 16);
+  for (int i = 0; i < 4; i++) send(i % NumPorts, line_read(i % NumPorts, base + i, 8'h7));
+  drain();
+  apb.write(RegCtrl, 0);
+  apb.wait_idle();
+  check(u_dimm0.any_bank_open() || u_dimm1.any_bank_open(),
+        "scenario not reached: no page open before the self-refresh command");
+  apb.write(RegPowerCmd, SrEnter);
+  wait_power(PowerSelfRefresh);
+  wait_asleep(200);
+  apb.write(RegPowerCmd, SrExit);
+  wait_power(PowerActive);
+  apb.write(RegCtrl, 1);
+  read_block(base, 16);
+endtask
+
+// Reads to row 0 of one bank wait in the queue while a command list opens that bank on
+// another row and ends with it open. The reads must still return row 0's data.
+task automatic test_list_act_queued();
+  cmb_list_op_t list[$];
+  cmb_list_op_t act;
+  longint unsigned lines[4];
+  cfg.set_reference_refresh();
+  bring_up();
+  program_page(0, 8);
+  for (int i = 0; i < 4; i++) begin
+    lines[i] = cfg.line_of(0, 2, 1, 0, i);
+    send(i % NumPorts, line_write(i % NumPorts, lines[i], 8'h8));
+  end
+  drain();
+  apb.wait_idle();
+
+  list.delete();
+  list.push_back(cmb_apb_driver::op(CMD_PREA, 3, (cfg.tim[1] + 7) / 8 + 40));
+  act = cmb_apb_driver::op(CMD_ACT, 1, 4, 17'h55);
+  act.bg = 2;
+  act.ba = 1;
+  list.push_back(act);
+  list.push_back(cmb_apb_driver::op(ListOpEnd, 0, 0));
+  apb.load_list(list);
+  apb.start_list(1'b0);
+  for (int i = 0; i < 4; i++) send(i % NumPorts, line_read(i % NumPorts, lines[i], 8'h9));
+  apb.wait_list_done();
+  drain();
+  check(u_dimm0.command_count(CMD_ACT) > 0, "no ACT on subchannel 0");
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatch of this file's tests
 // ---------------------------------------------------------------------------
 
 `CMB_POWER_TEST("reset_ctrl_alone", test_reset_ctrl_alone())
 `CMB_POWER_TEST("power_min_time", test_power_min_time())
 `CMB_POWER_TEST("rh_reset", test_rh_reset())
+`CMB_POWER_TEST("sr_entry_open_page", test_sr_entry_open_page())
+`CMB_POWER_TEST("list_act_queued", test_list_act_queued())
