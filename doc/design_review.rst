@@ -449,8 +449,8 @@ named. The reviewer ran nothing.
      - medium
      - PREA and PRESB need the covered waits at zero, open or closed banks
        alike. Refresh, RFM and SRE also need the banks closed.
-     - ``top:sr_entry_open_page``, which leaves pages open in open-page mode
-       and enters self-refresh by command. The RTL already used the waits
+     - ``top:sr_entry_open_page`` (not yet run), which leaves pages open in
+       open-page mode and enters self-refresh by command. The RTL already used the waits
        alone.
    * - 3
      - The text gave a same-bank refresh four banks per index. A REFSB to
@@ -466,8 +466,8 @@ named. The reviewer ran nothing.
      - medium
      - The row is that of the pick carrying an ACT, chosen by command, as
        the queues already did.
-     - ``top:list_act_queued``, which runs a list that opens the bank of
-       queued reads on another row.
+     - ``top:list_act_queued`` (not yet run), which runs a list that opens the
+       bank of queued reads on another row.
    * - 5
      - The engine as described keeps the state and logic of the engine
        measured at 14,024 cells, against a line of 9,000. The reworked
