@@ -447,8 +447,6 @@ module cmb_axi_port_rd
     if (!rst_n) begin
       out_valid_q <= 1'b0;
       out_first_q <= 1'b0;
-      out_slot_q  <= '0;
-      out_error_q <= 1'b0;
     end else begin
       out_first_q <= pick_fire;
       if (out_pop) begin
@@ -456,9 +454,14 @@ module cmb_axi_port_rd
       end
       if (pick_fire) begin
         out_valid_q <= 1'b1;
-        out_slot_q  <= pick_idx;
-        out_error_q <= slot_error_q[pick_idx];
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_fire) begin
+      out_slot_q  <= pick_idx;
+      out_error_q <= slot_error_q[pick_idx];
     end
   end
 

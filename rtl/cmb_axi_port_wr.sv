@@ -255,31 +255,36 @@ module cmb_axi_port_wr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_count_q <= '0;
-      beat_off_q   <= '0;
-      asm_strobe_q <= '0;
-    end else begin
-      asm_strobe_q <= asm_strobe;
-      if (w_fire) begin
-        beat_count_q <= beat_ends_run ? '0 : beat_count_q + 1'b1;
-        beat_off_q   <= beat_next_off;
-      end
+    end else if (w_fire) begin
+      beat_count_q <= beat_ends_run ? '0 : beat_count_q + 1'b1;
+    end
+  end
+
+  // The first beat of a run clears the strobes and ignores the offset
+  always_ff @(posedge clk) begin
+    asm_strobe_q <= asm_strobe;
+    if (w_fire) begin
+      beat_off_q <= beat_next_off;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       asm_full_q <= 1'b0;
-      asm_high_q <= 1'b0;
-      asm_last_q <= 1'b0;
     end else begin
       if (asm_full_q && half_room) begin
         asm_full_q <= 1'b0;
       end
       if (half_done && !half_room) begin
         asm_full_q <= 1'b1;
-        asm_high_q <= beat_high;
-        asm_last_q <= beat_ends_run;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (half_done && !half_room) begin
+      asm_high_q <= beat_high;
+      asm_last_q <= beat_ends_run;
     end
   end
 
@@ -322,9 +327,13 @@ module cmb_axi_port_wr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_open_q <= 1'b0;
-      line_wbuf_q <= '0;
     end else if (half_store) begin
       line_open_q <= !half_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (half_store) begin
       line_wbuf_q <= line_wbuf;
     end
   end

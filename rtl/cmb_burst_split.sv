@@ -155,12 +155,15 @@ module cmb_burst_split
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       current_valid_q <= 1'b0;
-      current_q       <= '0;
     end else begin
       current_valid_q <= current_valid_d;
-      if (current_en) begin
-        current_q <= current_d;
-      end
+    end
+  end
+
+  // The burst fields are data, read only while their valid flag is set
+  always_ff @(posedge clk) begin
+    if (current_en) begin
+      current_q <= current_d;
     end
   end
 
@@ -183,13 +186,15 @@ module cmb_burst_split
       if (!rst_n) begin
         queued_valid_q <= 1'b0;
         ready_q        <= 1'b0;
-        queued_q       <= '0;
       end else begin
         queued_valid_q <= queued_valid_d;
         ready_q        <= !queued_valid_d;
-        if (queued_en) begin
-          queued_q <= incoming;
-        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (queued_en) begin
+        queued_q <= incoming;
       end
     end
 

@@ -44,21 +44,26 @@ module cmb_sc_mask
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_q  <= '0;
-      mask_q  <= '0;
       ready_q <= 1'b0;
     end else if (!cfg.traffic_enable && port_idle) begin
       step_q  <= '0;
-      mask_q  <= line_bit(step_sel);
       ready_q <= 1'b0;
     end else if (cfg.traffic_enable && !ready_q) begin
-      if (cfg.map.sc_xor[step_q]) begin
-        mask_q <= mask_q ^ line_bit(step_sel);
-      end
       if (step_q == StepW'(RowW - 1)) begin
         ready_q <= 1'b1;
       end else begin
         step_q <= step_q + 1'b1;
       end
+    end
+  end
+
+  // The mask is data. It is loaded while traffic is off and the port is
+  // idle, which holds after reset before any burst can read it.
+  always_ff @(posedge clk) begin
+    if (!cfg.traffic_enable && port_idle) begin
+      mask_q <= line_bit(step_sel);
+    end else if (cfg.traffic_enable && !ready_q && cfg.map.sc_xor[step_q]) begin
+      mask_q <= mask_q ^ line_bit(step_sel);
     end
   end
 
