@@ -217,12 +217,14 @@ module cmb_datapath
 
   // Byte selects, one-hot over the ports and the merge buffer. A full line
   // ignores the merge buffer whatever strobes come back, and a scrub takes the
-  // merge buffer alone.
+  // merge buffer alone. A poisoned line takes nothing, because the encoder
+  // ORs the poison words onto a cleared line.
   always_comb begin
     for (int b = 0; b < LineBytes; b++) begin
-      wr_take_mbuf[b] = 1'b1;
+      wr_take_mbuf[b] = !wr_poison;
       for (int p = 0; p < NumPorts; p++) begin
-        wr_take_port[p][b] = !wr_merge_desc_s1.scrub && (wr_merge_desc_s1.port == PortW'(p)) &&
+        wr_take_port[p][b] = !wr_merge_desc_s1.scrub && !wr_poison &&
+            (wr_merge_desc_s1.port == PortW'(p)) &&
             (!wr_merge_desc_s1.partial || port_dp_fetch_data[p].strobe[b]);
         if (wr_take_port[p][b]) wr_take_mbuf[b] = 1'b0;
       end
@@ -245,7 +247,8 @@ module cmb_datapath
        (mbuf_status_q[wr_merge_desc_s1.mbuf] == ECC_POISONED));
 
   cmb_ecc_line_enc #(
-      .EDGE(Edge)
+      .EDGE           (Edge),
+      .CLEAR_ON_POISON(1'b1)
   ) u_line_enc (
       .wr_enc_line  (wr_merge_line),
       .wr_enc_poison(wr_poison),

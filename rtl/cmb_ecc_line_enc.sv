@@ -5,7 +5,10 @@
 module cmb_ecc_line_enc
   import cmb_pkg::*;
 #(
-    parameter bit EDGE = 1'b0
+    parameter bit EDGE            = 1'b0,
+    // Set when the caller clears the line of a poisoned write. The poison
+    // words are then ORed onto the zero codewords, which saves the mux.
+    parameter bit CLEAR_ON_POISON = 1'b0
 ) (
     input  logic [   LineW-1:0] wr_enc_line,
     input  logic                wr_enc_poison,
@@ -36,7 +39,11 @@ module cmb_ecc_line_enc
         .enc_codeword(codeword)
     );
 
-    assign phy_codeword = wr_enc_poison ? EccPoisonWord[k] : codeword;
+    if (CLEAR_ON_POISON) begin : g_poison_or
+      assign phy_codeword = codeword | (wr_enc_poison ? EccPoisonWord[k] : '0);
+    end else begin : g_poison_mux
+      assign phy_codeword = wr_enc_poison ? EccPoisonWord[k] : codeword;
+    end
 
     // Symbols back onto the two beats
     if (EDGE) begin : g_x8_beats
