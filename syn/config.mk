@@ -12,6 +12,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE     =
+export DFF_MAP_FILE       = $(CMB_TOP)/syn/dff_map.v
 
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
                          $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
