@@ -28,6 +28,7 @@ include mk/syn.mk
 include mk/mutants.mk
 include mk/formal.mk
 include mk/coverage.mk
+include mk/gate.mk
 
 # Lint: Verilator -Wall and slang on each shipped build, design and checkers
 lint: lint-server lint-edge

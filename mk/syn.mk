@@ -54,3 +54,36 @@ sta-unit:
 	  CMB_NETLIST=$(UNIT_WORK)/results/asap7/$(UNIT_NICK)/base/1_2_yosys.v \
 	  CMB_REPORT=$(UNIT_WORK)/sta.rpt $(STA) -no_init -no_splash -exit syn/sta.tcl
 	$(PYTHON) syn/sta_check.py $(UNIT) $(UNIT_WORK)/sta.rpt
+
+# Layout of one unit at its size in the build, through the flow's final report
+# (outside CI): make pnr-unit UNIT=cmb_datapath BUILD_KIND=server
+PNR_JOBS  ?= 3
+PNR_LOCK  ?= /tmp/cmb_pnr.lock
+PNR_UNITS ?= server:cmb_axi_port server:cmb_datapath server:cmb_bank_timing edge:cmb_sched \
+             server:cmb_refresh_rh server:cmb_slot_packer server:cmb_port_arb server:cmb_regs \
+             server:cmb_init_power
+
+PNR_WORK = $(BUILD)/pnr/$(BUILD_KIND)_$(UNIT)
+
+.PHONY: pnr pnr-unit pnr-check
+
+pnr:
+	@set -e; for entry in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit BUILD_KIND=$${entry%%:*} UNIT=$${entry#*:}; \
+	done
+
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "pnr-unit: set UNIT=<module>"; exit 1; }
+	@rm -rf $(PNR_WORK)
+	@mkdir -p $(PNR_WORK)
+	/usr/bin/time -v -o $(PNR_WORK)/time.txt flock $(PNR_LOCK) \
+	  $(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(TOP)/syn/config.mk \
+	  CMB_BUILD=$(BUILD_KIND) CMB_TOP=$(TOP) CMB_UNIT=$(UNIT) WORK_HOME=$(PNR_WORK) \
+	  NUM_CORES=$(PNR_JOBS) $(PNR_WORK)/logs/asap7/$(UNIT_NICK)/base/6_report.log \
+	  > $(PNR_WORK)/flow.log 2>&1
+	$(MAKE) --no-print-directory pnr-check
+
+# Figures of a finished unit run, without running it again
+pnr-check:
+	@test -n "$(UNIT)" || { echo "pnr-check: set UNIT=<module>"; exit 1; }
+	$(PYTHON) scripts/pnr_report.py --unit $(UNIT) --build $(BUILD_KIND) $(PNR_WORK)

@@ -29,6 +29,9 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 
+# make pnr: the flow's final report merges the corners, so add one per corner
+export POST_FINAL_REPORT_TCL = $(CMB_TOP)/syn/corners.tcl
+
 # make synth-unit: one unit alone, taken from its instance in the build
 ifneq ($(CMB_UNIT),)
 export DESIGN_NICKNAME       = cmb_ddrc_$(CMB_BUILD)_$(CMB_UNIT)

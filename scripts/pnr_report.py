@@ -1,0 +1,133 @@
+#!/usr/bin/env python3
+"""Sign-off figures of one unit layout, read from the flow's reports and logs."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text(errors="replace")
+
+
+def find(pattern, text, where):
+    match = re.search(pattern, text, re.MULTILINE)
+    if not match:
+        raise ReportError(f"no figure for /{pattern}/ in {where}")
+    return match
+
+
+def corner_figures(path):
+    text = read(path)
+    slack = {}
+    for corner, check, worst, total in re.findall(
+        r"^slack (\S+) (max|min) worst (\S+) total (\S+)$", text, re.MULTILINE
+    ):
+        try:
+            slack[(corner, check)] = (float(worst), float(total))
+        except ValueError:
+            raise ReportError(f"unparsed slack of {corner} {check} in {path}")
+    for key in [("WC", "max"), ("WC", "min"), ("BC", "max"), ("BC", "min")]:
+        if key not in slack:
+            raise ReportError(f"no {key[1]} slack at corner {key[0]} in {path}")
+
+    nets = find(r"^nets signal (\d+) routed (\d+)$", text, path)
+    cells = find(r"^cells (\d+) area ([\d.]+)$", text, path)
+    macros = find(r"^macros (\d+) area ([\d.]+)$", text, path)
+    core = find(r"^core area ([\d.]+) utilization ([\d.]+)$", text, path)
+    return {
+        "slack": slack,
+        "signal_nets": int(nets.group(1)),
+        "routed_nets": int(nets.group(2)),
+        "cells": int(cells.group(1)),
+        "cell_area": float(cells.group(2)),
+        "macros": int(macros.group(1)),
+        "macro_area": float(macros.group(2)),
+        "core_area": float(core.group(1)),
+        "utilization": float(core.group(2)),
+    }
+
+
+def drc_count(path):
+    counts = re.findall(r"Number of violations = (\d+)", read(path))
+    if not counts:
+        raise ReportError(f"no violation count in {path}")
+    return int(counts[-1])
+
+
+# Elapsed time: 0:04.26[h:]min:sec. CPU time: user 4.08 sys 0.17 (99%). Peak memory: 671508KB.
+STEP_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
+
+
+def run_cost(log_dir):
+    logs = sorted(log_dir.glob("*.log"))
+    if not logs:
+        raise ReportError(f"no step logs in {log_dir}")
+    seconds = 0.0
+    peak_kb = 0
+    for log in logs:
+        match = STEP_LINE.search(read(log))
+        if not match:
+            raise ReportError(f"no elapsed time in {log}")
+        hours, minutes, secs, memory = match.groups()
+        seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+        peak_kb = max(peak_kb, int(memory))
+    return seconds, peak_kb
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("work", type=Path, help="WORK_HOME of the unit run")
+    args = parser.parse_args()
+
+    nickname = f"cmb_ddrc_{args.build}_{args.unit}"
+    reports = args.work / "reports" / "asap7" / nickname / "base"
+    logs = args.work / "logs" / "asap7" / nickname / "base"
+    name = f"{args.build} {args.unit}"
+
+    try:
+        figures = corner_figures(reports / "6_corners.rpt")
+        drc = drc_count(logs / "5_2_route.log")
+        seconds, peak_kb = run_cost(logs)
+    except ReportError as error:
+        print(f"PNR ERROR {name}: {error}")
+        return 1
+
+    setup_wc = figures["slack"][("WC", "max")][0]
+    hold_bc = figures["slack"][("BC", "min")][0]
+    print(
+        f"PNR {name}: nets {figures['routed_nets']}/{figures['signal_nets']} routed, "
+        f"DRC {drc}, setup WC {setup_wc:+.1f} ps, hold BC {hold_bc:+.1f} ps "
+        f"(setup BC {figures['slack'][('BC', 'max')][0]:+.1f}, "
+        f"hold WC {figures['slack'][('WC', 'min')][0]:+.1f}), "
+        f"cells {figures['cells']} ({figures['cell_area']:.1f} um2), "
+        f"macros {figures['macros']} ({figures['macro_area']:.1f} um2), "
+        f"utilization {figures['utilization']:.1f}%, "
+        f"runtime {seconds / 60:.0f} min, peak memory {peak_kb / 1048576:.1f} GB"
+    )
+
+    failures = []
+    if figures["routed_nets"] != figures["signal_nets"]:
+        failures.append(f"{figures['signal_nets'] - figures['routed_nets']} nets unrouted")
+    if drc != 0:
+        failures.append(f"{drc} router DRC violations")
+    if setup_wc < 0:
+        failures.append(f"setup slack {setup_wc:.1f} ps at WC")
+    if hold_bc < 0:
+        failures.append(f"hold slack {hold_bc:.1f} ps at BC")
+    for failure in failures:
+        print(f"PNR FAIL {name}: {failure}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

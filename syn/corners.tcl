@@ -1,0 +1,54 @@
+# Sign-off figures per corner, run by the flow after its final report
+
+# The flow's own report merges the corners, so each corner is asked on its own here
+set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
+foreach corner $::env(CORNERS) {
+  foreach check {max min} {
+    set worst [sta::worst_slack -corner $corner -$check]
+    set total [sta::total_negative_slack -corner $corner -$check]
+    puts $report [format "slack %s %s worst %.1f total %.1f" $corner $check $worst $total]
+  }
+}
+
+# Nets with two or more pins and no wire are counted as unrouted
+set block [ord::get_db_block]
+set signal_nets 0
+set routed_nets 0
+foreach net [$block getNets] {
+  if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  incr signal_nets
+  if { [$net getWire] ne "NULL" && [$net getWire] ne "" } {
+    incr routed_nets
+  }
+}
+puts $report "nets signal $signal_nets routed $routed_nets"
+
+# Area of the standard cells and of the macros, in square microns
+set dbu [$block getDbUnitsPerMicron]
+set cell_area 0.0
+set macro_area 0.0
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if { [$master isBlock] } {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } elseif { [$master getType] in {CORE CORE_TIEHIGH CORE_TIELOW CORE_ANTENNACELL} } {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+puts $report [format "cells %d area %.1f" $cells $cell_area]
+puts $report [format "macros %d area %.1f" $macros $macro_area]
+puts $report [format "core area %.1f utilization %.1f" $core_area \
+  [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
+close $report
