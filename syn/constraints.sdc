@@ -2,12 +2,19 @@
 set clk_period 3000
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# A unit laid out alone has its ports driven and loaded by flops on the same clock
+# tree, so port delays count from the clock at one of its own flops rather than
+# from the ideal edge. While the clock is ideal this adds nothing.
+set clock_reference [lindex [get_pins -of_objects \
+  [get_cells -filter "ref_name =~ DFF*" [all_registers -edge_triggered]] \
+  -filter "direction == input && is_clock"] 0]
+
 # Ports other than the clock and the asynchronous resets
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n por_n}]]
-set_input_delay  -max [expr {0.30 * $clk_period}] -clock clk $data_inputs
-set_input_delay  -min [expr {0.05 * $clk_period}] -clock clk $data_inputs
-set_output_delay -max [expr {0.30 * $clk_period}] -clock clk [all_outputs]
-set_output_delay -min [expr {0.00 * $clk_period}] -clock clk [all_outputs]
+set_input_delay  -max [expr {0.30 * $clk_period}] -clock clk -reference_pin $clock_reference $data_inputs
+set_input_delay  -min [expr {0.05 * $clk_period}] -clock clk -reference_pin $clock_reference $data_inputs
+set_output_delay -max [expr {0.30 * $clk_period}] -clock clk -reference_pin $clock_reference [all_outputs]
+set_output_delay -min [expr {0.00 * $clk_period}] -clock clk -reference_pin $clock_reference [all_outputs]
 
 # The resets are asynchronous into synchronizers, so they are not timed
 set_false_path -from [get_ports {rst_n por_n}]
