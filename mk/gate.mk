@@ -18,7 +18,7 @@ gate-xcheck: gate-xcheck-server gate-xcheck-edge
 
 # Top-level smoke test on the netlist, with the RTL testbench and reference model.
 # Verilator does not take the UDP tables of the sequential cell models, so the
-# flops come from dv/gate/cmb_asap7_seq.v instead. The bound checkers cannot bind
+# flops come from the platform's dff.v and dv/gate/cmb_asap7_seq.v. The bound checkers cannot bind
 # into a netlist, so the build leaves them out, and the netlist's top has no Edge
 # parameter to take (PINNOTFOUND).
 gate-smoke-server gate-smoke-edge: gate-smoke-%:
@@ -26,7 +26,8 @@ gate-smoke-server gate-smoke-edge: gate-smoke-%:
 	@mkdir -p $(GATE_BUILD)/$*
 	flock $(GATE_LOCK) $(VERILATOR) $(TB_FLAGS) -Wno-PINNOTFOUND -GEdge=$(if $(filter edge,$*),1,0) -j $(TB_JOBS) \
 	  -Mdir $(GATE_BUILD)/$*/obj -o ../Vcmb_tb_top rtl/cmb_pkg.sv $(call GATE_NETLIST,$*) \
-	  $(ASAP7_COMB) dv/gate/cmb_asap7_seq.v $(GATE_MACROS) $(TB_SRC) > $(GATE_BUILD)/$*/build.log 2>&1 || \
+	  $(ASAP7_COMB) $(ASAP7_VERILOG)/dff.v dv/gate/cmb_asap7_seq.v \
+	  $(GATE_MACROS) $(TB_SRC) > $(GATE_BUILD)/$*/build.log 2>&1 || \
 	  { grep -E "%Error" $(GATE_BUILD)/$*/build.log | head -n 30; exit 1; }
 	timeout 3600 $(GATE_BUILD)/$*/Vcmb_tb_top +TEST=smoke +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 \
 	  > $(GATE_BUILD)/$*/smoke.log 2>&1 || true

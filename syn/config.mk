@@ -37,4 +37,8 @@ ifneq ($(CMB_UNIT),)
 export DESIGN_NICKNAME       = cmb_ddrc_$(CMB_BUILD)_$(CMB_UNIT)
 export CMB_UNIT
 export SYNTH_CANONICALIZE_TCL = $(CMB_TOP)/syn/unit_top.tcl
+
+# A unit alone has thousands of ports (the data path about 5,000), which need a
+# die perimeter that 40% utilization does not give at two tracks per pin
+export CORE_UTILIZATION = 25
 endif
