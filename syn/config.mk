@@ -41,4 +41,12 @@ export SYNTH_CANONICALIZE_TCL = $(CMB_TOP)/syn/unit_top.tcl
 # A unit alone has thousands of ports (the data path about 5,000), which need a
 # die perimeter that 40% utilization does not give at two tracks per pin
 export CORE_UTILIZATION = 25
+
+# The data path's ports crowd one corner of its die, where global routing kept
+# about 50 overflowing cells through all its iterations at the platform's 25%
+# layer derating. It is routed at 10%, which leaves the rest to the detailed router.
+ifeq ($(CMB_UNIT),cmb_datapath)
+export FASTROUTE_TCL            = $(CMB_TOP)/syn/fastroute.tcl
+export ROUTING_LAYER_ADJUSTMENT = 0.10
+endif
 endif
