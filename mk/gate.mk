@@ -1,6 +1,6 @@
 # Gate-level checks of the synthesized whole-build netlists (outside CI)
 GATE_BUILD    := $(BUILD)/gate
-GATE_LOCK     ?= /tmp/cmb_heavy.lock
+HEAVY         ?= flock /tmp/cmb_heavy.lock
 IVERILOG      ?= iverilog
 VVP           ?= vvp
 ASAP7_VERILOG := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -24,7 +24,7 @@ gate-xcheck: gate-xcheck-server gate-xcheck-edge
 gate-smoke-server gate-smoke-edge: gate-smoke-%:
 	@test -f $(call GATE_NETLIST,$*) || { echo "gate-smoke-$*: no netlist, run make synth-$* first"; exit 1; }
 	@mkdir -p $(GATE_BUILD)/$*
-	flock $(GATE_LOCK) $(VERILATOR) $(TB_FLAGS) -Wno-PINNOTFOUND -GEdge=$(if $(filter edge,$*),1,0) -j $(TB_JOBS) \
+	$(HEAVY) $(VERILATOR) $(TB_FLAGS) -Wno-PINNOTFOUND -GEdge=$(if $(filter edge,$*),1,0) -j $(TB_JOBS) \
 	  -Mdir $(GATE_BUILD)/$*/obj -o ../Vcmb_tb_top rtl/cmb_pkg.sv $(call GATE_NETLIST,$*) \
 	  $(ASAP7_COMB) $(ASAP7_VERILOG)/dff.v dv/gate/cmb_asap7_seq.v \
 	  $(GATE_MACROS) $(TB_SRC) > $(GATE_BUILD)/$*/build.log 2>&1 || \

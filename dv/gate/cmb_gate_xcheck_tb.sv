@@ -98,38 +98,40 @@ module cmb_gate_xcheck_tb;
       .irq             (irq)
   );
 
-  // Control outputs, one bit each
-  function automatic bit control_known(output string name);
+  // First unknown control output, or an empty string. The XOR reduction gives x
+  // on any x or z bit, which Icarus's $isunknown did not report reliably here.
+  function automatic string unknown_control();
+    string name;
     for (int p = 0; p < NumPorts; p++) begin
-      if ($isunknown({s_axi_awready[p], s_axi_wready[p], s_axi_bvalid[p],
-                      s_axi_arready[p], s_axi_rvalid[p]})) begin
+      if ((^{s_axi_awready[p], s_axi_wready[p], s_axi_bvalid[p],
+             s_axi_arready[p], s_axi_rvalid[p]}) === 1'bx) begin
         $sformat(name, "AXI port %0d handshake (aw %b w %b b %b ar %b r %b)", p,
                  s_axi_awready[p], s_axi_wready[p], s_axi_bvalid[p], s_axi_arready[p],
                  s_axi_rvalid[p]);
-        return 1'b0;
+        return name;
       end
     end
-    if ($isunknown({pready, pslverr})) begin
+    if ((^{pready, pslverr}) === 1'bx) begin
       $sformat(name, "APB pready %b pslverr %b", pready, pslverr);
-      return 1'b0;
+      return name;
     end
     for (int sc = 0; sc < NumSc; sc++) begin
       for (int s = 0; s < SlotsPerCycle; s++) begin
-        if ($isunknown(phy_slot[sc][s].valid)) begin
+        if ((^phy_slot[sc][s].valid) === 1'bx) begin
           $sformat(name, "phy_slot[%0d][%0d].valid %b", sc, s, phy_slot[sc][s].valid);
-          return 1'b0;
+          return name;
         end
       end
-      if ($isunknown(phy_wrdata_valid[sc])) begin
+      if ((^phy_wrdata_valid[sc]) === 1'bx) begin
         $sformat(name, "phy_wrdata_valid[%0d] %b", sc, phy_wrdata_valid[sc]);
-        return 1'b0;
+        return name;
       end
     end
-    if ($isunknown({dram_reset_n, irq})) begin
+    if ((^{dram_reset_n, irq}) === 1'bx) begin
       $sformat(name, "dram_reset_n %b irq %b", dram_reset_n, irq);
-      return 1'b0;
+      return name;
     end
-    return 1'b1;
+    return "";
   endfunction
 
   initial begin
@@ -144,7 +146,8 @@ module cmb_gate_xcheck_tb;
     // Idle after release, sampled every cycle
     for (int cycle = 0; cycle < IdleCycles; cycle++) begin
       @(negedge clk);
-      if (!control_known(name)) begin
+      name = unknown_control();
+      if (name != "") begin
         $fatal(1, "XCHECK FAILED cycle %0d after reset: %s", cycle, name);
       end
     end
