@@ -51,3 +51,108 @@ the following hold:
 - the worst hold slack at BC is not negative.
 
 A missing report or a figure the script cannot read fails the unit as well.
+
+Units
+-----
+
+The list in ``PNR_UNITS`` (``mk/syn.mk``) holds the largest units first. Each
+is laid out at the size of its instance in the named build.
+
+====================  ======  =========================================================
+Unit                  Build   Parameters and reason
+====================  ======  =========================================================
+``cmb_axi_port``      server  One port, both splitters and its macros. All four server
+                              ports (and both edge ports) are the same module.
+``cmb_datapath``      server  One subchannel. The two subchannels are the same module.
+``cmb_bank_timing``   server  One subchannel. It has the same size in both builds.
+``cmb_sched``         edge    16 read and 16 write entries (about 20,000 cells). The
+                              server build's 32 + 32 entries are about 54,000 cells,
+                              past what the flow routes in a session.
+``cmb_refresh_rh``    server  One subchannel.
+``cmb_slot_packer``   server  One subchannel.
+``cmb_port_arb``      server  Four ports, the larger of the two builds.
+``cmb_regs``          server  Registers, error log and interrupts.
+``cmb_init_power``    server  Command-list sequencer and power control.
+====================  ======  =========================================================
+
+Every other instance in either build is a copy of one of these units, except
+the bandwidth caps, the scrubber and the reset synchronizers, which are under
+1% of the cells. The address mapper is laid out inside the arbiter. Paths
+between units are covered by the port budgets, because every unit sees at most
+30% of the period on each of its ports. Note that the queues are laid out at
+the edge depth only. The server queues have the same structure at twice the
+entries, so their selection trees are one level deeper and their timing is
+known only from ``make sta-server`` before placement.
+
+Gate-level checks
+-----------------
+
+``make gate`` runs two checks on the synthesized netlist of each build (the
+``1_2_yosys.v`` that ``make synth-server`` and ``make synth-edge`` write, which
+is also the netlist that layout starts from). Neither runs in CI.
+
+``make gate-smoke-<build>`` builds the top-level testbench and reference model
+with Verilator against the netlist and runs the ``smoke`` test. The standard
+cells come from the platform's Verilog models. Verilator does not take the
+UDP tables of the sequential models, so the flops come from the platform's
+``dff.v`` and from ``dv/gate/cmb_asap7_seq.v``, which follow the platform's
+tables. The memory macros are modelled in ``dv/gate/cmb_macro_models.v`` with
+one cycle of read latency, as the behavioural branch of ``cmb_ram_sp`` and
+``cmb_ram_rf`` does. The bound checkers cannot bind into a netlist, so this
+build leaves them out.
+
+``make gate-xcheck-<build>`` runs the netlist in Icarus, where every flop and
+macro word starts at X, with the platform's own sequential models. The
+testbench (``dv/gate/cmb_gate_xcheck_tb.sv``) holds both resets low for 16
+cycles, releases them and runs 200 idle cycles. It fails on any X or Z, in any
+cycle after the release, on these outputs:
+
+- the AXI valids and readies of every port (``s_axi_awready``,
+  ``s_axi_wready``, ``s_axi_bvalid``, ``s_axi_arready``, ``s_axi_rvalid``),
+- ``pready`` and ``pslverr``,
+- the valid bit of every slot of ``phy_slot`` and ``phy_wrdata_valid``,
+- ``dram_reset_n`` and ``irq``.
+
+Results
+-------
+
+No unit has yet run through detailed routing, so ``make pnr`` has no passing
+unit. The table gives how far each run of ``make pnr-unit`` got and its figures
+there. Slack comes from ``syn/corners.tcl`` on the database after clock tree
+synthesis, with placement parasitics. Cells exclude tap and filler cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (build)
+     - Reached
+     - Setup WC
+     - Hold BC
+     - Cells
+     - Macros
+     - Cell area (um²)
+     - Utilization
+   * - ``cmb_axi_port`` (server)
+     - global route
+     - +223.7 ps
+     - 0.0 ps
+     - 14,580
+     - 21
+     - 1,685
+     - 26.0%
+   * - ``cmb_datapath`` (server)
+     - global route
+     - +693.2 ps
+     - +0.4 ps
+     - 16,917
+     - 10
+     - 2,216
+     - 27.8%
+
+Both units meet setup at WC and hold at BC after clock tree synthesis, and
+neither needed an RTL change. Global routing of the data path kept about 50
+overflowing cells near one corner of the die, where the port pins crowd,
+through all 30 of its extra iterations, so it is rerun with 10% layer
+derating. The AXI port then reached global routing and also went into its
+extra iterations. No step took more than 0.7 GB of memory. The queues, the
+timing engine and the smaller units have not been laid out.
