@@ -37,6 +37,9 @@ def corner_figures(path):
     for key in [("WC", "max"), ("WC", "min"), ("BC", "max"), ("BC", "min")]:
         if key not in slack:
             raise ReportError(f"no {key[1]} slack at corner {key[0]} in {path}")
+        # STA gives a slack of about 1e30 when no path is timed
+        if abs(slack[key][0]) > 1e6:
+            raise ReportError(f"no timed {key[1]} path at corner {key[0]} in {path}")
 
     nets = find(r"^nets signal (\d+) routed (\d+)$", text, path)
     cells = find(r"^cells (\d+) area ([\d.]+)$", text, path)
