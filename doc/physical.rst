@@ -156,3 +156,10 @@ through all 30 of its extra iterations, so it is rerun with 10% layer
 derating. The AXI port then reached global routing and also went into its
 extra iterations. No step took more than 0.7 GB of memory. The queues, the
 timing engine and the smaller units have not been laid out.
+
+Both builds pass ``make gate-xcheck-server`` and ``make gate-xcheck-edge``. The
+same testbench with the resets held high from the start fails at the first
+cycle, on the AXI readies of port 0. ``make gate-smoke-<build>`` has not run to
+the end yet. The top-level testbench forces the state of the reset
+synchronizers by hierarchical name, and those names do not survive synthesis,
+so the gate build needs that force left out before it can elaborate.
