@@ -20,11 +20,12 @@ gate-xcheck: gate-xcheck-server gate-xcheck-edge
 # Verilator does not take the UDP tables of the sequential cell models, so the
 # flops come from the platform's dff.v and dv/gate/cmb_asap7_seq.v. The bound checkers cannot bind
 # into a netlist, so the build leaves them out, and the netlist's top has no Edge
-# parameter to take (PINNOTFOUND).
+# parameter to take (PINNOTFOUND). CMB_GATE_NETLIST is defined for testbench code
+# that reaches into the design by hierarchical name.
 gate-smoke-server gate-smoke-edge: gate-smoke-%:
 	@test -f $(call GATE_NETLIST,$*) || { echo "gate-smoke-$*: no netlist, run make synth-$* first"; exit 1; }
 	@mkdir -p $(GATE_BUILD)/$*
-	$(HEAVY) $(VERILATOR) $(TB_FLAGS) -Wno-PINNOTFOUND -GEdge=$(if $(filter edge,$*),1,0) -j $(TB_JOBS) \
+	$(HEAVY) $(VERILATOR) $(TB_FLAGS) -Wno-PINNOTFOUND +define+CMB_GATE_NETLIST -GEdge=$(if $(filter edge,$*),1,0) -j $(TB_JOBS) \
 	  -Mdir $(GATE_BUILD)/$*/obj -o ../Vcmb_tb_top rtl/cmb_pkg.sv $(call GATE_NETLIST,$*) \
 	  $(ASAP7_COMB) $(ASAP7_VERILOG)/dff.v dv/gate/cmb_asap7_seq.v \
 	  $(GATE_MACROS) $(TB_SRC) > $(GATE_BUILD)/$*/build.log 2>&1 || \
