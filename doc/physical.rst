@@ -152,9 +152,9 @@ synthesis, with placement parasitics. Cells exclude tap and filler cells.
 Both units meet setup at WC and hold at BC after clock tree synthesis, and
 neither needed an RTL change. Global routing of the data path kept about 50
 overflowing cells near one corner of the die, where the port pins crowd,
-through all 30 of its extra iterations, so it is rerun with 10% layer
-derating. The AXI port then reached global routing and also went into its
-extra iterations. No step took more than 0.7 GB of memory. The queues, the
+through all 30 of its extra iterations, so ``syn/config.mk`` routes it at 10%
+layer derating, which has not been run yet. The AXI port then reached global
+routing and also went into extra iterations on its port pins. No step took more than 0.7 GB of memory. The queues, the
 timing engine and the smaller units have not been laid out.
 
 Both builds pass ``make gate-xcheck-server`` and ``make gate-xcheck-edge``. The
