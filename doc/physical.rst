@@ -10,8 +10,9 @@ The resets are asynchronous into synchronizers and are not timed. The SRAM and
 register-file macros (fakeram7_64x256, fakeregfile_32x46 and
 fakeregfile_64x64) are given to the flow as extra LEF and Liberty files.
 
-Both builds are far past the size that the flow routes in a session (the
-server build is about 227,000 cells and the edge build about 150,000), so we
+Both builds are far past the 40,000 cells or so that the flow routes in
+reasonable time and memory (the server build is about 227,000 cells and the
+edge build about 150,000), so we
 lay the design out unit by unit. ``make pnr-unit UNIT=<module>`` takes one
 unit from its instance in the elaborated build, with the parameters of that
 instance, and runs it through synthesis, floorplan, placement, clock tree,
@@ -29,6 +30,10 @@ After clock tree synthesis it adds the tree's insertion delay, about 200 ps on
 these units. Without it, every macro written straight from a port fails hold
 by up to 220 ps (the macro clock arrives about 250 ps late and the macros ask
 for 50 ps of hold), and the hold repair runs out of buffers.
+
+Units are placed at 25% utilization rather than the 40% of the build. A unit
+alone has thousands of ports (the data path about 5,000), and at 40% its die
+edge has too few pin positions for them.
 
 Corners and sign-off
 --------------------

@@ -68,9 +68,11 @@ PNR_WORK = $(BUILD)/pnr/$(BUILD_KIND)_$(UNIT)
 .PHONY: pnr pnr-unit pnr-check
 
 pnr:
-	@set -e; for entry in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit BUILD_KIND=$${entry%%:*} UNIT=$${entry#*:}; \
-	done
+	@failed=0; for entry in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit BUILD_KIND=$${entry%%:*} UNIT=$${entry#*:} || failed=$$((failed + 1)); \
+	done; \
+	echo "pnr: $$failed of $(words $(PNR_UNITS)) units failed"; \
+	[ $$failed -eq 0 ]
 
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "pnr-unit: set UNIT=<module>"; exit 1; }
