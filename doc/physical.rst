@@ -158,8 +158,12 @@ Both units meet setup at WC and hold at BC after clock tree synthesis, and
 neither needed an RTL change. Global routing of the data path kept about 50
 overflowing cells near one corner of the die, where the port pins crowd,
 through all 30 of its extra iterations, so ``syn/config.mk`` routes it at 10%
-layer derating, which has not been run yet. The AXI port then reached global
-routing and also went into extra iterations on its port pins. No step took more than 0.7 GB of memory. The queues, the
+layer derating, which has not been run yet. The AXI port fares worse. After ten
+extra iterations it still had about 4,500 overflowing cells, nearly all
+horizontal, along the die edge where its wide fetch and return buses
+(``port_dp_fetch_data``, ``dp_port_ret``) meet their pins, and the run was
+stopped there. Spreading those pins over more of the die edge is the next
+thing to try. No step took more than 0.7 GB of memory. The queues, the
 timing engine and the smaller units have not been laid out.
 
 Both builds pass ``make gate-xcheck-server`` and ``make gate-xcheck-edge``. The
