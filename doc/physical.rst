@@ -160,8 +160,8 @@ overflowing cells near one corner of the die, where the port pins crowd,
 through all 30 of its extra iterations, so ``syn/config.mk`` routes it at 10%
 layer derating, which has not been run yet. The AXI port fares worse. After ten
 extra iterations it still had about 4,500 overflowing cells, nearly all
-horizontal, along the die edge where its wide fetch and return buses
-(``port_dp_fetch_data``, ``dp_port_ret``) meet their pins, and the run was
+horizontal, along the die edge where the write buffer's wide fetch bus
+(``port_dp_fetch_data``) meets its pins, and the run was
 stopped there. Spreading those pins over more of the die edge is the next
 thing to try. No step took more than 0.7 GB of memory. The queues, the
 timing engine and the smaller units have not been laid out.
