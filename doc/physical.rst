@@ -157,8 +157,8 @@ synthesis, with placement parasitics. Cells exclude tap and filler cells.
 Both units meet setup at WC and hold at BC after clock tree synthesis, and
 neither needed an RTL change. Global routing of the data path kept about 50
 overflowing cells near one corner of the die, where the port pins crowd,
-through all 30 of its extra iterations, so ``syn/config.mk`` routes it at 10%
-layer derating, which has not been run yet. The AXI port fares worse. After ten
+through 21 extra iterations, and the run was stopped there. ``syn/config.mk``
+now routes it at 10% layer derating, which has not been run yet. The AXI port fares worse. After ten
 extra iterations it still had about 4,500 overflowing cells, nearly all
 horizontal, along the die edge where the write buffer's wide fetch bus
 (``port_dp_fetch_data``) meets its pins, and the run was
