@@ -27,12 +27,14 @@ module cmb_tb_top #(
   // Silicon resets on the level of the synchronized reset, but the simulator needs a falling
   // edge. A synchronizer whose random initial state is zero gives none, so we start both at ones
   // (a released variable keeps its forced value) and let the reset at 1 ps clear them.
+`ifndef CMB_GATE_NETLIST
   initial begin
     force u_dut.u_reset_sync.sync_q = '1;
     force u_dut.u_por_sync.sync_q = '1;
     release u_dut.u_reset_sync.sync_q;
     release u_dut.u_por_sync.sync_q;
   end
+`endif
 
   // DUT wiring
   logic          [NumPorts-1:0]               s_axi_awvalid;
