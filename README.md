@@ -230,7 +230,10 @@ Misses against the requirements.
   fast corner (`make synth-edge`, `make sta-edge`), still on the debt counter,
   which the refresh manager's own rework of its placed-bit path takes off.
   That run had the lookup and tREFSBRD changes but not yet the open-row
-  register file or the last lookup simplification.
+  register file or the last lookup simplification. With both, the server
+  build met timing with +157.7 ps of setup slack, now on the engine's group
+  read counter, and +1.3 ps of hold slack at 227,722 cells (`make
+  synth-server`, `make sta-server`). The edge build was not rerun with them.
 - The 2:1 read-write mix reaches 54.5% against 55% (server).
 - The idle page-hit latency is 10 cycles, exactly the limit. The port rework
   moved R onto the return banks, which took the one spare cycle.
