@@ -949,7 +949,9 @@ OP     Action
 The list starts at entry 0 on a write of 1 to ``LIST_CTRL.START`` and ends at
 op 31 or after entry 63. While it runs, the schedulers issue nothing else and
 ``STATUS.LIST_BUSY`` is set. ``STATUS.LIST_DONE`` is set at the end and stays set
-until the next start.
+until the next start. Entries reach the schedulers at least five cycles apart,
+even with ``WAIT`` at 0, so the timing engine has taken in each list command
+before the next one is placed.
 
 Power states
 ------------
