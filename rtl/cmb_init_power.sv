@@ -448,10 +448,11 @@ module cmb_init_power
     end
   end
 
-  // Current entry. It is data, loaded before the states that read it and
-  // shown to the schedulers only with a pending flag.
-  always_ff @(posedge clk) begin
-    if (seq_state_q == SeqLoad) begin
+  // Current entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_q <= '0;
+    end else if (seq_state_q == SeqLoad) begin
       entry_q <= ram_entry;
     end
   end
