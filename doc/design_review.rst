@@ -423,6 +423,14 @@ cycle by cycle. Estimated cell figures are the reviewer's, from the described
 state, and measured ones come from the reworked RTL under the make target
 named. The reviewer ran nothing.
 
+The engine and packer rework is in this release. The scheduler rework (rows 6
+to 11) is not: its top-level run showed a regression in
+``top:sched_watermark_share`` (write runs of 43 and 48 CAS commands while reads
+waited, against a starvation cap of 32) that was not traced in time, so the
+scheduler and queues stay as they were, and rows 6 to 11 describe a design that
+did not ship. Row 4 holds for the shipped scheduler, which takes the ACT row by
+command over every pick.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 30 8 30 28
