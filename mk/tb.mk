@@ -18,6 +18,9 @@ TB_JOBS   ?= 2
 # The 140 MB of C++ of a build compiles much faster at -O0, which changes speed only
 TB_OPT    ?= -O0
 TB_KNOWN  := dv/tests/known_failures.txt
+# Wall-clock limit of one run. The unoptimized build runs the longest tests (random_mix on
+# the server build) in about 320 s of processor time, so the limit leaves room for a busy machine.
+TB_LIMIT  ?= 1200
 
 # A shared object cache when ccache is installed. Mutant copies point CCACHE_DIR at the main
 # build's cache, so a copy recompiles only the files its fault changed.
@@ -57,7 +60,7 @@ $(filter $(TB_BUILD)/run/edge.%,$(TB_RUNS)): $(TB_BUILD)/run/edge.%.res: $(TB_BU
 $(TB_RUNS):
 	@mkdir -p $(TB_BUILD)/run
 	@name=$(basename $(notdir $@)); build=$${name%%.*}; test=$${name#*.}; start=$$(date +%s); \
-	  timeout 540 $(TB_BUILD)/$$build/Vcmb_tb_top +TEST=$$test +SEED=$(TB_SEED) \
+	  timeout $(TB_LIMIT) $(TB_BUILD)/$$build/Vcmb_tb_top +TEST=$$test +SEED=$(TB_SEED) \
 	    +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 > $(TB_BUILD)/run/$$name.log 2>&1; \
 	  status=$$?; echo "RUN TIME $$(($$(date +%s) - start)) s" >> $(TB_BUILD)/run/$$name.log; \
 	  if [ $$status -eq 0 ] && grep -q "^TEST PASSED $$test" $(TB_BUILD)/run/$$name.log; \
