@@ -111,7 +111,6 @@ function void check_rfm(int s, cmb_slot_t slot);
   owed = debt_owed_since[s] >= 0;
   needed = 1'b0;
   lowest = 4;
-  /*verilator unroll_disable*/
   for (int b = 0; b < NumBanks; b++) begin
     if (rh_rfm_thresh == 0 || slot_count[s][b] < rh_rfm_thresh) continue;
     if (covers(all_bank, 32'(slot.ba), b)) needed = 1'b1;
@@ -129,7 +128,6 @@ function void check_rfm(int s, cmb_slot_t slot);
     slot_error($sformatf("sc%0d RFMSB ba%0d in cycle %0d, lowest index at RFM_THRESH is %0d", s,
                          slot.ba, cycle, lowest));
   if (debt_owed_since[s] >= 0 && cycle - debt_owed_since[s] > RfmGrace)
-    /*verilator unroll_disable*/
     for (int b = 0; b < NumBanks; b++) begin
       if (!covers(all_bank, 32'(slot.ba), b) || rh_rfm_thresh == 0) continue;
       if (!covers(!ref_same_bank_mode, 32'(refsb_next[s]), b)) continue;
@@ -142,18 +140,17 @@ function void check_rfm(int s, cmb_slot_t slot);
 endfunction
 
 function void lower_counts(int s, bit all_bank, int unsigned index, int unsigned amount);
-  /*verilator unroll_disable*/
   for (int b = 0; b < NumBanks; b++)
     if (covers(all_bank, index, b))
       slot_count[s][b] = (slot_count[s][b] > amount) ? slot_count[s][b] - amount : 0;
 endfunction
 
-// The monitor's loops are kept as loops, because unrolled they made this block a function
-// of about 160,000 lines, which gcc compiles very slowly.
+// The monitor's loops stay unrolled. Kept rolled with unroll_disable, Verilator 5.052 gave
+// wrong results in them (an RFM was flagged behind a refresh the monitor recorded as not owed).
+// Unrolled, this block is a function of about 160,000 lines, which the -O0 build compiles in minutes.
 always begin
   @(negedge clk);
   #0.05;
-  /*verilator unroll_disable*/
   for (int s = 0; s < NumSc; s++) begin
     int debt;
     bit refsb_now;
@@ -165,7 +162,6 @@ always begin
     refsb_now = 1'b0;
     act_now = 1'b0;
     if (!rst_n) continue;
-    /*verilator unroll_disable*/
     for (int k = 0; k < SlotsPerCycle; k++) begin
       cmb_slot_t slot;
       int unsigned bank;

@@ -47,6 +47,7 @@ registers through `include/cmb_ddrc_regs.h`.
 - `doc/protocol_models.rst`: the Murphi models of the ordering rules.
 - `doc/formal.rst`: the SymbiYosys proofs.
 - `doc/coverage.rst`: how coverage is measured, and its exclusions.
+- `doc/physical.rst`: the unit-by-unit layout flow and the gate-level checks.
 - `dv/mutants/README.rst`: the mutant table of deliberate test bugs.
 
 ## Running
@@ -61,6 +62,12 @@ make synth     # OpenROAD flow synthesis on ASAP7 (outside CI)
 make sta       # static timing of the synthesized netlists at 333 MHz (outside CI)
 make synth-unit UNIT=<module> [BUILD_KIND=edge]   # one unit alone, as the flow does it
 make coverage  # line, branch and cover-point coverage (outside CI)
+make test-seeds                    # random top-level tests on 20 seeds, both builds (outside CI)
+make pnr [BUILD_KIND=edge]         # unit-by-unit layout with the stock flow (outside CI)
+make pnr-unit UNIT=<module>        # one unit's layout and its report check
+make gate-xcheck-<build>           # netlist from X in Icarus: control outputs known after reset
+make gate-smoke-<build>            # netlist against the ASAP7 cell models, smoke test
+make mutant-proof MUTANT=m39       # sequential miter of a surviving mutant
 ```
 
 CI runs `.ci/run`, which installs the Debian package `ccache` and the Python
