@@ -84,7 +84,9 @@ reported as known failures and do not fail `make test`.
 The top-level testbench is built at `-O0` (`TB_OPT`), and every generated C++
 file is compiled on its own (`--output-groups 0`). Each test runs in an
 initial block of its own, which keeps the generated function of a test below
-about 13,000 lines (the design's own largest is about 36,000). The run log of a
+about 13,000 lines (the design's own largest is about 36,000). The slot
+monitor of the scheduler tests is the exception at about 160,000 lines,
+because Verilator ran its loops wrongly when they were kept rolled. The run log of a
 top-level test ends with its wall-clock time (`RUN TIME`).
 
 The table gives the time of each part as measured in this release. The
@@ -114,210 +116,185 @@ several times.
 
 These figures were measured on the integrated RTL of this release, except
 where a row says otherwise. The top-level runs used the testbench built with
-`TB_OPT=-O0` to save build time, which changes speed only.
+`TB_OPT=-O0`, which changes speed only.
 
 | measurement | figure | make target |
 |---|---|---|
 | Lint, both builds | clean | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | ECC testbench against galois vectors (with the line check) | 2,242 passed, 0 failed | `make test-ecc` |
-| ECC vectors regenerated and compared | identical | `make ecc-vectors-check` |
 | Scheduler testbench (queues, scheduler, timing engine, packer; 14 server and 12 edge runs) | 26 passed, 0 failed | `make test-sched` |
-| Register test through the C header (DPI-C), both builds, with interrupts, power states and the timing write lock | 1,589 passed, 0 failed each | `make test-regs` |
-| DIMM model self-test | 121 passed, 0 failed | `make test-dimm` |
-| Top-level tests, 44 per build, 88 runs | 85 passed, 0 failed, 3 known failures (5 runs) | `make test-top` |
-| SymbiYosys proofs (queues, scheduler, per-bank and group timing with the maintenance pick, port same-ID order bounded at 12 cycles, refresh debt, activation counts) | 7 of 7 passed (2 to 43 s each, the two timing proofs 163 and 115 s of processor time) | `make formal` |
-| Murphi models (port 6,835 states on the port's new hand-over; pipeline 109,599 and starvation 215,853) | no error, no deadlock | `make model` |
-| Mutants of the ECC testbench's units (7 rows) | 7 killed | `make mutants-unit UNIT=ecc JOBS=1` |
-| Mutants of the register testbench's units (3 rows) | 2 killed, m39 a listed survivor (see known issues) | `make mutants-unit UNIT=regs JOBS=1 MUTANT_UNIT_OPT=-O0` |
-| Mutants of the scheduler testbench's units (queues, scheduler, timing engine, packer; 6 rows) | 5 killed and m19 proven equivalent by eqy | `make mutants-unit UNIT=sched JOBS=1 MUTANT_UNIT_OPT=-O0` |
-| Mutants checked by top-level tests (14 rows) | 11 killed, m30 proven equivalent by eqy, m06 and m38 waived with their reasons | `make mutants-unit UNIT=top JOBS=1 MUTANT_JOBS=2 MUTANT_TB_OPT=-O0` |
-| Coverage (last run before this release) | 97.2% of lines, 95.0% of branches, 32 of 32 cover points | `make coverage` |
+| Register test through the C header (DPI-C), both builds | 1,601 passed, 0 failed each | `make test-regs` |
+| DIMM model self-test (with tREFSBRD, tPD, tCSSR and its own `dram_reset_n` pin) | 137 passed, 0 failed | `make test-dimm` |
+| Top-level tests, 50 per build, 100 runs | 84 passed, 10 failed, 6 known failures (see below) | `make test-top` |
+| SymbiYosys proofs (queues, scheduler, per-bank and group timing with the maintenance pick and tREFSBRD, port same-ID order bounded at 12 cycles, refresh debt, activation counts, counts across a controller reset bounded at 24 cycles) | 8 of 8 passed (4 to 209 s each) | `make formal` |
+| Mutants of the ECC testbench's units (7 rows) | 7 killed | `make mutants-unit UNIT=ecc` |
+| Mutants of the register testbench's units (3 rows) | 2 killed, m39 proven equivalent by a sequential miter | `make mutants-unit UNIT=regs JOBS=1 MUTANT_UNIT_OPT=-O0` |
+| Mutants of the scheduler testbench's units (6 rows) | 5 killed, m19 proven equivalent by eqy | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` |
+| Mutants checked by top-level tests (14 rows) | not rerun this release; last result 11 killed, m30 equivalent, m06 and m38 waived | `make mutants-unit UNIT=top` |
+| Coverage | not rerun this release; last result 97.2% of lines, 95.0% of branches, 32 of 32 cover points | `make coverage` |
 
-The top-level figure is from one `make test-top` run of the final RTL with
-the testbench built at `-O0` (seed 1). The known failures are `rh_rfm_block`
-and `irq` on both builds and `arb_aging` on the edge build (see the known
-issues). Every other row was measured on the final RTL, except the register
-bench, which ran on the RTL before the last scheduler change (that change
-does not touch the units it covers).
-
-Mutant rows ran one at a time on a loaded machine. On the final RTL the
-scheduler share's m03, m07, m11 and m14 were killed in 150 to 170 s each, m34
-in 130 s, and m19 passed all 26 runs and was proven equivalent by eqy in 568 s,
-so the share adds about 20 minutes to CI. The last column of
-`dv/mutants/mutants.tsv` gives each row's result, time and the check that
-caught it.
+Of the 10 failed top-level runs, four (`random_mix`, `perf_stream`,
+`perf_random` and `perf_mix` on the server build) reached the old 540-second
+wall-clock limit of a run on a machine at a load of 10 to 15, and the limit is
+now 1,200 s (`TB_LIMIT`). Four (`rh_rfm_hammer` and `ref_rh_corner` on both
+builds) failed on the scheduler tests' slot monitor, whose loops Verilator ran
+wrongly while they were kept rolled. They are unrolled again, and on the
+rebuilt server testbench both tests pass. The last two are listed below
+(`edge.reset_ctrl_alone`, `server.sched_watermark_share`).
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
 same-bank refresh at the fine-granularity interval (650 cycles), patrol scrub
 on at one pass a day over a 32 GiB channel (interval 53,600 cycles) and the
 same AxQOS on every port, from `make test-top` (tests `perf_*` and
-`watermark_qos`):
+`watermark_qos`). The edge figures are from this release. The server
+throughput figures are from the last release, before the timing engine kept
+tREFSBRD, because their runs reached the old wall-clock limit.
 
 | measure | target (server) | server | edge (of its two-port ceiling) |
 |---|---|---|---|
-| streaming reads, all ports | 90% of peak | 90.9% | 48.5% (97.1%) |
-| uniformly random 64-byte reads | 65% | 73.2% | 48.0% (96.0%) |
-| random 2:1 read-write mix | 55% | 54.5% | 41.6% (83.2%) |
+| streaming reads, all ports | 90% of peak | 90.9% (last release) | 48.4% (96.7%) |
+| uniformly random 64-byte reads | 65% | 73.2% (last release) | 47.5% (95.1%) |
+| random 2:1 read-write mix | 55% | 54.5% (last release) | 41.2% (82.3%) |
 | idle page-hit read, AR to first R beat minus RD_LAT | at most 10 cycles | 10 | 10 |
-| reads under a write stream (`watermark_qos`), read and write bursts per 1,000 cycles | none stated | 162.0 and 366.5 | 137.0 and 305.8 |
+| reads under a write stream (`watermark_qos`), read and write bursts per 1,000 cycles | none stated | 159.2 and 357.8 | 130.5 and 304.0 |
 
 Cells, SRAM and register-file macros excluded, from the whole-build synthesis
-of this release (`make synth-server`, `make synth-edge`; per instance, each
-unit with the units inside it):
+(`make synth-edge`, `make synth-server`). Synthesis maps ASAP7's reset flops
+with the inversion on D (`syn/dff_map.v`), so the inverter that the QN-only
+flop needs folds into the logic in front of it. The per-unit column gives one
+instance of each module as the synthesis report lists it.
 
-| unit | budget server / edge | server | edge |
+| unit (one instance) | budget server / edge | edge |
+|---|---|---|
+| whole build | below 250,000 / 130,000 | 145,399 |
+| queues and scheduler | 40,000 / 20,000 | 27,708 |
+| timing engine | 9,000 | 13,010 |
+| slot packer | 2,500 | 2,328 |
+| refresh and row hammer | 4,000 / 3,200 | 3,242 |
+| port arbiter with its address mapper | 2,500 + 2,500 / 1,200 + 2,100 | 3,012 |
+| data path with ECC and merge buffers | 14,000 / 11,000 | 9,264 |
+| patrol scrub (one) | part of the data path | 1,329 |
+| registers, error log and interrupts | 8,000 / 7,500 with init and power | 5,475 |
+| init and power | | 1,036 |
+
+The server build came to 227,722 cells on the timing engine's own branch of
+this release, before the data path, port and register savings and the flop
+map (`make synth-server`); its run on the integrated RTL is listed below.
+
+Static timing at 333 MHz (3,000 ps), data pins only, setup at the ASAP7 slow
+corner and hold at the fast corner (`make sta-edge`, `make sta-server`):
+
+| build | worst setup slack | path | worst hold slack |
 |---|---|---|---|
-| whole build | below 250,000 / 130,000 | 226,700 | 149,903 |
-| AXI port, read and write sides with both splitters | 12,000 / 11,000 | 9,573 | 9,619 |
-| address mapper | 2,500 | 2,030 | 2,022 |
-| port arbiter without its mapper | 2,500 / 1,500 | 2,050 | 1,038 |
-| bandwidth caps (one) | none | 657 | |
-| queues and scheduler | 36,000 / 16,000 | 54,241 | 28,465 |
-| timing engine | 8,000 | 14,024 | 13,956 |
-| slot packer | 2,500 | 2,354 | 2,388 |
-| refresh and row hammer | 4,000 | 3,006 | 2,982 |
-| data path with ECC and merge buffers | 14,000 / 13,000 | 11,052 | 9,577 |
-| patrol scrub (one) | part of the data path | 1,302 | 1,279 |
-| registers, error log, interrupts, init and power | 8,000 | 7,159 | 7,204 |
+| edge, integrated RTL | +254.7 ps | scheduler pick register to the engine's group read counter | +1.9 ps (scheduler read tag into the data path's tag FIFO macro) |
+| server, timing engine branch | +157.7 ps | engine's group read counter | +1.3 ps |
 
-`make synth-unit UNIT=<module>` gives each unit alone with its own port
-constraints, which comes out a little higher (the AXI port alone is 9,971 for
-the server build and 10,313 for the edge build).
+Both builds meet 333 MHz before layout. The worst path of the last release
+(-106.9 ps server, -29.0 ps edge) ran from the scheduler's pick register
+through the engine's bank lookup and the packer into the refresh manager's
+debt counter. The engine now looks banks up without a command select and
+takes tRCD from a registered per-bank flag, and the refresh manager takes the
+placed bit last.
 
-Static timing at 333 MHz (3,000 ps), ASAP7 slow corner, data pins only, on
-the whole-build netlists above (`make sta-server`, `make sta-edge`):
+Layout (`make pnr-unit`, stock OpenROAD flow, ASAP7, one config and SDC, 25%
+utilization, port delays taken from the clock at one of the unit's own flops;
+see `doc/physical.rst`):
 
-| build | worst setup slack | total negative slack | path | worst hold slack |
-|---|---|---|---|---|
-| server | -106.9 ps | -549.0 ps | scheduler pick register, engine bank lookup, packer placements, refresh manager's debt counter | +56.7 ps |
-| edge | -29.0 ps | -899.5 ps | scheduler pick register, engine bank lookup, packer placements, engine's group read counter | +56.7 ps |
+| unit (build) | reached | setup WC | hold BC | cells | macros | utilization |
+|---|---|---|---|---|---|---|
+| AXI port (server) | global route, not converged | +223.7 ps | 0.0 ps | 14,580 | 21 | 26.0% |
+| data path (server) | global route, not converged | +693.2 ps | +0.4 ps | 16,917 | 10 | 27.8% |
 
-`make sta-server`, `make sta-edge` and `make sta-unit` time setup at the slow
-corner and hold at the fast corner, and fail on negative slack of either.
-The hold figures in the table were taken at the slow corner.
-
-Timing at 333 MHz is not met. Before this release's timing engine and packer
-the worst slack was -1,019.5 ps (server) and -982.5 ps (edge) on the same
-flow, on a path through the power sequencer's state, the scheduler hold, the
-CAS pick, the engine's bank lookup, the packer and back into the bank counters.
+| gate-level check | server | edge |
+|---|---|---|
+| `make gate-xcheck-<build>`: netlist from X in Icarus, control outputs known after reset | pass (netlist of the RTL before tREFSBRD) | pass |
+| `make gate-smoke-<build>`: netlist against the ASAP7 cell models, `smoke` | not run | not run |
 
 ## Known issues
 
 Misses against the requirements.
 
-- Cell count of the edge build. It synthesizes to 149,903 cells against its
-  limit of 130,000 (`make synth-edge`), down from 180,369 at the start of this
-  release. The server build meets its limit at 226,700 against 250,000
-  (`make synth-server`). Over their budgets are the queues and scheduler
-  (54,241 server and 28,465 edge against 36,000 and 16,000) and the timing
-  engine (about 14,000 against 8,000). Nearly all of the scheduler grows with
-  the queue depth. Its stage one (about 22,800 server, 13,300 edge) rebuilds
-  six per-bank summaries from every entry each cycle and looks up three
-  per-bank conditions for every entry, which costs depth times 32 banks each,
-  so meeting the budget needs per-bank summaries kept up to date at insertion
-  and issue. The timing engine grew from about 10,700 with the registered spans
-  and one-cycle-late bank counters that shortened its path. Its 32 open rows
-  now also sit in a register file read at the arbiter's grant
-  (`timing_sched_ins_row`), but the flop array stays until the scheduler's
-  insertion compare reads that row instead, so `make synth-unit
-  UNIT=cmb_bank_timing` gives 14,217 (server) and 14,268 (edge) with both.
-  Dropping the array removes its 544 flops (about 1,600 cells), which leaves
-  the engine at about 12,600 against its 9,000. This was the third
-  attempt at the limits, so the miss is listed here.
-- Timing at 333 MHz was not met on the whole builds of this release (table
-  above), by 106.9 ps on the server build and 29.0 ps on the edge build. The
-  worst paths ran from the scheduler's stage-three pick register through the
-  engine's bank lookup, the packer's four placements and into the refresh
-  manager's debt counter and the engine's group counters. The engine's lookups
-  now take the bank without a command select and read tRCD from a registered
-  per-bank flag, which shortened them from about 1.06 ns to about 0.8 ns
-  (`make sta-unit UNIT=cmb_bank_timing`). The edge build then met timing with
-  +9.9 ps of setup slack at the slow corner and +1.3 ps of hold slack at the
-  fast corner (`make synth-edge`, `make sta-edge`), still on the debt counter,
-  which the refresh manager's own rework of its placed-bit path takes off.
-  That run had the lookup and tREFSBRD changes but not yet the open-row
-  register file or the last lookup simplification. With both, the server
-  build met timing with +157.7 ps of setup slack, now on the engine's group
-  read counter, and +1.3 ps of hold slack at 227,722 cells (`make
-  synth-server`, `make sta-server`). The edge build was not rerun with them.
-- The 2:1 read-write mix reaches 54.5% against 55% (server).
-- The idle page-hit latency is 10 cycles, exactly the limit. The port rework
-  moved R onto the return banks, which took the one spare cycle.
+- Cell count of the edge build: 145,399 against its limit of 130,000
+  (`make synth-edge`), down from 149,903. The queues and scheduler (27,708
+  per subchannel against 20,000) and the timing engine (13,010 against 9,000)
+  are over their lines. A restructure of the scheduler's stage one (per-bank
+  flags kept up to date by events, one lookup per entry) was designed,
+  reviewed and built to 23,469 per subchannel (`make synth-unit UNIT=cmb_sched
+  BUILD_KIND=edge`), but its top-level run was not clean in time, so it is not
+  in this release. The engine keeps its 32 open rows both in flops and in the
+  new register file until the scheduler reads the row from there. With both
+  the build would come to about 135,000. This is the fourth attempt at the
+  edge limit, so the miss is listed here.
+- The 2:1 read-write mix reached 54.5% against 55% (server, last release), and
+  the server throughput figures were not remeasured with tREFSBRD kept.
+- The idle page-hit latency is 10 cycles, exactly the limit.
+- `make pnr` has no unit through detailed routing. The AXI port and the data
+  path meet setup at the slow corner and hold at the fast corner after clock
+  tree synthesis but stall in global routing on pin crowding at the die edge.
+  The queues, timing engine and small units were not laid out. The server
+  netlist of the X check predates tREFSBRD, and `make gate-smoke-*` has not run.
+  Release 1.0 waits for these.
 
 Failing tests, each listed in `dv/tests/known_failures.txt`.
 
-- `rh_rfm_block`: no RFM is seen and the DIMM's highest activation count stays
-  at 5 (server) and 7 (edge) against a threshold of 12. Its reads keep up to 32
-  requests for two rows of one bank queued, so the scheduler may serve each
-  row's queued hits under one ACT, and the hit-cap bound then asks for only
-  about five ACTs for its 120 reads. The count of 12 is therefore not implied by
-  the specification. The test is kept as written, and `rh_rfm_hammer` and
-  `rh_refsb_decrement`, which pass on both builds, check both thresholds with
-  one read outstanding at a time.
-- `irq`: the refresh-debt interrupt is now raised while a command list holds
-  refresh, and the DIMM model sees no violation. The test then checks the clear
-  a few cycles before the next interval ends. With `POSTPONE` = 1 that expiry
-  puts the debt at its limit again, so the source is set again and `irq` is
-  high after the clear, as the register reference specifies. The test's
-  expectation needs changing.
-- `arb_aging` (edge): the test's own precondition fails. Without aging, the
-  QoS 0 port waited at most 144 cycles in this release, so the run with aging
-  shows nothing. The test needs a heavier load on the edge build.
+- `rh_rfm_block`: with one read outstanding per row the count reaches
+  `RFM_THRESH`, but no RFM is sent, because the RFM waits behind a pulled-in
+  refresh, which waits for the bank's queued miss, which waits for the RFM,
+  until the interval end makes the debt positive. The rule that makes a
+  refresh urgent when an RFM waits behind it covers only an owed refresh. A
+  fix was tried and taken back, because it changed what `ref_rh_corner` and
+  `rh_rfm_hammer` check.
+- `server.sched_watermark_share`: since the timing engine rework, write runs
+  of 36 and 51 WR commands with no RD between them are seen against
+  `STARVE_CAP` + 3. The test counts every run with no RD, while the
+  specification bounds runs only while reads stay ready, and whether reads
+  were ready during those runs was not traced. The edge build passes.
+- `sr_entry_open_page` (new): its traffic leaves no page open before the
+  self-refresh command, so the case it was written for is not reached.
+- `edge.reset_ctrl_alone` (new): on the edge build the reset does not land
+  while the DRAM owes a refresh, so its precondition fails. The server build
+  passes.
+- `edge.rh_reset` (new): passes on the server build. Its edge run predates the
+  slot monitor fix above.
 
 Open checks and weaknesses.
 
-- Design review of the stage-three rework (`doc/design_review.rst`): the
-  per-bank and group timing proofs leave out the maintenance pick, refresh,
-  RFM, PREA, PRESB, power commands and register changes. The rule that no ACT,
-  RD, WR or PRE goes to a bank covered by a command of the previous cycle is
-  checked by nothing, and traffic cannot reach it. The rule that a bank command
-  on the maintenance pick waits while the pick of its kind holds one rests on
-  an invariant that no assertion checks.
+- The top-level share of the mutants and `make coverage` are not in CI and
+  were not rerun this release. The testbench builds at `-O0` in about 10
+  minutes per build on a quiet machine, and a mutant copy recompiles only the
+  C++ files that its fault changes when ccache is present, but neither was
+  timed end to end.
+- The slot monitor of the scheduler tests is one generated function of about
+  160,000 lines. It compiles in minutes at `-O0`, but an `-O1` build of the
+  testbench would take far longer.
 - Design review of the port rework: a 64-byte WRAP write that starts inside a
   line is two partial writes, so it does not clear a poisoned line (the
-  specification says so, and a whole-line assembly register of about 1,500
-  cells would remove it). A port takes W at about two thirds of a beat per
+  specification says so). A port takes W at about two thirds of a beat per
   cycle. Reads whose IDs share a 4-bit chain key (`ARID[7:4]` XOR `ARID[3:0]`)
   wait for each other, which AXI allows and which neither the Murphi model nor
   the proof exercises. R runs at half rate for one-beat lines of one key.
+- Design review of the engine rework: no test enters self-refresh with a page
+  left open (`sr_entry_open_page` does not reach it yet), and no test counts
+  the ACTs of a read stream beside a merge read that waits for a buffer.
 - Timing registers may only be written with traffic off, the block idle, no
   command list running and every bank closed, so firmware changes timings
   through self-refresh. The closed-bank state is not readable in `STATUS`.
 - The chipkill line check reports a line uncorrectable when its corrections
   name two devices, as the specification requires, which also turns two
-  independent correctable symbol errors into a lost line. The scrubber then
-  leaves that line as it is.
+  independent correctable symbol errors into a lost line.
 - The merge buffers sit in sixteen 64 x 64 register files per build for 2 Kbit
   of data, and the return banks use 64 x 64 register files at half their
   depth, which saves cells but not silicon.
-- The testbench's DIMM model is given `rst_n` together with `dram_reset_n`,
-  because it excuses a write word lost to a reset only while its reset input
-  is low. The sequencer's checker asserts that `dram_reset_n` moves only on a
-  list entry while `por_n` is high, but no test yet looks at the pin across a
-  controller reset.
-- The DIMM model does not check tREFSBRD yet, which the timing engine keeps
-  (timing register 19 at 0x08C). Only the engine's checker and the formal timing
-  proof cover it, and the throughput figures above were measured before it
-  was added, so each same-bank refresh now also holds every ACT for tREFSBRD.
-  The power sequencer keeps the least time in power-down and self-refresh
-  (tPD and tCSSR, register `POWER_TIM`), but both reset to 0 and no test
-  programs them or has the DIMM model check them, so only the sequencer's
-  checker covers them.
-- A controller reset clears the activation counters while the DRAM keeps its
-  own, so a bank can pass the blocking threshold in the device's true count
-  after a reset.
+- After a controller reset alone the activation counts restart at 511, so the
+  first ACTs after recovery wait for RFMs (about 400 cycles without ACTs with
+  the typical setting). The proof of the rule is bounded at 24 cycles with
+  thresholds up to 7.
 - Activate blocking is proven at thresholds up to 31 only and with ACTs to
   four of the 32 banks, and the refresh proofs leave the command list's own
-  refreshes out. The port same-ID proof is bounded at 12 cycles.
-- The top-level share of the mutants is not in CI, because each row compiles
-  the whole testbench.
-- Mutant m39 (`cmb_init_power.sv`, the reset value of the command list's wait
-  counter) survives `make test-regs`. The counter is loaded before the only
-  state that reads it, so no test can see it, eqy cannot show it because the
-  register itself differs, and the two waivers the rules allow are taken by m06
-  and m38. It is listed in `dv/mutants/known_survivors.txt`, which the mutant
-  report counts apart so it does not fail CI.
-- `make coverage` was not rerun this release, and CI does not run it. `make
-  pnr` is not written.
-- Only seed 1 of each top-level test runs in `make test`.
+  refreshes out. The port same-ID proof is bounded at 12 cycles, because
+  k-induction fails from states that reset cannot reach and closing it needs
+  per-ID chain invariants over the slot files.
+- Only seed 1 of each top-level test runs in `make test`. `make test-seeds`
+  (20 seeds of the random tests on both builds, about 42,000 processor-seconds
+  at `-O0`) was not completed this release.
