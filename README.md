@@ -165,22 +165,18 @@ with the inversion on D (`syn/dff_map.v`), so the inverter that the QN-only
 flop needs folds into the logic in front of it. The per-unit column gives one
 instance of each module as the synthesis report lists it.
 
-| unit (one instance) | budget server / edge | edge |
-|---|---|---|
-| whole build | below 250,000 / 130,000 | 145,399 |
-| queues and scheduler | 40,000 / 20,000 | 27,708 |
-| timing engine | 9,000 | 13,010 |
-| slot packer | 2,500 | 2,328 |
-| refresh and row hammer | 4,000 / 3,200 | 3,242 |
-| port arbiter with its address mapper | 2,500 + 2,500 / 1,200 + 2,100 | 3,012 |
-| data path with ECC and merge buffers | 14,000 / 11,000 | 9,264 |
-| patrol scrub (one) | part of the data path | 1,329 |
-| registers, error log and interrupts | 8,000 / 7,500 with init and power | 5,475 |
-| init and power | | 1,036 |
-
-The server build came to 227,722 cells on the timing engine's own branch of
-this release, before the data path, port and register savings and the flop
-map (`make synth-server`); its run on the integrated RTL is listed below.
+| unit (one instance) | budget server / edge | server | edge |
+|---|---|---|---|
+| whole build | below 250,000 / 130,000 | 219,780 | 145,399 |
+| queues and scheduler | 40,000 / 20,000 | 51,970 | 27,708 |
+| timing engine | 9,000 | 13,170 | 13,010 |
+| slot packer | 2,500 | 2,403 | 2,328 |
+| refresh and row hammer | 4,000 / 3,200 | 3,296 | 3,242 |
+| port arbiter with its address mapper | 2,500 + 2,500 / 1,200 + 2,100 | 3,940 | 3,012 |
+| data path with ECC and merge buffers | 14,000 / 11,000 | 11,146 | 9,264 |
+| patrol scrub (one) | part of the data path | 1,328 | 1,329 |
+| registers, error log and interrupts | 8,000 / 7,500 with init and power | 5,397 | 5,475 |
+| init and power | | 1,033 | 1,036 |
 
 Static timing at 333 MHz (3,000 ps), data pins only, setup at the ASAP7 slow
 corner and hold at the fast corner (`make sta-edge`, `make sta-server`):
@@ -188,7 +184,7 @@ corner and hold at the fast corner (`make sta-edge`, `make sta-server`):
 | build | worst setup slack | path | worst hold slack |
 |---|---|---|---|
 | edge, integrated RTL | +254.7 ps | scheduler pick register to the engine's group read counter | +1.9 ps (scheduler read tag into the data path's tag FIFO macro) |
-| server, timing engine branch | +157.7 ps | engine's group read counter | +1.3 ps |
+| server, integrated RTL | +329.8 ps | scheduler pick register to the engine's subchannel read counter | +1.9 ps (the same tag FIFO path) |
 
 Both builds meet 333 MHz before layout. The worst path of the last release
 (-106.9 ps server, -29.0 ps edge) ran from the scheduler's pick register
