@@ -126,7 +126,7 @@ where a row says otherwise. The top-level runs used the testbench built with
 | Scheduler testbench (queues, scheduler, timing engine, packer; 14 server and 12 edge runs) | 26 passed, 0 failed | `make test-sched` |
 | Register test through the C header (DPI-C), both builds | 1,601 passed, 0 failed each | `make test-regs` |
 | DIMM model self-test (with tREFSBRD, tPD, tCSSR and its own `dram_reset_n` pin) | 137 passed, 0 failed | `make test-dimm` |
-| Top-level tests, 50 per build, 100 runs | 84 passed, 10 failed, 6 known failures (see below) | `make test-top` |
+| Top-level tests, 50 per build, 100 runs | 84 passed, 10 failed, 6 known failures in the full run; the 10 failed and 2 known then rerun on the rebuilt testbench: 18 passed, 0 failed, 2 known failures | `make test-top`, then `make test-top TB_TESTS="..."` |
 | SymbiYosys proofs (queues, scheduler, per-bank and group timing with the maintenance pick and tREFSBRD, port same-ID order bounded at 12 cycles, refresh debt, activation counts, counts across a controller reset bounded at 24 cycles) | 8 of 8 passed (4 to 209 s each) | `make formal` |
 | Mutants of the ECC testbench's units (7 rows) | 7 killed | `make mutants-unit UNIT=ecc` |
 | Mutants of the register testbench's units (3 rows) | 2 killed, m39 proven equivalent by a sequential miter | `make mutants-unit UNIT=regs JOBS=1 MUTANT_UNIT_OPT=-O0` |
@@ -139,23 +139,22 @@ Of the 10 failed top-level runs, four (`random_mix`, `perf_stream`,
 wall-clock limit of a run on a machine at a load of 10 to 15, and the limit is
 now 1,200 s (`TB_LIMIT`). Four (`rh_rfm_hammer` and `ref_rh_corner` on both
 builds) failed on the scheduler tests' slot monitor, whose loops Verilator ran
-wrongly while they were kept rolled. They are unrolled again, and on the
-rebuilt server testbench both tests pass. The last two are listed below
-(`edge.reset_ctrl_alone`, `server.sched_watermark_share`).
+wrongly while they were kept rolled. They are unrolled again. The last two are
+listed below (`edge.reset_ctrl_alone`, `server.sched_watermark_share`). On the
+rebuilt testbench those ten, with `rh_reset` and `list_act_queued`, were run
+again on both builds, and every one passed except the two listed.
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
 same-bank refresh at the fine-granularity interval (650 cycles), patrol scrub
 on at one pass a day over a 32 GiB channel (interval 53,600 cycles) and the
 same AxQOS on every port, from `make test-top` (tests `perf_*` and
-`watermark_qos`). The edge figures are from this release. The server
-throughput figures are from the last release, before the timing engine kept
-tREFSBRD, because their runs reached the old wall-clock limit.
+`watermark_qos`), on the RTL of this release, which keeps tREFSBRD.
 
 | measure | target (server) | server | edge (of its two-port ceiling) |
 |---|---|---|---|
-| streaming reads, all ports | 90% of peak | 90.9% (last release) | 48.4% (96.7%) |
-| uniformly random 64-byte reads | 65% | 73.2% (last release) | 47.5% (95.1%) |
-| random 2:1 read-write mix | 55% | 54.5% (last release) | 41.2% (82.3%) |
+| streaming reads, all ports | 90% of peak | 90.3% | 48.4% (96.7%) |
+| uniformly random 64-byte reads | 65% | 72.6% | 47.5% (95.1%) |
+| random 2:1 read-write mix | 55% | 54.1% | 41.2% (82.3%) |
 | idle page-hit read, AR to first R beat minus RD_LAT | at most 10 cycles | 10 | 10 |
 | reads under a write stream (`watermark_qos`), read and write bursts per 1,000 cycles | none stated | 159.2 and 357.8 | 130.5 and 304.0 |
 
@@ -222,8 +221,8 @@ Misses against the requirements.
   new register file until the scheduler reads the row from there. With both
   the build would come to about 135,000. This is the fourth attempt at the
   edge limit, so the miss is listed here.
-- The 2:1 read-write mix reached 54.5% against 55% (server, last release), and
-  the server throughput figures were not remeasured with tREFSBRD kept.
+- The 2:1 read-write mix reaches 54.1% against 55% (server), down from 54.5%
+  now that every same-bank refresh holds ACTs for tREFSBRD.
 - The idle page-hit latency is 10 cycles, exactly the limit.
 - `make pnr` has no unit through detailed routing. The AXI port and the data
   path meet setup at the slow corner and hold at the fast corner after clock
@@ -251,8 +250,6 @@ Failing tests, each listed in `dv/tests/known_failures.txt`.
 - `edge.reset_ctrl_alone` (new): on the edge build the reset does not land
   while the DRAM owes a refresh, so its precondition fails. The server build
   passes.
-- `edge.rh_reset` (new): passes on the server build. Its edge run predates the
-  slot monitor fix above.
 
 Open checks and weaknesses.
 
