@@ -74,7 +74,7 @@ CI runs `.ci/run`, which installs the Debian package `ccache` and the Python
 package `galois` and runs `make lint`, `make elab`, `make test` (with
 `TB_JOBS` set to half the cores, so the two top-level builds compile side by
 side), `make formal` and the mutants of the ECC, register and scheduler
-testbenches (`make mutants-unit UNIT=ecc`, `UNIT=regs`, and `UNIT=sched JOBS=1
+testbenches (`make mutants-unit UNIT=ecc`, `UNIT=regs`, and `UNIT=sched JOBS=2
 MUTANT_UNIT_OPT=-O0`). Every Verilator build in CI goes through one ccache
 folder (`build/ccache`), and `scripts/mutants.py` points the mutant copies at
 the same folder, so a copy recompiles only the C++ files of the module its
