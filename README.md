@@ -105,12 +105,16 @@ given (8 means fully busy), so an idle machine is faster.
 | top-level builds at `-O0`, both at once with `TB_JOBS=4` | `make -j2 tb-build TB_OPT=-O0 TB_JOBS=4` | 1,203 s (server), 1,173 s (edge) | 25 to 38 |
 | top-level runs at `-O0`, six at a time (15 tests of the server build) | `make -j6 test-top TB_OPT=-O0` | 9 to 76 s for 10 tests, 146 s (`out_of_range`), 214 s (`watermark_qos`), 470 s (`backpressure`), over the 540-second limit (`random_mix`, `random_hot`) | 25 to 38 |
 
-The scheduler bench, the mutant shares, the remaining
-top-level runs and the whole of `.ci/run` were not timed in this release,
-because the machine stayed at a load of 30 to 45. At that load a run gets
-about a tenth of a core, which is why `random_mix` and `random_hot` passed the
-540-second limit, so these wall-clock figures overstate an idle machine by
-several times.
+A later partial run of `.ci/run` on the integrated RTL, at a load of about 10,
+built both top-level testbenches in about 9 minutes with a cold object cache,
+and its longest top-level runs took 559 to 606 s (`random_mix`, `perf_random`
+and `perf_stream` on the server build). The scheduler's mutant share took 24
+minutes with two rows at a time, most of it the eqy proof of m19 (961 s). The
+whole of `.ci/run` was not timed end to end in this release, so the aim of
+about half an hour is not shown. Most figures above were taken at a load of 30
+to 45, where a run gets about a tenth of a core (which is why `random_mix` and
+`random_hot` passed the old 540-second limit there), so they overstate an idle
+machine by several times.
 
 ## Measured results
 
