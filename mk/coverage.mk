@@ -66,7 +66,7 @@ $(COV_BUILD)/run/top.edge.%.res: $(COV_BUILD)/edge/Vcmb_tb_top
 
 define cov_top_run
 mkdir -p $(COV_BUILD)/run; rm -f $(@:.res=.dat); \
-  timeout 540 $(COV_BUILD)/$(1)/Vcmb_tb_top +TEST=$(2) +SEED=$(COV_SEED) \
+  timeout $(TB_LIMIT) $(COV_BUILD)/$(1)/Vcmb_tb_top +TEST=$(2) +SEED=$(COV_SEED) \
     +verilator+seed+$(COV_SEED) +verilator+rand+reset+2 +verilator+coverage+file+$(@:.res=.dat) \
     > $(@:.res=.log) 2>&1; status=$$?; \
   if [ $$status -eq 0 ] && grep -q "^TEST PASSED $(2)" $(@:.res=.log); \
