@@ -789,6 +789,7 @@ Return slot successor      4                   32 x 5     register file (32 x 46
 Command list               1                   64 x 49    register-file macro (64 x 64)
 Queue payload              4                   32 x 46    register file (32 x 46)
 Queue row                  4                   32 x 17    register file (32 x 46)
+Open rows                  2                   32 x 17    register file (32 x 46)
 Read tag FIFO              2                   32 x 40    register file (32 x 46)
 Write descriptor FIFO      2                   32 x 13    register file (32 x 46)
 Merge buffer slice         16                  2 x 64     register file (64 x 64)

@@ -16,7 +16,7 @@ module cmb_sched_prove
     input logic            [ NumPicks-1:0]               place,
     input logic            [ NumPicks-1:0][SlotIdxW-1:0] place_slot,
     input cmb_bank_ready_t                               timing_ready,
-    input logic            [ NumBanks-1:0]               open_row_bit,
+    input logic                                          open_row_bit,
     input cmb_ref_req_t                                  ref_req,
     input logic                                          init_hold,
     input cmb_slot_t                                     init_cmd,
@@ -59,12 +59,6 @@ module cmb_sched_prove
     ins_req.col     = ColLineW'(ins_col);
   end
 
-  cmb_open_row_t open_row;
-
-  always_comb begin
-    for (int b = 0; b < NumBanks; b++) open_row[b] = RowW'(open_row_bit[b]);
-  end
-
   cmb_slot_t     [NumPicks-1:0] pick;
   cmb_issue_t    [NumPicks-1:0] issue;
   logic          [ QueueIdxW:0] rd_free;
@@ -101,7 +95,7 @@ module cmb_sched_prove
       .sched_arb_rd_free       (rd_free),
       .sched_arb_wr_free       (wr_free),
       .timing_sched_ready      (timing_ready),
-      .timing_sched_open_row   (open_row),
+      .timing_sched_ins_row    (RowW'(open_row_bit)),
       .ref_sched_req           (ref_req),
       .init_sched_hold         (init_hold),
       .init_sched_cmd          (init_cmd),

@@ -182,7 +182,6 @@ module cmb_timing_prove
   cmb_issue_t      [NumPicks-1:0]                    issue;
   cmb_slot_vec_t                                     phy_slot;
   cmb_bank_ready_t                                   ready;
-  cmb_open_row_t                                     open_row;
 
   cmb_slot_packer u_packer (
       .clk                 (clk),
@@ -201,7 +200,6 @@ module cmb_timing_prove
       .cfg                  (cfg),
       .pack_issue_s3        (issue),
       .timing_sched_ready   (ready),
-      .timing_sched_open_row(open_row),
       .arb_timing_ins_bank_s1 ('0),
       .arb_timing_ins_valid_s1(1'b0),
       .timing_sched_ins_row   (),

@@ -21,7 +21,6 @@ module cmb_bank_timing
 
     // Per-bank legality for the scheduler's eligibility stage
     output cmb_bank_ready_t timing_sched_ready,
-    output cmb_open_row_t   timing_sched_open_row,
 
     // Open row of the bank of the request inserted in the next cycle
     input  logic [BankW-1:0] arb_timing_ins_bank_s1,
@@ -200,7 +199,6 @@ module cmb_bank_timing
 
   // Registered state
   logic      [NumBanks-1:0]                bank_open_q;
-  logic      [NumBanks-1:0][     RowW-1:0] bank_row_q;
   logic      [NumBanks-1:0][BankWaitW-1:0] bank_wait_q;
   logic      [NumBanks-1:0]                bank_cas_seen_q;
   logic      [   NumBg-1:0][GroupActW-1:0] group_act_q;
@@ -477,11 +475,6 @@ module cmb_bank_timing
       if (!rst_n) bank_wait_q[b] <= '0;
       else bank_wait_q[b] <= BankWaitW'(tick(span_t'(bank_wait_now[b])));
     end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) bank_row_q[b] <= '0;
-      else if (act_hit[b]) bank_row_q[b] <= act_issue.row;
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -693,8 +686,6 @@ module cmb_bank_timing
   end
 
   assign timing_sched_ins_row = row_bypass_q ? row_bypass_data_q : row_rd_data;
-
-  assign timing_sched_open_row = bank_row_q;
 
   // Legal start slots of each pick
   cmb_timing_query #(

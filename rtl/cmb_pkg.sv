@@ -215,8 +215,6 @@ package cmb_pkg;
     logic [NumBa-1:0]    refsb_ok;
   } cmb_bank_ready_t;
 
-  typedef logic [NumBanks-1:0][RowW-1:0] cmb_open_row_t;
-
   // Pick slots of stage two, in packer order
   typedef enum logic [1:0] {
     PICK_CAS   = 2'd0,

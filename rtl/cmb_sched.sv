@@ -24,9 +24,9 @@ module cmb_sched
     output logic          [QueueIdxW:0] sched_arb_rd_free,
     output logic          [QueueIdxW:0] sched_arb_wr_free,
 
-    // Bank state and timing legality
-    input cmb_bank_ready_t timing_sched_ready,
-    input cmb_open_row_t   timing_sched_open_row,
+    // Bank state and timing legality, and the open row of the inserted bank
+    input cmb_bank_ready_t            timing_sched_ready,
+    input logic            [RowW-1:0] timing_sched_ins_row,
 
     // Refresh and command list
     input  cmb_ref_req_t ref_sched_req,
@@ -254,9 +254,11 @@ module cmb_sched
     end
   end
 
+  // The timing engine read the row with the arbiter's grant a cycle ago, so it is
+  // the row of ins_bank at the start of this cycle
   always_comb begin
     ins_bank_open = timing_sched_ready.open[ins_bank];
-    ins_row_hit   = ins_bank_open && timing_sched_open_row[ins_bank] == ins.row;
+    ins_row_hit   = ins_bank_open && timing_sched_ins_row == ins.row;
     if ((ins_close_at & issue_placed) != '0) ins_row_hit = 1'b0;
     if ((ins_act_at & issue_placed) != '0) ins_row_hit = issue_act_row == ins.row;
   end

@@ -66,12 +66,7 @@ module cmb_subchannel
 
   // Scheduler, timing and packer
   cmb_bank_ready_t                                    timing_sched_ready;
-  cmb_open_row_t                                      timing_sched_open_row;
-  // The scheduler still reads the whole open-row array, until its insertion
-  // compare moves to this row
-  /* verilator lint_off UNUSEDSIGNAL */
   logic            [       RowW-1:0]                  timing_sched_ins_row;
-  /* verilator lint_on UNUSEDSIGNAL */
   cmb_ref_req_t                                       ref_sched_req;
   cmb_slot_t       [ NumPicks-1:0]                    sched_pack_pick_s3;
   cmb_slot_t       [ NumPicks-1:0]                    pack_timing_query_s3;
@@ -126,7 +121,7 @@ module cmb_subchannel
       .sched_arb_rd_free       (sched_arb_rd_free),
       .sched_arb_wr_free       (sched_arb_wr_free),
       .timing_sched_ready      (timing_sched_ready),
-      .timing_sched_open_row   (timing_sched_open_row),
+      .timing_sched_ins_row    (timing_sched_ins_row),
       .ref_sched_req           (ref_sched_req),
       .init_sched_hold         (init_sched_hold),
       .init_sched_cmd          (init_sched_cmd),
@@ -149,7 +144,6 @@ module cmb_subchannel
       .cfg                  (cfg),
       .pack_issue_s3        (pack_issue_s3),
       .timing_sched_ready   (timing_sched_ready),
-      .timing_sched_open_row(timing_sched_open_row),
       .arb_timing_ins_bank_s1 (arb_timing_ins_bank_s1),
       .arb_timing_ins_valid_s1(arb_timing_ins_valid_s1),
       .timing_sched_ins_row (timing_sched_ins_row),

@@ -16,7 +16,6 @@ module cmb_bank_timing_chk
     input logic            [         3:0][         FawW-1:0] faw_q,
     input logic                                              self_refresh_q,
     input logic                                              power_down_q,
-    input logic            [NumBanks-1:0][         RowW-1:0] bank_row_q,
     input logic            [   BankW-1:0]                    arb_timing_ins_bank_s1,
     input logic                                              arb_timing_ins_valid_s1,
     input logic            [    RowW-1:0]                    timing_sched_ins_row,
@@ -170,11 +169,26 @@ module cmb_bank_timing_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       timing_sched_ready.refab_ok |-> (bank_open_q == '0));
 
+  // Row of the last placed ACT of each bank
+  logic [NumBanks-1:0][RowW-1:0] act_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_row_q <= '0;
+    end else begin
+      for (int i = 0; i < NumPicks; i++) begin
+        if (is_act[i]) begin
+          act_row_q[{pack_issue_s3[i].bg, pack_issue_s3[i].ba}] <= pack_issue_s3[i].row;
+        end
+      end
+    end
+  end
+
   // The row read for an insertion is the open row of its bank
   a_ins_row :
   assert property (@(posedge clk) disable iff (!rst_n)
       ($past(arb_timing_ins_valid_s1) && bank_open_q[$past(arb_timing_ins_bank_s1)]) |->
-      (timing_sched_ins_row == bank_row_q[$past(arb_timing_ins_bank_s1)]));
+      (timing_sched_ins_row == act_row_q[$past(arb_timing_ins_bank_s1)]));
 
   // The tFAW window stays ordered from newest to oldest
   for (genvar j = 0; j < 3; j++) begin : g_faw
@@ -492,7 +506,6 @@ bind cmb_bank_timing cmb_bank_timing_chk #(
     .faw_q               (faw_q),
     .self_refresh_q      (self_refresh_q),
     .power_down_q        (power_down_q),
-    .bank_row_q          (bank_row_q),
     .arb_timing_ins_bank_s1 (arb_timing_ins_bank_s1),
     .arb_timing_ins_valid_s1(arb_timing_ins_valid_s1),
     .timing_sched_ins_row   (timing_sched_ins_row),
