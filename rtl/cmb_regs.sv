@@ -321,9 +321,7 @@ module cmb_regs
   assign timing_refused = apb_write && timing_locked &&
       ((|rw_hit[RwPhyDly-1:0]) || rw_hit[RwPowerTim]);
 
-  // Flops only for the defined field bits, the rest read as zero. Each flop
-  // holds the inverted bit, because the PDK's reset flop has only a QN output
-  // and would otherwise need an inverter on every configuration output.
+  // Flops only for the defined field bits, the rest read as zero
   for (genvar i = 0; i < NumRw; i++) begin : g_rw
     localparam cmb_reg_word_t Mask = rw_mask(i);
     localparam bit MapReg = (i >= RwMapSel0) && (i <= RwCapacity);
@@ -336,17 +334,17 @@ module cmb_regs
 
     for (genvar b = 0; b < ApbDataW; b++) begin : g_bit
       if (Mask[b]) begin : g_flop
-        logic bit_n_q;
+        logic bit_q;
 
         always_ff @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            bit_n_q <= !RwReset[i][b];
+            bit_q <= RwReset[i][b];
           end else if (word_write && apb_bit_strobe[b]) begin
-            bit_n_q <= !pwdata[b];
+            bit_q <= pwdata[b];
           end
         end
 
-        assign rw_q[i][b] = !bit_n_q;
+        assign rw_q[i][b] = bit_q;
       end else begin : g_zero
         assign rw_q[i][b] = 1'b0;
       end
