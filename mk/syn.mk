@@ -3,17 +3,31 @@ FLOW_HOME  ?= /opt/orfs/flow
 BUILD_KIND ?= server
 SYN_JOBS   ?= 4
 
-.PHONY: synth synth-server synth-edge synth-unit
+.PHONY: synth synth-server synth-edge synth-units synth-server-units synth-edge-units synth-unit
 
 synth: synth-server synth-edge
 
+# Whole-build figures come from the flat netlist, which make sta and the gate-level
+# checks read
 synth-server synth-edge: synth-%:
+	@rm -rf $(BUILD)/syn/$*
 	@mkdir -p $(BUILD)/syn/$*
 	$(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(TOP)/syn/config.mk \
-	  CMB_BUILD=$* CMB_TOP=$(TOP) WORK_HOME=$(BUILD)/syn/$* synth
-	$(PYTHON) syn/unit_cells.py $(BUILD)/syn/$*/reports/asap7/cmb_ddrc_$*/base/synth_stat.txt \
-	  > $(BUILD)/syn/$*/unit_cells.txt
+	  CMB_BUILD=$* CMB_TOP=$(TOP) WORK_HOME=$(BUILD)/syn/$* SYNTH_HIERARCHICAL=0 synth
 	$(PYTHON) syn/cell_count.py $* $(BUILD)/syn/$*/reports/asap7/cmb_ddrc_$*/base/synth_stat.txt
+
+# The per-unit table, from a hierarchical run of the same build. Its total is
+# larger than the flat count, because nothing is optimized across unit boundaries.
+synth-units: synth-server-units synth-edge-units
+
+synth-server-units synth-edge-units: synth-%-units:
+	@rm -rf $(BUILD)/syn/$*-units
+	@mkdir -p $(BUILD)/syn/$*-units
+	$(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(TOP)/syn/config.mk \
+	  CMB_BUILD=$* CMB_TOP=$(TOP) WORK_HOME=$(BUILD)/syn/$*-units SYNTH_HIERARCHICAL=1 synth
+	$(PYTHON) syn/unit_cells.py $(BUILD)/syn/$*-units/reports/asap7/cmb_ddrc_$*/base/synth_stat.txt \
+	  > $(BUILD)/syn/$*-units/unit_cells.txt
+	@echo "synth-$*-units: table in $(BUILD)/syn/$*-units/unit_cells.txt"
 
 # One unit alone through the flow's own synthesis script, with the parameters of its
 # instance in the build: make synth-unit UNIT=cmb_bank_timing BUILD_KIND=edge
@@ -31,7 +45,8 @@ synth-unit:
 	  $(UNIT_WORK)/reports/asap7/$(UNIT_NICK)/base/synth_stat.txt
 
 # Static timing of a synthesized netlist, setup at the slow corner and hold at the fast
-# corner (make synth-<build> first)
+# corner (make synth-<build> first). The clock is ideal before layout, so only setup
+# decides here, and hold is signed off after clock tree synthesis in make pnr.
 STA ?= sta
 STA_LIBS = $(shell $(MAKE) -s -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(TOP)/syn/config.mk \
              CMB_BUILD=$(1) CMB_TOP=$(TOP) WORK_HOME=$(BUILD)/syn/$(1) print-$(2) | sed -n 's/^$(2): //p')

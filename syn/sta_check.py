@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Setup slack at the slow corner and hold slack at the fast corner of a timing report."""
+"""Setup slack at the slow corner and hold slack at the fast corner of a timing report.
+
+The clock is ideal before layout, so only setup decides. Hold is reported and
+signed off after clock tree synthesis in make pnr.
+"""
 import re
 import sys
 
@@ -28,7 +32,10 @@ def endpoints(text, title):
 
 def main():
     name, report = sys.argv[1], sys.argv[2]
-    text = open(report).read()
+    try:
+        text = open(report).read()
+    except OSError as error:
+        sys.exit(f"sta {name}: no report ({error})")
     missing = [s for s in SECTIONS if f"== {s}" not in text]
     if missing:
         sys.exit(f"sta {name}: report lacks {', '.join(missing)}")
@@ -38,10 +45,11 @@ def main():
     hold_path = endpoints(text, "Worst hold path at the fast corner")
     if setup is None or hold is None or not setup_path or not hold_path:
         sys.exit(f"sta {name}: no worst slack or path in {report}")
-    verdict = "PASS" if setup >= 0 and hold >= 0 else "FAIL"
+    verdict = "PASS" if setup >= 0 else "FAIL"
     print(f"sta {name}: worst setup slack {setup:.1f} ps (slow corner) from {setup_path[0]} "
-          f"to {setup_path[1]}, worst hold slack {hold:.1f} ps (fast corner) from "
-          f"{hold_path[0]} to {hold_path[1]}: {verdict}")
+          f"to {setup_path[1]}: {verdict}")
+    print(f"sta {name}: worst hold slack {hold:.1f} ps (fast corner, ideal clock, not checked "
+          f"before layout) from {hold_path[0]} to {hold_path[1]}")
     sys.exit(0 if verdict == "PASS" else 1)
 
 
