@@ -323,7 +323,11 @@ A miss waits on a bank with open hits    At most ``HIT_CAP`` + 3 hits that arriv
 Urgent refresh or RFM on a bank          No new ACT or hit to the bank from three
                                          cycles after the request is raised.
 Refresh below its postponement limit     Sent only while no ready request targets
-                                         its banks.
+                                         its banks and no RFM is requested.
+A bank requests an RFM                   A REF or RFM is on the slots by cycle
+                                         max(R + T_RFM, M + ceil(t_M / 8) + 4),
+                                         as defined below. It covers the bank
+                                         unless it is one named below.
 ``act_block`` of a bank                  No ACT to the bank while it is asserted.
 Open bank with no queued hit             Closed between 7/8 and all of
                                          ``PAGE_TIMEOUT`` cycles after its last
@@ -339,8 +343,57 @@ The batching bound means that while both directions have ready work, each turn
 gives reads at least a starvation cap's worth of CAS commands against at most
 ``STARVE_CAP`` + 2 writes, so reads keep close to half of the data bus under a
 steady write stream. In same-bank refresh mode, traffic to the other bank
-indices continues while a REFsb runs. An RFM that shares a bank with a pending
-refresh goes after that refresh.
+indices continues while a REFsb runs. Refreshes and RFMs that share a bank go
+in the order given under Refresh and RFM order.
+
+The RFM bound is counted from a request cycle R of the bank. A testbench finds
+R from the commands on the slots alone. In cycle R both of these hold, and in
+the cycle before at least one does not:
+
+* The bank's count, kept by the table under Activation counters over the
+  commands of earlier cycles, is at or above ``RFM_THRESH``.
+* No decrement is outstanding. A REF or RFM on the slots in cycle m owes 8 walk
+  steps for each bank index it covers (8 for a same-bank command and 32 for an
+  all-bank one), and from cycle m on one owed step is made in each cycle with
+  no ACT on the slots. A decrement is outstanding in every cycle that starts
+  with a step owed, which includes cycle m itself.
+
+R is therefore at the earliest the cycle after the ACT that takes the count to
+``RFM_THRESH``. Every REF or RFM on the slots, including one from the command
+list, ends the stretch that began at R, and the bound holds again from the
+first cycle of the next stretch. The other terms are:
+
+==========  =====================================================================
+Term        Value
+==========  =====================================================================
+T_RFM       ceil(max(tRAS, tRTP, CWL + 8 + tWR) / 8) + ceil(tRP / 8) + N + 8
+            cycles. N is 8 with ``RFM_SAME_BANK`` set and 32 otherwise, one PRE
+            per cycle for each covered bank. The 8 covers the three-cycle stop
+            of new ACTs and hits and the pipeline cycles of the PREs and the
+            RFM.
+M           The last cycle before R with a REF or RFM on the slots.
+t_M         The least time from that command to the bank's RFM in the DIMM
+            model's timing table: tRFC_ab after REFAB or RFMAB, tRFC_sb after
+            REFSB or RFMSB of an index that the RFM covers, and tREFSBRD after
+            one of another index.
+==========  =====================================================================
+
+With the reference timing set T_RFM is 17 + 6 + 32 + 8 = 63 cycles for RFMAB
+and 39 cycles for RFMSB. The command that ends a stretch covers the bank unless
+it is one of these:
+
+* an RFMSB to a lower bank index, which goes first (see Activation counters),
+* an urgent refresh (see Refresh and RFM order),
+* a refresh on the slots in cycle R + 1 or R + 2, which was chosen before the
+  request.
+
+The bound does not apply while ``RFM_THRESH`` is 0, to a stretch that begins
+within 40 cycles of the end of reset or of a write to ``ROW_HAMMER0`` or
+``ROW_HAMMER1`` (the compare walk), to a stretch that overlaps a run of the
+command list, or to a stretch in which a PREA, PDE or SRE from the power
+sequencer goes out before the bank's REF or RFM. The power sequencer holds the
+scheduler from its entry decision, which can come some cycles before the first
+of those commands, and no RFM is requested in self-refresh.
 
 An ACT, RD, WR or PRE is never placed in the cycle right after a command that
 covers its bank (ACT, RD, WR, PRE, PREA or PRESB), even where the timings would
@@ -756,7 +809,8 @@ management. With ``ROW_HAMMER0.RFM_SAME_BANK`` set the controller sends RFMSB to
 lowest bank index that has such a bank and is not held back (see below), and
 otherwise RFMAB. The RFM is served
 like an urgent refresh: no new ACT and no further row hit to the covered banks,
-which are closed before it goes out.
+which are closed before it goes out. How it is ordered against refreshes is
+given under Refresh and RFM order below.
 
 No ACT goes to a bank whose count is at or above ``ROW_HAMMER0.BLOCK_THRESH``,
 so no count ever exceeds ``BLOCK_THRESH``. Requests to a blocked bank wait in
@@ -768,28 +822,51 @@ row-hammer fields may be changed only while traffic is disabled. Counts
 gathered before a threshold is turned on are kept, so a bank already at or
 above a new ``BLOCK_THRESH`` stays blocked until refreshes bring it down.
 
-When a refresh is owed (debt above zero) and a bank that the next refresh
-covers has reached ``RFM_THRESH``, the refresh goes first and is urgent at
-once, whatever the debt, and every RFM that covers that bank is held back. The
-next refresh is the REFAB in all-bank mode and the REFSB of the next index of
-the round in same-bank mode. After the refresh the RFM is requested only if
-the bank's count is still at or above ``RFM_THRESH``. Without the urgent
-refresh the held RFM would stop the bank's queued requests, and a refresh that
-is not urgent would wait for those same requests. For example, with
-``RFM_THRESH`` = 40, ``REF_DEC`` = 16 and one refresh owed, the ACT that takes
-bank 5 to 40 is followed by the urgent REFAB. The count falls to 24 and no RFM
-is sent. RFMs and refreshes that do not meet on a bank in this way are
-independent, and their order on the slots is free.
-
 The counts are updated one at a time, with the ACT of each cycle first. The
-decrement of a REF or RFM is applied to its banks one bank group per cycle in
-cycles without an ACT to count, so it takes at least 8 cycles for a same-bank
-command and 32 for an all-bank command, normally well inside tRFC. Until the
-last covered bank of an index is updated, every bank of that index is blocked
-for ACT, and while any decrement is outstanding no RFM is requested. Reset and
-a change of either threshold make the block compare every count again in the
-same way, which takes 32 cycles. The banks of each index stay blocked until
-their compare is done, and no RFM is requested meanwhile.
+decrement of a REF or RFM is applied to its banks one bank group per cycle,
+starting in the cycle the command is on the slots, in each cycle with no ACT on
+the slots. It therefore takes at least 8 cycles for a same-bank command and 32
+for an all-bank command, normally well inside tRFC, and the decrements of
+several commands are applied one after another. Until the last covered bank of
+an index is updated, every bank of that index is blocked for ACT, and while any
+decrement is outstanding no RFM is requested. Reset and a change of either
+threshold make the block compare every count again in the same way, which takes
+32 cycles. The banks of each index stay blocked until their compare is done,
+and no RFM is requested meanwhile.
+
+Refresh and RFM order
+~~~~~~~~~~~~~~~~~~~~~
+
+An RFM waits for a refresh that covers one of its banks only while that
+refresh is urgent. A refresh is urgent when the debt has reached ``POSTPONE``,
+or when a refresh is owed (debt above zero) and a bank that the next refresh
+covers has reached ``RFM_THRESH``. The second case makes the refresh urgent at
+once, whatever the debt, and it goes ahead of every RFM that covers that bank.
+The next refresh is the REFAB in all-bank mode and the REFSB of the next index
+of the round in same-bank mode. A refresh that is not urgent (pulled in, or the
+rest of a same-bank round sent ahead of the debt) never holds back an RFM, and
+it waits while an RFM is requested. Among the maintenance commands that are
+ready in one cycle, an urgent refresh goes first, then the RFM, then a refresh
+that is not urgent. Any other order of refreshes and RFMs on the slots is free.
+
+We chose this rule because every wait it allows ends. An urgent refresh stops
+new ACTs and hits to its banks and goes out once they are closed, and so does
+an RFM. A refresh that is not urgent would wait for the bank's queued requests,
+and those would wait for the RFM, so it is never allowed to hold one back.
+
+After a refresh that covers a bank at ``RFM_THRESH``, the RFM is requested only
+if the count is still at or above ``RFM_THRESH`` once the refresh's decrement
+is done. Take ``POSTPONE`` = 2, ``PULLIN`` = 2, all-bank refresh and RFMAB,
+``RFM_THRESH`` = 40, ``REF_DEC`` = ``RFM_DEC`` = 16, and a stream of reads to
+bank 5 in which every read needs an ACT:
+
+* With a debt of 0 the REFAB is requested as a pull-in and is not urgent. The
+  ACT that takes bank 5 to 40 raises the RFM. The pulled-in REFAB neither holds
+  it back nor goes while it is requested, so the RFMAB goes out once the banks
+  are closed, within the RFM bound under Scheduling. The count falls to 24,
+  the reads go on, and the pulled-in REFAB waits for idle time as before.
+* With one refresh owed, the same ACT makes the REFAB urgent at once. It goes
+  out first, the count falls to 24 and no RFM is sent.
 
 Counts across a controller reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
