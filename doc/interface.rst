@@ -383,7 +383,8 @@ and 39 cycles for RFMSB. The command that ends a stretch covers the bank unless
 it is one of these:
 
 * an RFMSB to a lower bank index, which goes first (see Activation counters),
-* an urgent refresh (see Refresh and RFM order),
+* an urgent refresh (see Refresh and RFM order), or an RFMSB to another index
+  while an urgent refresh holds back the bank's own RFM,
 * a refresh on the slots in cycle R + 1 or R + 2, which was chosen before the
   request.
 
