@@ -361,16 +361,21 @@ the cycle before at least one does not:
 R is therefore at the earliest the cycle after the ACT that takes the count to
 ``RFM_THRESH``. Every REF or RFM on the slots, including one from the command
 list, ends the stretch that began at R, and the bound holds again from the
-first cycle of the next stretch. The other terms are:
+first cycle of the next stretch. A refresh that becomes urgent during the
+stretch (see Refresh and RFM order) can hold the RFM back or share the PREs
+with it, so R moves to the cycle after it became urgent. A testbench finds the
+urgency from the debt and the counts. The other terms are:
 
 ==========  =====================================================================
 Term        Value
 ==========  =====================================================================
 T_RFM       ceil(max(tRAS, tRTP, CWL + 8 + tWR) / 8) + ceil(tRP / 8) + N + 8
-            cycles. N is 8 with ``RFM_SAME_BANK`` set and 32 otherwise, one PRE
-            per cycle for each covered bank. The 8 covers the three-cycle stop
-            of new ACTs and hits and the pipeline cycles of the PREs and the
-            RFM.
+            cycles. N counts the banks that the RFM and every refresh that is
+            urgent in the stretch cover together, one PRE per cycle for each:
+            8 for an RFMSB alone, 16 for an RFMSB and an urgent REFSB of
+            another index, and 32 when either is all-bank. The 8 covers the
+            three-cycle stop of new ACTs and hits and the pipeline cycles of
+            the PREs and the RFM.
 M           The last cycle before R with a REF or RFM on the slots.
 t_M         The least time from that command to the bank's RFM in the DIMM
             model's timing table: tRFC_ab after REFAB or RFMAB, tRFC_sb after
@@ -379,8 +384,8 @@ t_M         The least time from that command to the bank's RFM in the DIMM
 ==========  =====================================================================
 
 With the reference timing set T_RFM is 17 + 6 + 32 + 8 = 63 cycles for RFMAB
-and 39 cycles for RFMSB. The command that ends a stretch covers the bank unless
-it is one of these:
+and 39 cycles for an RFMSB alone. The command that ends a stretch covers the
+bank unless it is one of these:
 
 * an RFMSB to a lower bank index, which goes first (see Activation counters),
 * an urgent refresh (see Refresh and RFM order), or an RFMSB to another index
