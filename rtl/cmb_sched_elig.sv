@@ -140,6 +140,7 @@ module cmb_sched_elig
   bank_vec_t rfm_stop;
   bank_vec_t maint_close;
   bank_vec_t no_hits;
+  logic      ref_urgent;
   logic      ref_idle;
   logic      ref_active;
   logic      ref_go;
@@ -149,30 +150,36 @@ module cmb_sched_elig
   assign ref_banks = index_banks(!ref_sched_req.same_bank, ref_sched_req.ba);
   assign rfm_banks = index_banks(!ref_sched_req.rfm_same_bank, ref_sched_req.rfm_ba);
 
-  // A refresh below its limit waits for its banks to have no ready request
+  // A refresh below its limit waits for its banks to have no ready request,
+  // and for any requested RFM. The RFM stops new ACTs to its banks, so their
+  // queued misses would keep such a refresh waiting, and it must not hold the
+  // RFM back in turn.
+  assign ref_urgent = ref_sched_req.pending && ref_sched_req.urgent;
   assign ref_idle = ((hit_any | miss_any) & ref_banks) == '0;
-  assign ref_active = ref_sched_req.pending && (ref_sched_req.urgent || ref_idle);
-  assign ref_stop = (ref_sched_req.pending && ref_sched_req.urgent) ? ref_banks : '0;
+  assign ref_active = ref_urgent || (ref_sched_req.pending && ref_idle &&
+                                     !ref_sched_req.rfm_pending);
+  assign ref_stop = ref_urgent ? ref_banks : '0;
   assign rfm_stop = ref_sched_req.rfm_pending ? rfm_banks : '0;
   assign maint_close = (ref_active ? ref_banks : '0) | rfm_stop;
   assign no_hits = ref_stop | rfm_stop;
 
-  // An RFM behind a refresh on a common bank waits for that refresh
+  // Only an urgent refresh holds back an RFM on a common bank
   assign ref_go = ref_active && (open & ref_banks) == '0 &&
                   (ref_sched_req.same_bank ? timing_sched_ready.refsb_ok[ref_sched_req.ba] :
                                              timing_sched_ready.refab_ok);
   assign rfm_go = ref_sched_req.rfm_pending && (open & rfm_banks) == '0 &&
                   (ref_sched_req.rfm_same_bank ? timing_sched_ready.refsb_ok[ref_sched_req.rfm_ba] :
                                                  timing_sched_ready.refab_ok) &&
-                  !(ref_sched_req.pending && (ref_banks & rfm_banks) != '0);
+                  !(ref_urgent && (ref_banks & rfm_banks) != '0);
 
   cmb_slot_t maint_d;
   bank_vec_t maint_banks_d;
 
+  // Urgent refresh, then RFM, then a refresh below its limit
   always_comb begin
     maint_d       = '0;
     maint_banks_d = '0;
-    if (ref_go) begin
+    if (ref_go && (ref_urgent || !rfm_go)) begin
       maint_d.valid = 1'b1;
       maint_d.cmd   = ref_sched_req.same_bank ? CMD_REFSB : CMD_REFAB;
       maint_d.ba    = ref_sched_req.same_bank ? ref_sched_req.ba : '0;
@@ -282,6 +289,7 @@ module cmb_sched_elig
   bank_vec_t rd_cas_late_bank;
   bank_vec_t wr_cas_late_bank;
   bank_vec_t act_bank;
+  bank_vec_t maint_pre;
   bank_vec_t pre_bank;
   bank_vec_t rd_pre_bank;
   bank_vec_t wr_pre_bank;
@@ -294,7 +302,8 @@ module cmb_sched_elig
   assign wr_cas_late_bank = wr_cas_bank & ~capped;
   assign act_bank = timing_sched_ready.act_ok & ~open & ~ref_sched_req.act_block & ~maint_close &
                     ~pick_banks & ~act_group;
-  assign pre_bank = open & timing_sched_ready.pre_ok & (maint_close | (timeout & ~hit_any));
+  assign maint_pre = open & timing_sched_ready.pre_ok & maint_close;
+  assign pre_bank = maint_pre | (open & timing_sched_ready.pre_ok & timeout & ~hit_any);
 
   // The other direction may open banks that the current one does not want
   assign rd_act_bank = act_bank & (dir_wr ? ~wr_miss_any : '1);
@@ -303,11 +312,15 @@ module cmb_sched_elig
   // A miss closes its bank once the hits of the current direction are served,
   // or once its cap is reached and only later hits are left. Hits of the other
   // direction do not hold the bank, because that direction may not turn while
-  // this one still has ready work.
-  assign rd_pre_bank = pre_bank | (open & timing_sched_ready.pre_ok &
-                                   ((miss_wait & ~rd_hit_any) | (capped & ~rd_early_hit)));
-  assign wr_pre_bank = pre_bank | (open & timing_sched_ready.pre_ok &
-                                   ((miss_wait & ~wr_hit_any) | (capped & ~wr_early_hit)));
+  // this one still has ready work. The banks that a refresh or RFM waits for
+  // are closed ahead of every other bank, one PRE a cycle, which keeps the wait
+  // for maintenance within its bound.
+  assign rd_pre_bank = (maint_pre != '0) ? maint_pre :
+      pre_bank | (open & timing_sched_ready.pre_ok &
+                  ((miss_wait & ~rd_hit_any) | (capped & ~rd_early_hit)));
+  assign wr_pre_bank = (maint_pre != '0) ? maint_pre :
+      pre_bank | (open & timing_sched_ready.pre_ok &
+                  ((miss_wait & ~wr_hit_any) | (capped & ~wr_early_hit)));
 
   // ---------------------------------------------------------------------------
   // Entry candidates

@@ -5,45 +5,54 @@
 module cmb_refresh_rh_chk
   import cmb_pkg::*;
 (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic         [RefDebtW-1:0]               ref_postpone,
-    input logic         [RefDebtW-1:0]               ref_pullin,
-    input logic         [RhCountW-1:0]               rh_block_thresh,
-    input logic         [RhCountW-1:0]               rh_rfm_thresh,
-    input logic                                      init_ref_hold,
-    input cmb_issue_t   [NumPicks-1:0]               pack_issue_s3,
-    input cmb_ref_req_t                              ref_sched_req,
-    input logic         [RefDebtW-1:0]               ref_regs_debt,
-    input logic                                      ref_init_sr_ok,
-    input logic signed  [  RefDebtW:0]               debt_q,
-    input logic                                      ref_paid,
-    input logic                                      interval_expired,
-    input logic                                      credit_drop,
-    input logic                                      self_refresh_q,
-    input logic                                      refsb_issued,
-    input logic         [     BaW-1:0]               refsb_ba,
-    input logic                                      act_issued,
-    input logic         [   BankW-1:0]               act_bank,
-    input logic         [(1<<BaW)-1:0]               round_done_q,
-    input logic         [     BaW-1:0]               round_next,
-    input logic         [NumBanks-1:0][RhCountW-1:0] count_q,
-    input logic         [NumBanks-1:0]               act_hit,
-    input logic         [NumBanks-1:0]               rfm_want,
-    input logic                                      maint_valid,
-    input logic                                      settling,
-    input logic         [(1<<BaW)-1:0]               idx_owed,
-    input logic                                      update_act,
-    input logic                                      update_step,
-    input logic         [     BaW-1:0]               update_ba,
-    input logic         [   BankW-1:0]               update_bank,
-    input logic                                      dram_reset_n,
-    input logic                                      seed_q,
-    input logic                                      clamp_q,
-    input logic                                      seed_step,
-    input logic                                      clamp_step,
-    input logic         [RhCountW-1:0]               unit_raw,
-    input logic         [RhCountW-1:0]               unit_count
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic         [   RefDebtW-1:0]               ref_postpone,
+    input logic         [   RefDebtW-1:0]               ref_pullin,
+    input logic         [   RhCountW-1:0]               rh_block_thresh,
+    input logic         [   RhCountW-1:0]               rh_rfm_thresh,
+    input logic                                         init_ref_hold,
+    input cmb_issue_t   [   NumPicks-1:0]               pack_issue_s3,
+    input cmb_ref_req_t                                 ref_sched_req,
+    input logic         [   RefDebtW-1:0]               ref_regs_debt,
+    input logic                                         ref_init_sr_ok,
+    input logic signed  [     RefDebtW:0]               debt_q,
+    input logic                                         ref_paid,
+    input logic                                         interval_expired,
+    input logic                                         credit_drop,
+    input logic                                         self_refresh_q,
+    input logic                                         refsb_issued,
+    input logic         [        BaW-1:0]               refsb_ba,
+    input logic                                         act_issued,
+    input logic         [      BankW-1:0]               act_bank,
+    input logic         [   (1<<BaW)-1:0]               round_done_q,
+    input logic         [        BaW-1:0]               round_next,
+    input logic         [   NumBanks-1:0][RhCountW-1:0] count_q,
+    input logic         [   NumBanks-1:0]               act_hit,
+    input logic         [   NumBanks-1:0]               rfm_want,
+    input logic                                         maint_valid,
+    input logic                                         settling,
+    input logic         [   (1<<BaW)-1:0]               idx_owed,
+    input logic                                         update_act,
+    input logic                                         update_step,
+    input logic         [        BaW-1:0]               update_ba,
+    input logic         [      BankW-1:0]               update_bank,
+    input logic                                         dram_reset_n,
+    input logic                                         seed_q,
+    input logic                                         clamp_q,
+    input logic                                         seed_step,
+    input logic                                         clamp_step,
+    input logic         [   RhCountW-1:0]               unit_raw,
+    input logic         [   RhCountW-1:0]               unit_count,
+    input logic                                         rh_rfm_same_bank,
+    input logic         [    TimRasW-1:0]               tim_ras,
+    input logic         [    TimRtpW-1:0]               tim_rtp,
+    input logic         [     TimWrW-1:0]               tim_wr,
+    input logic         [    TimCwlW-1:0]               tim_cwl,
+    input logic         [     TimRpW-1:0]               tim_rp,
+    input logic         [  TimRfcAbW-1:0]               tim_rfc_ab,
+    input logic         [  TimRfcSbW-1:0]               tim_rfc_sb,
+    input logic         [TimRefSbRdW-1:0]               tim_refsbrd
 );
 
   logic signed [RefDebtW:0] debt_limit;
@@ -312,6 +321,133 @@ module cmb_refresh_rh_chk
       (ref_sched_req.rfm_pending && ref_sched_req.rfm_same_bank) |->
       idx_want[ref_sched_req.rfm_ba]);
 
+
+  // RFM service bound
+  // A bank waits from the first cycle in which its flag asks for an RFM with no
+  // decrement outstanding, which is the cycle after its ACT is on the slots. A
+  // command placed here is on the slots one cycle later, so a wait that has
+  // reached its limit here can no longer be met.
+  localparam int unsigned WaitW = 12;
+
+  typedef logic [WaitW-1:0] wait_t;
+
+  function automatic wait_t tck_cycles(wait_t tck);
+    return (tck + wait_t'(7)) >> 3;
+  endfunction
+
+  logic            maint_now;
+  logic            maint_now_all;
+  logic            maint_now_rfm;
+  logic  [BaW-1:0] maint_now_ba;
+  wait_t           close_tck;
+  wait_t           rfm_limit;
+  wait_t           since_maint_q;
+  logic            last_all_q;
+  logic  [BaW-1:0] last_ba_q;
+  logic  [    1:0] urgent_q;
+  logic            urgent_rise;
+
+  assign maint_now = pack_issue_s3[PICK_MAINT].valid &&
+      pack_issue_s3[PICK_MAINT].cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB};
+  assign maint_now_all = pack_issue_s3[PICK_MAINT].cmd inside {CMD_REFAB, CMD_RFMAB};
+  assign maint_now_rfm = pack_issue_s3[PICK_MAINT].cmd inside {CMD_RFMAB, CMD_RFMSB};
+  assign maint_now_ba = pack_issue_s3[PICK_MAINT].ba;
+
+  always_comb begin
+    close_tck = wait_t'(tim_ras);
+    if (wait_t'(tim_rtp) > close_tck) close_tck = wait_t'(tim_rtp);
+    if (wait_t'(tim_cwl) + wait_t'(8) + wait_t'(tim_wr) > close_tck)
+      close_tck = wait_t'(tim_cwl) + wait_t'(8) + wait_t'(tim_wr);
+    rfm_limit = tck_cycles(close_tck) + tck_cycles(wait_t'(tim_rp)) + wait_t'(8);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_maint_q <= '1;
+      last_all_q    <= 1'b0;
+      last_ba_q     <= '0;
+      urgent_q      <= '0;
+    end else begin
+      if (maint_now) begin
+        since_maint_q <= wait_t'(1);
+        last_all_q    <= maint_now_all;
+        last_ba_q     <= maint_now_ba;
+      end else if (since_maint_q != '1) begin
+        since_maint_q <= since_maint_q + wait_t'(1);
+      end
+      urgent_q <= {urgent_q[0], ref_sched_req.urgent};
+    end
+  end
+
+  assign urgent_rise = ref_sched_req.urgent && !urgent_q[0];
+
+  // A refresh that turns urgent in the wait restarts it, and the banks of every
+  // urgent refresh in the wait share the PREs with the RFM
+  for (genvar b = 0; b < NumBanks; b++) begin : g_rfm_wait
+    localparam logic [BaW-1:0] Index = BaW'(b % (1 << BaW));
+
+    logic  waiting;
+    logic  covers_last;
+    logic  covers_now;
+    wait_t gap_limit;
+    wait_t close_banks;
+    wait_t wait_q;
+    logic  held_q;
+    logic  urgent_seen_q;
+    logic  urgent_all_q;
+
+    assign waiting = rfm_want[b] && !settling && !self_refresh_q;
+    assign close_banks = (!rh_rfm_same_bank || urgent_all_q) ? wait_t'(32) :
+                         urgent_seen_q ? wait_t'(16) : wait_t'(8);
+    assign covers_last = !rh_rfm_same_bank || last_all_q || (last_ba_q == Index);
+    assign covers_now = maint_now_all || (maint_now_ba == Index);
+    assign gap_limit = tck_cycles(
+        last_all_q ? wait_t'(tim_rfc_ab) : covers_last ? wait_t'(tim_rfc_sb) : wait_t'(tim_refsbrd)
+    ) + wait_t'(4);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q <= '0;
+        held_q <= 1'b0;
+      end else if (!waiting) begin
+        wait_q <= '0;
+        held_q <= 1'b0;
+      end else begin
+        if (urgent_rise) wait_q <= '0;
+        else if (wait_q != '1) wait_q <= wait_q + wait_t'(1);
+        if (init_ref_hold) held_q <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        urgent_seen_q <= 1'b0;
+        urgent_all_q  <= 1'b0;
+      end else if (!waiting) begin
+        urgent_seen_q <= 1'b0;
+        urgent_all_q  <= 1'b0;
+      end else if (ref_sched_req.urgent) begin
+        urgent_seen_q <= 1'b1;
+        if (!ref_sched_req.same_bank) urgent_all_q <= 1'b1;
+      end
+    end
+
+    // The command list and the power sequencer hold the scheduler, so a wait
+    // they overlap is not bounded
+    a_rfm_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (waiting && !held_q && !init_ref_hold && wait_q >= rfm_limit + close_banks) |->
+        (since_maint_q <= gap_limit));
+
+    // Only an RFMSB to a lower index, or to any index while an urgent refresh
+    // holds the bank's own back, an urgent refresh or a refresh picked before
+    // the wait began goes ahead of the bank's own command
+    a_rfm_wait_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (waiting && !held_q && !init_ref_hold && maint_now && !covers_now) |->
+        (urgent_q[1] || (maint_now_rfm ? (int'(maint_now_ba) < int'(Index)) : (wait_q <= wait_t'(1)))));
+  end
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 
@@ -354,5 +490,14 @@ bind cmb_refresh_rh cmb_refresh_rh_chk u_refresh_rh_chk (
     .seed_step       (seed_step),
     .clamp_step      (clamp_step),
     .unit_raw        (unit_raw),
-    .unit_count      (unit_count)
+    .unit_count      (unit_count),
+    .rh_rfm_same_bank(cfg.rh_rfm_same_bank),
+    .tim_ras         (cfg.tim.ras),
+    .tim_rtp         (cfg.tim.rtp),
+    .tim_wr          (cfg.tim.wr),
+    .tim_cwl         (cfg.tim.cwl),
+    .tim_rp          (cfg.tim.rp),
+    .tim_rfc_ab      (cfg.tim.rfc_ab),
+    .tim_rfc_sb      (cfg.tim.rfc_sb),
+    .tim_refsbrd     (cfg.tim.refsbrd)
 );
