@@ -1,8 +1,8 @@
 Formal verification
 ===================
 
-We prove the queues, the per-bank timing, the same-ID order of the port and the
-refresh debt and activation counts with SymbiYosys. Each proof wraps one unit (or the timing engine with the packer) in
+We prove the queues, the per-bank timing, the same-ID order of the port, the
+refresh debt and activation counts and the RFM service bound with SymbiYosys. Each proof wraps one unit (or the timing engine with the packer) in
 a small harness in ``formal/``. The harness drives the unit's inputs freely,
 constrains them with assumptions only where the unit's contract in the
 specification requires legal use, and keeps its own reference bookkeeping,
@@ -78,6 +78,12 @@ processor time.
      - abc bmc3
      - bounded, 24 cycles
      - 91 s
+   * - sched_rfm
+     - ``cmb_sched`` with both queues at depth 2, ``cmb_bank_timing`` and ``cmb_slot_packer``,
+       requests to four banks
+     - abc bmc3
+     - bounded, 24 cycles
+     - 413 s
 
 Transaction queue
 -----------------
@@ -599,6 +605,43 @@ build folder and runs its proof, which must fail. The faults are listed in
      - a clamp lowers the count to ``RFM_THRESH`` instead of ``BLOCK_THRESH``
      - fails a_cover_a (9 s)
 
+RFM service bound
+-----------------
+
+The scheduler, the timing engine and the packer run together as the
+subchannel connects them, so the PREs, the refresh or RFM and every timing
+between them are the real ones. The timings are the fixed set of the timing
+proofs, every slot occupancy is 1, both queues hold two entries, and the
+insertions are free reads and full writes to banks 0, 1, 4 and 5 (indices 0
+and 1 in two bank groups) with one row bit and one column bit. Same-bank or
+all-bank refresh, RFMSB or RFMAB and open or close page are chosen at reset.
+The tag FIFO and ``act_block`` are free, and the command list and power
+sequencer do not hold the scheduler.
+
+The refresh manager is replaced by its contract toward the scheduler. An RFM
+may be wanted from any cycle, and it keeps its index until a refresh or RFM is
+placed. A refresh request may rise, and may turn urgent, at any time, and it
+stays until a refresh or RFM is placed. An urgent refresh that covers one of
+the RFM's banks may hold the RFM back, as the manager does when it orders the
+owed refresh first. The cycle after each placement is free of requests, which
+stands for the decrement walk.
+
+a_rfm_wait is the bound of the specification with N set to the banks that can
+be open here: two for an RFMSB alone and four otherwise, so the limit is 16 or
+18 cycles, while tRFC or tREFSBRD after the last refresh or RFM can extend it
+as specified. The wait starts in the cycle the RFM is wanted, or in the cycle
+after a refresh turns urgent. The checker's a_rfm_wait counts the stretches
+from the manager's own flags and the specification's N for 32 banks.
+
+The proof is bounded to 24 cycles, because each further cycle took about twice
+as long as the one before. Its script took 413 s on a machine loaded about
+threefold, and a deeper run on the same machine needed 1,160 s to reach cycle
+25. That is enough for requests raised up to
+about cycle 7, after ACTs and CAS commands to the covered banks. The scheduler
+from before the fix, in which any pending refresh on a common bank held an RFM
+back, fails it at step 20: the RFM waits for a pulled-in refresh, which waits
+for the bank's queued read.
+
 Equivalent mutant m39
 ---------------------
 
@@ -634,6 +677,12 @@ Not covered
   thresholds above 7, with a threshold written after the reset walk, and with
   ``dram_reset_n`` changing during the walk. The checker's assertions of the
   seed and clamp values check them wherever a simulation reaches them.
+- The RFM bound with more than four banks open, beyond 24 cycles, with the
+  real refresh manager in place of its contract, and with timings other than
+  the fixed set. Between the ACT that reaches ``RFM_THRESH`` and the request
+  lie only the manager's count update and decrement walk, whose counts the
+  count proof checks. The checker's a_rfm_wait covers the whole path in every
+  simulation.
 - Whether the scheduler serves an urgent refresh within the bound the refresh
   proof assumes, and the command list's own refreshes (its hold is not
   driven). The refresh proof also fixes the interval at 9 to 12 cycles and the
