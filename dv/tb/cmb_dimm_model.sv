@@ -577,8 +577,7 @@ module cmb_dimm_model #(
     refresh_busy(mask, tck, what, precharge);
   endfunction
 
-  // tREFSBRD runs from a REFSB or RFMSB to an ACT, REFSB or RFMSB of another index. The own
-  // index is held by tRFC_SB, which is the longer of the two, so a late command counts once.
+  // tREFSBRD runs from a REFSB or RFMSB to a REFSB or RFMSB of another index
   function void refsb_to_other_index(int unsigned index, longint tck, string what);
     int latest;
     latest = -1;
@@ -587,6 +586,18 @@ module cmb_dimm_model #(
         latest = i;
     if (latest >= 0)
       need("tREFSBRD", last_refsb_cmd[latest], last_refsb[latest], what, tck, t_refsbrd);
+  endfunction
+
+  // tREFSBRD also runs from a REFSB or RFMSB to an ACT to any bank. When the latest one covers
+  // the ACT's own index and tRFC_SB is not shorter, the tRFC_SB check already catches every
+  // early ACT, so we skip it there and a late ACT counts once.
+  function void refsb_to_act(int unsigned index, longint tck, string what);
+    int latest;
+    latest = -1;
+    for (int i = 0; i < 4; i++)
+      if (last_refsb[i] != Never && (latest < 0 || last_refsb[i] > last_refsb[latest])) latest = i;
+    if (latest < 0 || (latest == int'(index) && t_rfc_sb >= t_refsbrd)) return;
+    need("tREFSBRD", last_refsb_cmd[latest], last_refsb[latest], what, tck, t_refsbrd);
   endfunction
 
   function void start_refresh(bit bank_mask[NumBanks], longint tck, cmb_cmd_e code, string what);
@@ -683,7 +694,7 @@ module cmb_dimm_model #(
     other = latest_other_group(group_act, group);
     need("tRRD_S", $sformatf("ACT bg%0d", other), group_act[other], what, tck, t_rrd_s);
     if (faw_window.size() == 4) need("tFAW", "fourth previous ACT", faw_window[0], what, tck, t_faw);
-    refsb_to_other_index(bank % 4, tck, what);
+    refsb_to_act(bank % 4, tck, what);
     bank_busy(bank, tck, what);
 
     bank_open[bank] = 1'b1;

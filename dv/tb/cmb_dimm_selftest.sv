@@ -892,6 +892,26 @@ module cmb_dimm_selftest;
     refsb(120, 2);
     refsb(150, 3);
     end_case(2, "tREFSBRD tREFSBRD");
+
+    // tREFSBRD at 70, longer than tRFC_SB at 60, so it also holds an ACT to the refreshed index
+    set_both("tREFSBRD", 70);
+    begin_case("ACT to the refreshed index after tRFC_SB, one tCK inside a longer tREFSBRD");
+    refsb(0, 2);
+    act(69, 3, 2, 98);
+    pre(109, 3, 2);
+    refsb(140, 0);
+    refsb(210, 1);
+    refsb(280, 3);
+    end_case(1, "tREFSBRD");
+
+    begin_case("ACT to the refreshed index at exact tREFSBRD, longer than tRFC_SB");
+    refsb(0, 2);
+    act(70, 3, 2, 98);
+    pre(110, 3, 2);
+    refsb(140, 0);
+    refsb(210, 1);
+    refsb(280, 3);
+    end_case(0, "");
     set_both("tREFSBRD", 0);
 
     set_both("REF_SAME_BANK", 0);
