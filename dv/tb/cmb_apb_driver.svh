@@ -208,6 +208,9 @@ class cmb_apb_driver;
     rfc_cycles = (cfg.tim[13] + 7) / 8 + 1;
     xs_cycles = (cfg.tim[17] + 7) / 8 + 1;
     list.delete();
+
+    // Commands sent just before the reset may still owe tXS or tRFC_ab
+    list.push_back(op(0, 0, (xs_cycles > rfc_cycles) ? xs_cycles : rfc_cycles));
     list.push_back(op(ListOpDramResetHigh, 0, 0));
     list.push_back(op(CMD_SRX, 3, 0));
     list.push_back(op(CMD_PDX, 3, xs_cycles));
