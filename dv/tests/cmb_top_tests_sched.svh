@@ -415,9 +415,177 @@ task automatic test_sched_bg_stream();
   drain();
 endtask
 
+// Ready reads of the watermark test, per subchannel and cycle, from the ports and the slots.
+// The testbench cannot see a read enter its queue, so a line counts as queued ReadyGrace cycles
+// after it may go: after its AR handshake and after the line ReturnSlots ahead of it in the
+// port has returned its last R beat. ReadyGrace is the idle read's bound from AR to its RD.
+// A line with a write to it accepted at AW and not yet on the slots counts as not ready.
+localparam int unsigned ReadyGrace = 10;
+localparam int unsigned ReturnSlots = 32;
+
+bit              ready_on = 1'b0;
+int unsigned     ready_cap = 0;
+cmb_axi_burst    ready_reads[$];
+int              ready_reads_seen = 0;
+cmb_axi_burst    ready_writes_new[$];
+int              ready_write_open[longint unsigned];
+
+// Read lines of the port in AR order, with the cycle each returned its last R beat
+int              ready_line_burst[$];
+int              ready_line_piece[$];
+longint unsigned ready_line_keys[$];
+longint          ready_line_done[$];
+
+// Lines not yet served by a RD
+int              ready_open[$];
+
+bit              ready_now[NumSc];
+int              ready_witness[NumSc];
+int unsigned     ready_run[NumSc];
+longint          ready_run_start[NumSc];
+int unsigned     ready_run_max[NumSc];
+int unsigned     ready_stretch[NumSc];
+int unsigned     ready_stretch_max[NumSc];
+longint          ready_cycles[NumSc];
+int unsigned     ready_reports = 0;
+
+function void ready_reset();
+  ready_reads.delete();
+  ready_reads_seen = 0;
+  ready_writes_new.delete();
+  ready_write_open.delete();
+  ready_line_burst.delete();
+  ready_line_piece.delete();
+  ready_line_keys.delete();
+  ready_line_done.delete();
+  ready_open.delete();
+  for (int s = 0; s < NumSc; s++) begin
+    ready_now[s] = 1'b0;
+    ready_witness[s] = -1;
+    ready_run[s] = 0;
+    ready_run_start[s] = -1;
+    ready_run_max[s] = 0;
+    ready_stretch[s] = 0;
+    ready_stretch_max[s] = 0;
+    ready_cycles[s] = 0;
+  end
+endfunction
+
+// Cycle from which line n may sit in its queue, or -1 while it waits for a return slot
+function longint ready_release(int n);
+  longint from;
+  from = ready_reads[ready_line_burst[n]].addr_time;
+  if (n >= int'(ReturnSlots)) begin
+    if (ready_line_done.size() <= n - int'(ReturnSlots)) return -1;
+    if (ready_line_done[n-ReturnSlots] > from) from = ready_line_done[n-ReturnSlots];
+  end
+  return from;
+endfunction
+
+function void ready_report(int s);
+  int n;
+  cmb_axi_burst b;
+  ready_reports++;
+  if (ready_reports > 10) return;
+  n = ready_witness[s];
+  b = ready_reads[ready_line_burst[n]];
+  $display("[%0t] READY RUN: seed %0d, sc%0d, %0d WR from cycle %0d to %0d with no RD, STARVE_CAP %0d; read line 0x%0h (AR cycle %0d, may go from cycle %0d) was queued all along, no write to it open",
+           $time, seed, s, ready_run[s], ready_run_start[s], cycle, ready_cap,
+           b.piece_line[ready_line_piece[n]], b.addr_time, ready_release(n));
+endfunction
+
+function void ready_step();
+  // Handshakes of the last edge
+  while (ready_reads_seen < ready_reads.size() && ready_reads[ready_reads_seen].addr_time >= 0) begin
+    foreach (ready_reads[ready_reads_seen].piece_line[k]) begin
+      ready_open.push_back(ready_line_burst.size());
+      ready_line_burst.push_back(ready_reads_seen);
+      ready_line_piece.push_back(k);
+      ready_line_keys.push_back(cfg.line_key(ready_reads[ready_reads_seen].piece_line[k]));
+    end
+    ready_reads_seen++;
+  end
+  while (ready_line_done.size() < ready_line_burst.size()) begin
+    cmb_axi_burst b;
+    int n;
+    n = ready_line_done.size();
+    b = ready_reads[ready_line_burst[n]];
+    if (b.r_seen <= b.piece_last_beat[ready_line_piece[n]]) break;
+    ready_line_done.push_back(cycle);
+  end
+  for (int i = ready_writes_new.size() - 1; i >= 0; i--) begin
+    if (ready_writes_new[i].addr_time < 0) continue;
+    foreach (ready_writes_new[i].wline[k]) begin
+      longint unsigned key;
+      key = cfg.line_key(ready_writes_new[i].wline[k]);
+      if (!ready_write_open.exists(key)) ready_write_open[key] = 0;
+      ready_write_open[key]++;
+    end
+    ready_writes_new.delete(i);
+  end
+
+  // Ready reads as the cycle starts
+  for (int s = 0; s < NumSc; s++) begin
+    ready_now[s] = 1'b0;
+    ready_witness[s] = -1;
+  end
+  foreach (ready_open[i]) begin
+    longint unsigned key;
+    longint from;
+    int s;
+    key = ready_line_keys[ready_open[i]];
+    s = int'(key >> 40);
+    from = ready_release(ready_open[i]);
+    if (ready_now[s] || from < 0 || from + ReadyGrace > cycle) continue;
+    if (ready_write_open.exists(key) && ready_write_open[key] > 0) continue;
+    ready_now[s] = 1'b1;
+    ready_witness[s] = ready_open[i];
+  end
+
+  // WR runs inside the stretches with a ready read
+  for (int s = 0; s < NumSc; s++) begin
+    if (ready_now[s]) begin
+      ready_cycles[s]++;
+      ready_stretch[s]++;
+      if (ready_stretch[s] > ready_stretch_max[s]) ready_stretch_max[s] = ready_stretch[s];
+    end else begin
+      ready_stretch[s] = 0;
+      ready_run[s] = 0;
+    end
+    for (int k = 0; k < SlotsPerCycle; k++) begin
+      cmb_slot_t slot;
+      longint unsigned key;
+      slot = phy_slot[s][k];
+      if (slot.valid !== 1'b1 || !(slot.cmd inside {CMD_RD, CMD_WR})) continue;
+      key = cmb_tb_cfg::dram_key(s, slot.bg, slot.ba, mon_row[s][{slot.bg, slot.ba}], slot.addr[10:4]);
+      if (slot.cmd == CMD_RD) begin
+        ready_run[s] = 0;
+        for (int i = 0; i < ready_open.size(); i++)
+        if (ready_line_keys[ready_open[i]] == key) begin
+          ready_open.delete(i);
+          break;
+        end
+      end else begin
+        if (ready_write_open.exists(key) && ready_write_open[key] > 0) ready_write_open[key]--;
+        if (!ready_now[s]) continue;
+        if (ready_run[s] == 0) ready_run_start[s] = cycle;
+        ready_run[s]++;
+        if (ready_run[s] > ready_run_max[s]) ready_run_max[s] = ready_run[s];
+        if (ready_run[s] == ready_cap + 3) ready_report(s);
+      end
+    end
+  end
+endfunction
+
+always begin
+  @(negedge clk);
+  #0.06;
+  if (ready_on && rst_n) ready_step();
+end
+
 // The write queue reaches its high watermark while one port keeps a top-QoS read stream
-// going, as in watermark_qos. Reads wait on both subchannels all the time, so a write batch
-// must end at STARVE_CAP write commands, and the reads' share of the data bus is reported.
+// going, as in watermark_qos. While a read stays ready on a subchannel, a write batch places
+// at most STARVE_CAP + 2 WR, and the reads' share of the data bus is reported.
 task automatic test_sched_watermark_share();
   localparam int unsigned StarveCap = 32;
   longint unsigned next_line;
@@ -429,6 +597,9 @@ task automatic test_sched_watermark_share();
   bring_up();
   apb.write(RegSched, (Edge ? 12 : 24) | ((Edge ? 4 : 8) << 8) | (StarveCap << 16));
   next_line = 64'h8_0000;
+  ready_reset();
+  ready_cap = StarveCap;
+  ready_on = 1'b1;
   for (int c = 0; c < 8000; c++) begin
     if (c == 4000) begin
       reads_start = sb.rd_done[0];
@@ -441,6 +612,7 @@ task automatic test_sched_watermark_share();
       b = line_read(0, next_line, 8'h1, 2);
       b.qos = 4'hF;
       send(0, b);
+      ready_reads.push_back(b);
       next_line += 2;
     end
     for (int p = 1; p < int'(NumPorts); p++)
@@ -449,10 +621,12 @@ task automatic test_sched_watermark_share();
       b = line_write(p, {$urandom(), $urandom()} % 64'h10_0000, 8'(p));
       b.qos = 4'h0;
       send(p, b);
+      ready_writes_new.push_back(b);
     end
     @(posedge clk);
   end
   wr_run_on = 1'b0;
+  ready_on = 1'b0;
   writes_done = 0;
   for (int p = 1; p < int'(NumPorts); p++) writes_done += sb.b_count[p];
   writes_done -= writes_start;
@@ -460,10 +634,17 @@ task automatic test_sched_watermark_share();
       / real'(window_rd[0] + window_rd[1] + window_wr[0] + window_wr[1] + 1);
   $display("watermark share: %0d read and %0d write bursts done in 4000 cycles, longest write runs %0d and %0d",
            sb.rd_done[0] - reads_start, writes_done, wr_run_max[0], wr_run_max[1]);
-  $display("PERF watermark_share_read_pct_of_cas %0.1f", read_share);
   for (int s = 0; s < NumSc; s++)
-  check(wr_run_max[s] <= StarveCap + 3, $sformatf(
-        "sc%0d sent %0d WR in a row while reads waited, STARVE_CAP %0d", s, wr_run_max[s], StarveCap));
+  $display("sc%0d: a read ready in %0d of 8000 cycles, longest stretch %0d cycles, longest WR run in it %0d",
+           s, ready_cycles[s], ready_stretch_max[s], ready_run_max[s]);
+  $display("PERF watermark_share_read_pct_of_cas %0.1f", read_share);
+  for (int s = 0; s < NumSc; s++) begin
+    check(ready_stretch_max[s] >= StarveCap, $sformatf(
+          "scenario not reached: sc%0d never had a read ready for %0d cycles in a row", s, StarveCap));
+    check(ready_run_max[s] <= StarveCap + 2, $sformatf(
+          "sc%0d placed %0d WR in a row while a read stayed ready, STARVE_CAP %0d", s,
+          ready_run_max[s], StarveCap));
+  end
   check(sb.rd_done[0] > reads_start, "top-QoS read stream stalled");
   check(writes_done > 0, "writes starved");
   drain();
