@@ -371,11 +371,28 @@ endtask
 // self-refresh by command. The entry closes the banks itself and the data reads back.
 task automatic test_sr_entry_open_page();
   longint unsigned base;
+  int unsigned refs[NumSc];
+  int pulled_in;
   cfg.set_reference_refresh();
   bring_up();
-  program_page(0, 8);
+  program_page(8000, 8);
   base = 64'h5800;
   durable_block(base, 16);
+
+  // A pulled-in REFAB closes every bank. We start right after the one that follows an interval
+  // end and brings both debts back to -PULLIN, so no refresh is requested for nearly an interval.
+  pulled_in = -int'(cfg.ref_pullin);
+  for (int i = 0; i < 3 * int'(cfg.ref_interval)
+       && (u_dimm0.refresh_debt() != pulled_in || u_dimm1.refresh_debt() != pulled_in); i++)
+    @(posedge clk);
+  refs[0] = u_dimm0.refresh_count();
+  refs[1] = u_dimm1.refresh_count();
+  for (int i = 0; i < 2 * int'(cfg.ref_interval)
+       && (u_dimm0.refresh_count() == refs[0] || u_dimm1.refresh_count() == refs[1]
+           || u_dimm0.refresh_debt() != pulled_in || u_dimm1.refresh_debt() != pulled_in); i++)
+    @(posedge clk);
+
+  // Rows opened on both subchannels just before the command
   for (int i = 0; i < 4; i++) send(i % NumPorts, line_read(i % NumPorts, base + i, 8'h7));
   drain();
   apb.write(RegCtrl, 0);
