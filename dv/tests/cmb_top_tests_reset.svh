@@ -54,6 +54,20 @@ endtask
 // Controller reset alone
 // ---------------------------------------------------------------------------
 
+// Single-line reads to random rows of every bank of both subchannels, a few queued per port
+bit hold_banks_stop = 1'b0;
+
+task automatic hold_banks();
+  while (!hold_banks_stop) begin
+    for (int p = 0; p < int'(NumPorts); p++)
+    if (master[p].ar_q.size() < 3)
+      send(p, line_read(p, cfg.line_of($urandom_range(1), $urandom_range(7), $urandom_range(3),
+                                       17'h1000 + $urandom_range(15), $urandom_range(row_lines() - 1)),
+                        8'(8 + $urandom_range(3))));
+    @(posedge clk);
+  end
+endtask
+
 // rst_n alone in mid-traffic: dram_reset_n stays high, the DRAM keeps its contents and its
 // own refresh debt, and held accesses go through in the first cycle the ports are ready
 task automatic test_reset_ctrl_alone();
@@ -63,19 +77,25 @@ task automatic test_reset_ctrl_alone();
   int unsigned refs_after_list[NumSc];
   cfg.set_hashed_map();
   cfg.set_reference_refresh();
+
+  // With nothing pulled in, idle time cannot pay ahead, so the debt turns positive at every
+  // interval end. Reads held on every bank then keep that refresh back until the reset.
+  cfg.ref_pullin = 0;
   bring_up();
   base = 64'h2800;
   durable_block(base, 64);
   dram_reset_watch = 1'b1;
 
-  // Traffic over the durable block
+  // Traffic over the durable block, and reads to every bank of both subchannels
   for (int p = 0; p < int'(NumPorts); p++) begin
     master[p].addr_lo = base << 6;
     master[p].addr_hi = (base + 64) << 6;
   end
   backpressure(10, 80);
+  hold_banks_stop = 1'b0;
   fork
     random_traffic(100000, 50);
+    hold_banks();
   join_none
   wait_cycles(1200 + $urandom_range(600));
 
@@ -83,6 +103,7 @@ task automatic test_reset_ctrl_alone();
   for (int i = 0; i < 4000 && (u_dimm0.refresh_debt() < 1 || u_dimm1.refresh_debt() < 1); i++)
     @(posedge clk);
   traffic_stop = 1'b1;
+  hold_banks_stop = 1'b1;
   @(posedge clk);
   traffic_stop = 1'b0;
   check(sb.open_reads() + sb.open_writes() > 0, "reset did not land in mid-traffic");
