@@ -431,6 +431,12 @@ module cmb_dimm_model #(
     return ref_debt;
   endfunction
 
+  // Cycles until an interval end next adds to the debt, or -1 while the debt is not counted
+  function longint cycles_to_interval_end();
+    if (!ref_check || ref_interval == 0) return -1;
+    return longint'(ref_interval) - ref_count_cycles;
+  endfunction
+
   function int unsigned refsb_round_count();
     return refsb_rounds;
   endfunction

@@ -56,6 +56,36 @@ longint      wr_log[NumSc][$];
 longint      act_time[NumSc][NumBanks];
 int unsigned act_row [NumSc][NumBanks];
 
+// RFM service bound: stretches from a request cycle R of a bank to the next REF or RFM
+localparam int unsigned RfmQuiet = 40;
+longint      rfm_quiet_until[NumSc];
+int unsigned rfm_walk_owed[NumSc];
+bit          rfm_cond_pre[NumSc][NumBanks];
+bit          rfm_cond_prev[NumSc][NumBanks];
+longint      rfm_start[NumSc][NumBanks];
+longint      rfm_deadline[NumSc][NumBanks];
+bit          rfm_exempt[NumSc][NumBanks];
+bit          rfm_index_at_thresh[NumSc][4];
+bit          rfm_urgent_ref[NumSc];
+bit          rfm_urgent_plain[NumSc];
+bit          rfm_urgent_prev[NumSc];
+int unsigned rfm_banks[NumSc][NumBanks];
+bit          rfm_held_index[NumSc][4];
+longint      rfm_last_maint[NumSc];
+bit          rfm_last_all[NumSc];
+bit          rfm_last_index[NumSc][4];
+int unsigned rfm_bound_judged = 0;
+int unsigned rfm_bound_misses = 0;
+longint      rfm_bound_worst = 0;
+
+// REF and RFM commands of the cycle, and power sequencer commands
+bit          maint_now[NumSc];
+bit          maint_all[NumSc];
+bit          maint_refab[NumSc];
+bit          maint_refsb[NumSc][4];
+bit          maint_rfmsb[NumSc][4];
+bit          power_now[NumSc];
+
 initial begin
   for (int s = 0; s < NumSc; s++) begin
     for (int b = 0; b < NumBanks; b++) begin
@@ -81,6 +111,7 @@ initial begin
     wr_run_max[s] = 0;
     window_rd[s] = 0;
     window_wr[s] = 0;
+    rfm_bound_reset(s);
   end
 end
 
@@ -145,6 +176,200 @@ function void lower_counts(int s, bit all_bank, int unsigned index, int unsigned
       slot_count[s][b] = (slot_count[s][b] > amount) ? slot_count[s][b] - amount : 0;
 endfunction
 
+// A controller reset drops every open stretch, and its compare walk is not judged
+function void rfm_bound_reset(int s);
+  rfm_quiet_until[s] = cycle + 4 + RfmQuiet;
+  rfm_walk_owed[s] = 0;
+  rfm_last_maint[s] = -1;
+  rfm_urgent_prev[s] = 1'b0;
+  for (int b = 0; b < NumBanks; b++) begin
+    rfm_cond_prev[s][b] = 1'b0;
+    rfm_start[s][b] = -1;
+  end
+endfunction
+
+// A write to ROW_HAMMER0 or ROW_HAMMER1 starts a compare walk, and the stretches open across it
+// are not judged
+function void rfm_bound_rh_written();
+  for (int s = 0; s < NumSc; s++) begin
+    rfm_quiet_until[s] = cycle + RfmQuiet;
+    for (int b = 0; b < NumBanks; b++) rfm_exempt[s][b] = 1'b1;
+  end
+endfunction
+
+// The model's debt, plus one when its interval ends within the grace, because the controller's
+// interval can end a cycle or two ahead of the model's
+function int rfm_debt_ahead(int s);
+  longint ahead;
+  ahead = (s == 0) ? u_dimm0.cycles_to_interval_end() : u_dimm1.cycles_to_interval_end();
+  return dimm_debt(s) + ((ahead >= 0 && ahead <= RfmGrace) ? 1 : 0);
+endfunction
+
+function bit list_on();
+  return apb != null && apb.list_running;
+endfunction
+
+// Counts and the pending refresh as the cycle starts. The refresh counts as urgent for the
+// commands it lets pass a bank by the debt the controller may already have. A refresh that
+// turns urgent moves R, and that is judged by the model's own debt, which is never ahead.
+function void rfm_bound_begin(int s);
+  int debt;
+  int plain;
+  bit next_at_thresh;
+  maint_now[s] = 1'b0;
+  maint_all[s] = 1'b0;
+  maint_refab[s] = 1'b0;
+  power_now[s] = 1'b0;
+  for (int i = 0; i < 4; i++) begin
+    maint_refsb[s][i] = 1'b0;
+    maint_rfmsb[s][i] = 1'b0;
+    rfm_index_at_thresh[s][i] = 1'b0;
+  end
+  for (int b = 0; b < NumBanks; b++) begin
+    rfm_cond_pre[s][b] = rh_rfm_thresh != 0 && slot_count[s][b] >= rh_rfm_thresh && rfm_walk_owed[s] == 0;
+    if (rh_rfm_thresh != 0 && slot_count[s][b] >= rh_rfm_thresh) rfm_index_at_thresh[s][b%4] = 1'b1;
+  end
+  debt = rfm_debt_ahead(s);
+  plain = dimm_debt(s);
+  next_at_thresh = ref_same_bank_mode ? rfm_index_at_thresh[s][refsb_next[s]]
+      : (rfm_index_at_thresh[s][0] || rfm_index_at_thresh[s][1] || rfm_index_at_thresh[s][2]
+         || rfm_index_at_thresh[s][3]);
+  rfm_urgent_ref[s] = debt >= int'(cfg.ref_postpone) || (debt > 0 && next_at_thresh);
+  rfm_urgent_plain[s] = plain >= int'(cfg.ref_postpone) || (plain > 0 && next_at_thresh);
+  for (int i = 0; i < 4; i++)
+    rfm_held_index[s][i] = rfm_urgent_ref[s] && (!ref_same_bank_mode || i == refsb_next[s]);
+endfunction
+
+function void rfm_bound_command(int s, cmb_slot_t slot);
+  case (slot.cmd)
+    CMD_PREA, CMD_PDE, CMD_SRE: power_now[s] = 1'b1;
+    CMD_REFAB, CMD_RFMAB: begin
+      maint_now[s] = 1'b1;
+      maint_all[s] = 1'b1;
+      if (slot.cmd == CMD_REFAB) maint_refab[s] = 1'b1;
+      rfm_walk_owed[s] += 32;
+    end
+    CMD_REFSB, CMD_RFMSB: begin
+      maint_now[s] = 1'b1;
+      if (slot.cmd == CMD_REFSB) maint_refsb[s][slot.ba] = 1'b1;
+      else maint_rfmsb[s][slot.ba] = 1'b1;
+      rfm_walk_owed[s] += 8;
+    end
+    default: ;
+  endcase
+endfunction
+
+// Banks that the RFM of bank b and an urgent refresh cover together, closed one PRE a cycle
+function int unsigned rfm_cover_banks(int s, int b);
+  if (!rh_rfm_same_bank || (rfm_urgent_ref[s] && !ref_same_bank_mode)) return 32;
+  if (!rfm_urgent_ref[s] || refsb_next[s] == b % 4) return 8;
+  return 16;
+endfunction
+
+// Latest cycle for the REF or RFM that ends a stretch of bank b from R
+function longint rfm_bound_deadline(int s, int b, longint start, int unsigned banks);
+  int unsigned close;
+  int unsigned gap;
+  longint deadline;
+  close = cfg.tim[2];
+  if (cfg.tim[11] > close) close = cfg.tim[11];
+  if (cfg.tim[16] + 8 + cfg.tim[12] > close) close = cfg.tim[16] + 8 + cfg.tim[12];
+  deadline = start + (close + 7) / 8 + (cfg.tim[1] + 7) / 8 + banks + 8;
+  if (rfm_last_maint[s] < 0) return deadline;
+  gap = rfm_last_all[s] ? cfg.tim[13] : 0;
+  for (int i = 0; i < 4; i++)
+    if (rfm_last_index[s][i]) begin
+      int unsigned needed;
+      needed = (!rh_rfm_same_bank || i == b % 4) ? cfg.tim[14] : cfg.tim[19];
+      if (needed > gap) gap = needed;
+    end
+  if (rfm_last_maint[s] + (gap + 7) / 8 + 4 > deadline) deadline = rfm_last_maint[s] + (gap + 7) / 8 + 4;
+  return deadline;
+endfunction
+
+// A stretch ended by this cycle's REF or RFM: in time, not by a refresh that is not urgent
+// (unless it was chosen before the request), and covering the bank unless the command is one
+// that may pass it
+function void rfm_bound_judge(int s, int b);
+  int index;
+  bit passed;
+  bit refresh;
+  index = b % 4;
+  refresh = maint_refab[s] || maint_refsb[s][0] || maint_refsb[s][1] || maint_refsb[s][2]
+      || maint_refsb[s][3];
+  rfm_bound_judged++;
+  if (cycle - rfm_start[s][b] > rfm_bound_worst) rfm_bound_worst = cycle - rfm_start[s][b];
+  if (cycle > rfm_deadline[s][b]) begin
+    rfm_bound_misses++;
+    slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d, the first REF or RFM came in cycle %0d, bound %0d",
+                         s, b / 4, index, rfm_start[s][b], cycle, rfm_deadline[s][b]));
+  end
+  if (refresh && !rfm_urgent_ref[s] && cycle > rfm_start[s][b] + 2) begin
+    rfm_bound_misses++;
+    slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d, and a refresh that is not urgent went out in cycle %0d",
+                         s, b / 4, index, rfm_start[s][b], cycle));
+    return;
+  end
+  if (maint_all[s] || maint_refsb[s][index] || maint_rfmsb[s][index]) return;
+  passed = 1'b0;
+  for (int i = 0; i < 4; i++) begin
+    if (maint_rfmsb[s][i] && (i < index || rfm_held_index[s][index])) passed = 1'b1;
+    if (maint_refsb[s][i] && (rfm_urgent_ref[s] || cycle <= rfm_start[s][b] + 2)) passed = 1'b1;
+  end
+  if (!passed) begin
+    rfm_bound_misses++;
+    slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d, but a %s of another index went first in cycle %0d",
+                         s, b / 4, index, rfm_start[s][b],
+                         refresh ? "REFSB" : "RFMSB to a higher index", cycle));
+  end
+endfunction
+
+function void rfm_bound_bank(int s, int b);
+  bit cond;
+  cond = rfm_cond_pre[s][b] && !maint_now[s];
+  if (rfm_start[s][b] >= 0) begin
+    if (power_now[s] || list_on() || rh_rfm_thresh == 0) rfm_exempt[s][b] = 1'b1;
+    if (!maint_now[s] && !rfm_exempt[s][b]) begin
+      if (rfm_urgent_plain[s] && !rfm_urgent_prev[s]) begin
+        rfm_start[s][b] = cycle + 1;
+        if (rfm_cover_banks(s, b) > rfm_banks[s][b]) rfm_banks[s][b] = rfm_cover_banks(s, b);
+        rfm_deadline[s][b] = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
+      end else if (rfm_cover_banks(s, b) > rfm_banks[s][b]) begin
+        rfm_banks[s][b] = rfm_cover_banks(s, b);
+        rfm_deadline[s][b] = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
+      end
+    end
+    if (maint_now[s]) begin
+      if (!rfm_exempt[s][b]) rfm_bound_judge(s, b);
+      rfm_start[s][b] = -1;
+    end else if (!rfm_exempt[s][b] && cycle > rfm_deadline[s][b]) begin
+      rfm_bound_misses++;
+      slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d at count %0d, and no REF or RFM came by cycle %0d",
+                           s, b / 4, b % 4, rfm_start[s][b], slot_count[s][b], rfm_deadline[s][b]));
+      rfm_exempt[s][b] = 1'b1;
+    end
+  end
+  if (rfm_start[s][b] < 0 && cond && !rfm_cond_prev[s][b]) begin
+    rfm_start[s][b] = (rfm_urgent_plain[s] && !rfm_urgent_prev[s]) ? cycle + 1 : cycle;
+    rfm_banks[s][b] = rfm_cover_banks(s, b);
+    rfm_deadline[s][b] = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
+    rfm_exempt[s][b] = cycle <= rfm_quiet_until[s] || list_on();
+  end
+  rfm_cond_prev[s][b] = cond;
+endfunction
+
+// Stretches after the cycle's commands, then the walk step of a cycle with no ACT
+function void rfm_bound_end(int s, bit act_now);
+  for (int b = 0; b < NumBanks; b++) rfm_bound_bank(s, b);
+  if (maint_now[s]) begin
+    rfm_last_maint[s] = cycle;
+    rfm_last_all[s] = maint_all[s];
+    for (int i = 0; i < 4; i++) rfm_last_index[s][i] = maint_refsb[s][i] || maint_rfmsb[s][i];
+  end
+  if (!act_now && rfm_walk_owed[s] > 0) rfm_walk_owed[s]--;
+  rfm_urgent_prev[s] = rfm_urgent_plain[s];
+endfunction
+
 // The monitor's loops stay unrolled. Kept rolled with unroll_disable, Verilator 5.052 gave
 // wrong results in them (an RFM was flagged behind a refresh the monitor recorded as not owed).
 // Unrolled, this block is a function of about 160,000 lines, which the -O0 build compiles in minutes.
@@ -161,7 +386,11 @@ always begin
     end else debt_owed_since[s] = -1;
     refsb_now = 1'b0;
     act_now = 1'b0;
-    if (!rst_n) continue;
+    if (!rst_n) begin
+      rfm_bound_reset(s);
+      continue;
+    end
+    rfm_bound_begin(s);
     for (int k = 0; k < SlotsPerCycle; k++) begin
       cmb_slot_t slot;
       int unsigned bank;
@@ -173,6 +402,7 @@ always begin
       if ((slot.cmd == CMD_ACT || slot.cmd == CMD_RD || slot.cmd == CMD_WR) && tck < refsb_until[s]
           && bank % 4 != refsb_index[s])
         beside_refsb[s]++;
+      rfm_bound_command(s, slot);
       case (slot.cmd)
         CMD_ACT: begin
           act_now = 1'b1;
@@ -232,6 +462,7 @@ always begin
       endcase
     end
     if (refsb_now && act_now) act_with_refsb[s]++;
+    rfm_bound_end(s, act_now);
   end
 end
 
@@ -776,6 +1007,7 @@ endtask
 task automatic test_rh_rfm_block();
   int unsigned bank;
   longint rfm_before;
+  int unsigned judged_before;
   mirror_row_hammer_reset();
   cfg.set_reference_refresh();
   bring_up();
@@ -784,21 +1016,28 @@ task automatic test_rh_rfm_block();
 
   // RFMSB at 12, blocking at 20
   program_row_hammer(12, 20, 4, 8, 1'b1);
+  judged_before = rfm_bound_judged;
   hammer(0, 0, 5, 1, 120);
   drain();
   wait_cycles(200);
-  $display("RFMSB phase: %0d RFM on sc0, highest count %0d", rfm_seen[0], slot_count_max[0][bank]);
+  $display("RFMSB phase: %0d RFM on sc0, highest count %0d, %0d RFM requests judged, slowest served in %0d cycles",
+           rfm_seen[0], slot_count_max[0][bank], rfm_bound_judged - judged_before, rfm_bound_worst);
   check(rfm_seen[0] >= 8, $sformatf("only %0d RFM for 120 activations at threshold 12", rfm_seen[0]));
+  check(rfm_bound_judged > judged_before, "scenario not reached: no RFM request judged against its bound");
   check(slot_count_max[0][bank] >= 12, "count never reached RFM_THRESH");
   check(u_dimm0.command_count(CMD_RFMAB) == 0, "RFMAB sent with RFM_SAME_BANK set");
 
   // RFMAB on the other subchannel
   program_row_hammer(12, 20, 4, 8, 1'b0);
   rfm_before = rfm_seen[1];
+  judged_before = rfm_bound_judged;
   hammer(0, 1, 2, 3, 80);
   drain();
   wait_cycles(200);
+  $display("RFMAB phase: %0d RFM on sc1, %0d RFM requests judged, slowest served in %0d cycles",
+           rfm_seen[1] - rfm_before, rfm_bound_judged - judged_before, rfm_bound_worst);
   check(rfm_seen[1] - rfm_before >= 5, $sformatf("only %0d RFMAB on sc1", rfm_seen[1] - rfm_before));
+  check(rfm_bound_judged > judged_before, "scenario not reached: no RFMAB request judged against its bound");
   check(u_dimm1.command_count(CMD_RFMSB) == 0, "RFMSB sent with RFM_SAME_BANK clear");
 
   // RFM off: the bank stops at BLOCK_THRESH until refreshes take 8 off
@@ -840,6 +1079,7 @@ task automatic rfm_hammer_phase(int unsigned sc, int unsigned bg, int unsigned b
   int unsigned rfms_before;
   int unsigned wrong_before;
   longint refs_before;
+  int unsigned judged_before;
   cmb_cmd_e rfm_cmd;
   cmb_cmd_e other_cmd;
   bank = bank_of(bg, ba);
@@ -850,6 +1090,7 @@ task automatic rfm_hammer_phase(int unsigned sc, int unsigned bg, int unsigned b
   rfms_before = (sc == 0) ? u_dimm0.command_count(rfm_cmd) : u_dimm1.command_count(rfm_cmd);
   wrong_before = (sc == 0) ? u_dimm0.command_count(other_cmd) : u_dimm1.command_count(other_cmd);
   refs_before = refab_seen[sc] + refsb_seen[sc];
+  judged_before = rfm_bound_judged;
   hammer_serial(0, sc, bg, ba, reads);
   wait_cycles(100);
   acts = ((sc == 0) ? u_dimm0.total_acts(bank) : u_dimm1.total_acts(bank)) - acts_before;
@@ -858,13 +1099,15 @@ task automatic rfm_hammer_phase(int unsigned sc, int unsigned bg, int unsigned b
       - wrong_before;
   refs = int'(refab_seen[sc] + refsb_seen[sc] - refs_before);
   peak = (sc == 0) ? u_dimm0.max_act_count(bank) : u_dimm1.max_act_count(bank);
-  $display("sc%0d bg%0d ba%0d, %s: %0d reads, %0d ACT, %0d RFM, %0d refreshes, highest count %0d (RFM_THRESH %0d)",
-           sc, bg, ba, same_bank ? "RFMSB" : "RFMAB", reads, acts, rfms, refs, peak, RfmThresh);
+  $display("sc%0d bg%0d ba%0d, %s: %0d reads, %0d ACT, %0d RFM, %0d refreshes, highest count %0d (RFM_THRESH %0d), %0d RFM requests judged",
+           sc, bg, ba, same_bank ? "RFMSB" : "RFMAB", reads, acts, rfms, refs, peak, RfmThresh,
+           rfm_bound_judged - judged_before);
   check(acts >= reads, $sformatf("scenario not reached: %0d ACT for %0d reads", acts, reads));
   check(peak == RfmThresh, $sformatf("highest activation count %0d, RFM_THRESH %0d", peak, RfmThresh));
   check(rfms * RfmDec + refs * RefDec + RfmThresh >= acts, $sformatf(
         "%0d RFM and %0d refreshes cannot pay for %0d ACT under RFM_THRESH %0d", rfms, refs, acts, RfmThresh));
   check(rfms > 0, "no RFM");
+  check(rfm_bound_judged > judged_before, "scenario not reached: no RFM request judged against its bound");
   check(wrong_rfms == 0, $sformatf("%0d RFM of the other form, RFM_SAME_BANK %0d", wrong_rfms, same_bank));
 endtask
 
@@ -1082,6 +1325,7 @@ task automatic test_ref_rh_corner();
   longint stalled;
   longint last_beats;
   longint last_progress;
+  int unsigned judged_before;
   mirror_row_hammer_reset();
   cfg.ref_enable = 1'b0;
   bring_up();
@@ -1093,6 +1337,7 @@ task automatic test_ref_rh_corner();
   program_refresh_mode(1'b0, Interval, 2, 0);
   while (refab_seen[0] == 0) @(posedge clk);
   first_ref = last_refresh_time[0];
+  judged_before = rfm_bound_judged;
   for (int offset = -30; offset <= 4; offset++) begin
     int result;
     due = first_ref + Interval * ((cycle - first_ref) / Interval + 1);
@@ -1109,9 +1354,13 @@ task automatic test_ref_rh_corner();
   end
   check(seen_rfm && seen_ref_only && adjacent,
         "scenario not reached: the sweep did not pass from RFM-first to refresh-first");
+  $display("corner sweep: %0d RFM requests judged, slowest served in %0d cycles",
+           rfm_bound_judged - judged_before, rfm_bound_worst);
+  check(rfm_bound_judged > judged_before, "scenario not reached: no RFM request judged against its bound");
 
   // Same-bank mode with the read queue full of requests to a bank of index 0, whose REFSB is
-  // owed but not urgent when the count reaches RFM_THRESH. Reads must keep completing.
+  // owed below its postponement limit when the count reaches RFM_THRESH, which makes it urgent.
+  // Reads must keep completing.
   wait_cycles(200);
   program_refresh_mode(1'b1, 650, 3, 0);
   program_row_hammer(24, 0, 16, 16, 1'b1);
