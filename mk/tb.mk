@@ -33,11 +33,19 @@ TB_INC    := $(wildcard dv/tb/*.svh dv/tests/*.svh)
 TB_RTL    := $(shell cat $(SERVER_F) 2>/dev/null) $(wildcard rtl/chk/*.sv)
 TB_CHK    := $(if $(wildcard $(CHK_F)),-f $(CHK_F),$(wildcard rtl/chk/*.sv))
 # Every generated file is compiled on its own, so a change to one module recompiles
-# only its own files when a shared object cache is set up (OBJCACHE=ccache)
+# only its own files when a shared object cache is set up (OBJCACHE=ccache). The fast and
+# slow precompiled headers need different command lines (-g0 is gcc's default), because
+# ccache would otherwise hand one header back for both, and every later build that uses
+# the cache would miss on the files compiled against the other.
 TB_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --output-groups 0 \
              --x-assign unique --x-initial unique --timescale 1ns/1ps \
              +incdir+dv/tb +incdir+dv/tests --top-module cmb_tb_top \
-             -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O0 OBJCACHE=$(TB_CCACHE)"
+             -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0\ -g0 OPT_GLOBAL=-O0 OBJCACHE=$(TB_CCACHE)"
+
+# Line, branch and cover-point instrumentation with the test plan's cover properties, so
+# that every passing run leaves the data that make coverage merges
+TB_COVERAGE  ?= --coverage-line --coverage-user
+TB_COVER_SRC := dv/tb/cmb_cover.sv
 
 TB_RUNS   := $(foreach t,$(TB_ORDER),$(foreach b,$(TB_BUILDS),$(TB_BUILD)/run/$(b).$(t).res))
 
@@ -45,11 +53,11 @@ TB_RUNS   := $(foreach t,$(TB_ORDER),$(foreach b,$(TB_BUILDS),$(TB_BUILD)/run/$(
 
 tb-build: $(TB_BUILD)/server/Vcmb_tb_top $(TB_BUILD)/edge/Vcmb_tb_top
 
-$(TB_BUILD)/server/Vcmb_tb_top $(TB_BUILD)/edge/Vcmb_tb_top: $(TB_BUILD)/%/Vcmb_tb_top: $(TB_SRC) $(TB_INC) $(TB_RTL)
+$(TB_BUILD)/server/Vcmb_tb_top $(TB_BUILD)/edge/Vcmb_tb_top: $(TB_BUILD)/%/Vcmb_tb_top: $(TB_SRC) $(TB_COVER_SRC) $(TB_INC) $(TB_RTL)
 	@mkdir -p $(TB_BUILD)/$*
 	@echo "verilator: testbench, $* build"
-	@$(VERILATOR) $(TB_FLAGS) -GEdge=$(if $(filter edge,$*),1,0) -j $(TB_JOBS) \
-	  -Mdir $(TB_BUILD)/$*/obj -o ../Vcmb_tb_top -f $(SERVER_F) $(TB_CHK) $(TB_SRC) \
+	@$(VERILATOR) $(TB_FLAGS) $(TB_COVERAGE) -GEdge=$(if $(filter edge,$*),1,0) -j $(TB_JOBS) \
+	  -Mdir $(TB_BUILD)/$*/obj -o ../Vcmb_tb_top -f $(SERVER_F) $(TB_CHK) $(TB_SRC) $(TB_COVER_SRC) \
 	  > $(TB_BUILD)/$*/build.log 2>&1 || { grep -E "%Error" $(TB_BUILD)/$*/build.log | head -n 30; \
 	  tail -n 5 $(TB_BUILD)/$*/build.log; exit 1; }
 
@@ -60,11 +68,13 @@ $(filter $(TB_BUILD)/run/edge.%,$(TB_RUNS)): $(TB_BUILD)/run/edge.%.res: $(TB_BU
 $(TB_RUNS):
 	@mkdir -p $(TB_BUILD)/run
 	@name=$(basename $(notdir $@)); build=$${name%%.*}; test=$${name#*.}; start=$$(date +%s); \
+	  rm -f $(TB_BUILD)/run/$$name.dat; \
 	  timeout $(TB_LIMIT) $(TB_BUILD)/$$build/Vcmb_tb_top +TEST=$$test +SEED=$(TB_SEED) \
-	    +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 > $(TB_BUILD)/run/$$name.log 2>&1; \
+	    +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 \
+	    +verilator+coverage+file+$(TB_BUILD)/run/$$name.dat > $(TB_BUILD)/run/$$name.log 2>&1; \
 	  status=$$?; echo "RUN TIME $$(($$(date +%s) - start)) s" >> $(TB_BUILD)/run/$$name.log; \
 	  if [ $$status -eq 0 ] && grep -q "^TEST PASSED $$test" $(TB_BUILD)/run/$$name.log; \
-	  then echo pass > $@; else echo fail > $@; fi
+	  then echo pass > $@; else rm -f $(TB_BUILD)/run/$$name.dat; echo fail > $@; fi
 
 test-top: $(TB_RUNS)
 	@pass=0; fail=0; known=0; \

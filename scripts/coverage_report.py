@@ -30,9 +30,13 @@ def parse_data(path, problems):
     return points
 
 
-def declared_cover_points():
-    with open(COVER_FILE, encoding="utf-8") as handle:
-        return set(re.findall(r"^\s*(cov_\w+)\s*:\s*$", handle.read(), re.M))
+def declared_cover_points(problems):
+    try:
+        with open(COVER_FILE, encoding="utf-8") as handle:
+            return set(re.findall(r"^\s*(cov_\w+)\s*:\s*$", handle.read(), re.M))
+    except OSError as error:
+        problems.append(f"cannot read the test plan's cover points: {error}")
+        return set()
 
 
 def line_set(spec, default):
@@ -86,7 +90,17 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def measure(points, ranges, used):
+# Verilator 5.052 --coverage-line writes these points. An if with an else gets line points
+# for both arms, an if without one gets branch points, where the implicit else has no line
+# range, and the then-arm of an if whose else is another if is a line point named elsif.
+# A case item is a line point, and the arms of ?: are branch points.
+STATEMENTS = {"block", "case", "if", "else", "elsif"}
+ARMS = {"case", "if", "else", "elsif", "cond_then", "cond_else"}
+KINDS = {("line", "block"), ("line", "case"), ("line", "if"), ("line", "else"), ("line", "elsif"),
+         ("branch", "if"), ("branch", "else"), ("branch", "cond_then"), ("branch", "cond_else")}
+
+
+def measure(points, ranges, used, problems):
     """Line and branch states of the RTL in one build's points."""
     code = defaultdict(int)
     code_lines = {}
@@ -95,28 +109,32 @@ def measure(points, ranges, used):
         kind = point.get("t", "")
         if kind not in ("line", "branch") or not rtl_file(name):
             continue
+        if (kind, point.get("o", "")) not in KINDS:
+            problems.append(f"{name}:{point.get('l')}: unknown {kind} point '{point.get('o', '')}'")
+            continue
         line = int(point.get("l", 0))
         key = (name, line, int(point.get("n", 0)), point.get("o", ""), kind)
         code[key] += point["count"]
-        code_lines[key] = line_set(point.get("S", ""), line)
+        # The implicit else of an if has no statements and so no lines
+        code_lines[key] = line_set(point.get("S", ""), line) if "S" in point else set()
 
-    # Lines: a source line is covered when every statement block containing it was hit
+    # Lines: a source line of a statement block is covered when every block containing it ran
     line_state = {}
     for key, count in code.items():
-        if key[4] != "line":
+        if key[3] not in STATEMENTS:
             continue
         for line in code_lines[key]:
-            where = (key[0], line)
             index = excluded_by(ranges, key[0], line)
             if index is not None:
                 used[index] += 1
                 continue
+            where = (key[0], line)
             line_state[where] = line_state.get(where, True) and count > 0
 
-    # Branches: both arms of every if and ?:, and every case item
+    # Branches: every arm of every if and ?:, the implicit else included, and every case item
     branch_state = {}
     for key, count in code.items():
-        if key[4] != "branch" and key[3] != "case":
+        if key[3] not in ARMS:
             continue
         index = excluded_by(ranges, key[0], key[1])
         if index is not None:
@@ -124,6 +142,15 @@ def measure(points, ranges, used):
             continue
         branch_state[key] = count > 0
     return line_state, branch_state
+
+
+def print_arms(branch_state):
+    groups = {"if and else": ("if", "else", "elsif"), "case items": ("case",), "?: arms": ("cond_then", "cond_else")}
+    parts = []
+    for label, names in groups.items():
+        arms = [hit for key, hit in branch_state.items() if key[3] in names]
+        parts.append(f"{label} {sum(arms)}/{len(arms)}")
+    print(f"{'branch arms':<22}" + ", ".join(parts))
 
 
 def print_units(build, line_state, branch_state):
@@ -145,6 +172,7 @@ def print_units(build, line_state, branch_state):
         print(f"{unit:<22}{percent(lh, lt):>9.1f}% {lh:>5}/{lt:<5}{percent(bh, bt):>9.1f}% {bh:>5}/{bt:<5}")
     lh, lt, bh, bt = totals
     print(f"{'total':<22}{percent(lh, lt):>9.1f}% {lh:>5}/{lt:<5}{percent(bh, bt):>9.1f}% {bh:>5}/{bt:<5}")
+    print_arms(branch_state)
     return totals
 
 
@@ -194,7 +222,13 @@ def main():
         for point in points:
             if point.get("t", "") == "user" and os.path.normpath(point.get("f", "")) == os.path.normpath(COVER_FILE):
                 cover[point.get("o", "?")] += point["count"]
-        states[build] = measure(points, ranges, used)
+        states[build] = measure(points, ranges, used, data_problems)
+    # A unit that one build measures and another lacks points to a missing or partial data file
+    units = {build: {key[0] for key in line_state} | {key[0] for key in branch_state}
+             for build, (line_state, branch_state) in states.items()}
+    for build, names in units.items():
+        for name in sorted(set().union(*units.values()) - names):
+            data_problems.append(f"{name} has no points in the {build} build")
     for problem in data_problems:
         print(f"ERROR {problem}")
 
@@ -215,7 +249,11 @@ def main():
         write_uncovered(args.uncovered, states)
 
     # Every cover property of the test plan must appear in the data, hit or not
-    declared = declared_cover_points()
+    plan_problems = []
+    declared = declared_cover_points(plan_problems)
+    for problem in plan_problems:
+        print(f"ERROR {problem}")
+    data_problems += plan_problems
     print("cover points, both builds:")
     for label in sorted(declared | set(cover)):
         state = f"hit {cover[label]}" if cover.get(label) else ("NOT HIT" if label in cover else "MISSING")
