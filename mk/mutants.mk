@@ -16,12 +16,12 @@ export MUTANT_TB_OPT MUTANT_UNIT_OPT
 # Every row in its own copy under build/mutants, JOBS rows at a time. The
 # verdicts come from the report, so a failing row does not stop the others.
 mutants:
-	@$(MUTANTS) ids | xargs -r -P $(JOBS) -n 1 $(MUTANTS) run --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) || true
+	@$(MUTANTS) ids --longest-first | xargs -r -P $(JOBS) -n 1 $(MUTANTS) run --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) || true
 	@$(MUTANTS) report
 
 mutants-unit:
 	@case "$(MUTANT_TARGET)" in ecc|sched|regs|top) ;; \
 	  *) echo "mutants-unit: set UNIT to ecc, sched, regs or top"; exit 1 ;; esac
-	@$(MUTANTS) ids --target $(MUTANT_TARGET) | \
+	@$(MUTANTS) ids --target $(MUTANT_TARGET) --longest-first | \
 	  xargs -r -P $(JOBS) -n 1 $(MUTANTS) run --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) || true
 	@$(MUTANTS) report --target $(MUTANT_TARGET)

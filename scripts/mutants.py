@@ -7,7 +7,8 @@
                               try the row's equivalence proof (dv/mutants/ID.eqy) if it survived
   report [--target T]         summary of the results in build/mutants
   record [ID ...]             copy those results into the table's result column
-  ids [--target T]            the ids of the table, for make
+  ids [--target T] [--longest-first]
+                              the ids of the table, for make
 """
 
 import argparse
@@ -37,9 +38,11 @@ EXCLUDED = {"cmb_pkg.sv", "cmb_ddrc.sv", "cmb_subchannel.sv", "cmb_ram_sp.sv", "
 
 EXIT_KILLED, EXIT_SURVIVED, EXIT_NO_BUILD, EXIT_LINE_GONE, EXIT_TIMEOUT, EXIT_ERROR, EXIT_EQUIVALENT = range(7)
 
-# The top-level testbench builds one build at a time, and the edge build only when the
-# server build's runs did not kill the mutant
+# A top-level row runs one build, the first of these on which the most of its tests pass
+# without the fault
 TOP_BUILDS = ["server", "edge"]
+# At most this many rows may be waived, each with its reason
+WAIVER_CAP = 2
 
 
 def build_root():
@@ -800,7 +803,7 @@ PASS_PATTERNS = {
 }
 
 
-def verdict_logs(copy, target, row, builds=None):
+def verdict_logs(copy, target, row, builds=None, tests=None):
     build = copy / "build"
     if target == "ecc":
         return [build / "ecc" / "test.log"]
@@ -809,14 +812,15 @@ def verdict_logs(copy, target, row, builds=None):
         return sorted(logs, key=lambda p: (not p.name.startswith("server."), p.name))
     if target == "regs":
         return [build / "regs" / b / "run.log" for b in ("server", "edge")]
-    return [build / "tb" / "run" / f"{b}.{t}.log" for b in (builds or TOP_BUILDS) for t in runnable_tests(row, b)]
+    return [build / "tb" / "run" / f"{b}.{t}.log" for b in (builds or TOP_BUILDS)
+            for t in (tests or runnable_tests(row, b))]
 
 
-def make_command(copy, target, row, jobs, build=None):
+def make_command(copy, target, row, jobs, build=None, tests=None):
     """The row's test in the copy; -k so one build's verdict is not lost to the other's."""
     command = ["make", "-k", "-C", str(copy), f"BUILD={copy / 'build'}", f"JOBS={jobs}", f"test-{target}"]
     if build:
-        command.append("TB_TESTS=" + " ".join(runnable_tests(row, build)))
+        command.append("TB_TESTS=" + " ".join(tests or runnable_tests(row, build)))
         command += [f"TB_BUILDS={build}", f"TB_JOBS={max(1, jobs)}"]
         # MUTANT_TB_OPT=-O0 trades simulation speed for a build several times shorter
         if os.environ.get("MUTANT_TB_OPT"):
@@ -824,7 +828,9 @@ def make_command(copy, target, row, jobs, build=None):
     # MUTANT_UNIT_OPT=-O0 does the same for the unit benches through Verilator's own make
     if target != "top" and os.environ.get("MUTANT_UNIT_OPT"):
         option = os.environ["MUTANT_UNIT_OPT"]
-        command += [f"OPT_FAST={option}", "OPT_SLOW=-O0", f"OPT_GLOBAL={option}"]
+        # The slow flags differ from the fast ones, or ccache hands one precompiled header
+        # back for both and the copies miss on every file compiled against the other
+        command += [f"OPT_FAST={option}", "OPT_SLOW=-O0 -g0", f"OPT_GLOBAL={option}"]
     return command
 
 
@@ -883,17 +889,27 @@ def known_failures():
     return {raw.split()[0] for raw in path.read_text().split("\n") if raw.strip() and not raw.startswith("#")}
 
 
-def known_survivors():
-    """Rows that survive, have no test or proof yet and are listed in the README."""
-    path = REPO / "dv" / "mutants" / "known_survivors.txt"
+def listed_rows(name):
+    """Rows named in a list beside the table, one a line with its reason."""
+    path = REPO / "dv" / "mutants" / name
     if not path.exists():
         return {}
     listed = {}
     for raw in path.read_text().split("\n"):
         if raw.strip() and not raw.startswith("#"):
-            name, _, reason = raw.partition(" ")
-            listed[name] = reason.strip()
+            ident, _, reason = raw.partition(" ")
+            listed[ident] = reason.strip()
     return listed
+
+
+def known_survivors():
+    """Rows that survive, have no test or proof yet and are listed in the README."""
+    return listed_rows("known_survivors.txt")
+
+
+def waivers():
+    """Surviving rows accepted for a stated reason, at most WAIVER_CAP of them."""
+    return listed_rows("waivers.txt")
 
 
 def runnable_tests(row, build):
@@ -902,11 +918,11 @@ def runnable_tests(row, build):
     return [t for t in row_tests(row) if t not in listed and f"{build}.{t}" not in listed]
 
 
-def kill_seen(copy, target, row, builds=None):
+def kill_seen(copy, target, row, builds=None, tests=None):
     """True once a log of the run shows a kill, so the remaining tests need not run."""
     kill = re.compile(KILL_PATTERNS[target], re.M)
     setup = re.compile(SETUP_PATTERNS[target], re.M)
-    for log in verdict_logs(copy, target, row, builds):
+    for log in verdict_logs(copy, target, row, builds, tests):
         text = log.read_text(errors="replace") if log.exists() else ""
         if setup.search(text):
             return False
@@ -915,8 +931,8 @@ def kill_seen(copy, target, row, builds=None):
     return False
 
 
-def classify_run(copy, target, row, status, builds=None):
-    logs = verdict_logs(copy, target, row, builds)
+def classify_run(copy, target, row, status, builds=None, tests=None):
+    logs = verdict_logs(copy, target, row, builds, tests)
     kill = re.compile(KILL_PATTERNS[target], re.M)
     passed = re.compile(PASS_PATTERNS[target], re.M)
     setup = re.compile(SETUP_PATTERNS[target], re.M)
@@ -947,6 +963,7 @@ def command_run(args):
     copy = build_root() / args.id
     # Copies share the main build's object cache, so each recompiles only what its fault changed
     os.environ.setdefault("CCACHE_DIR", str(build_root().parent / "ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", str(REPO))
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
@@ -968,29 +985,33 @@ def command_run(args):
     if apply_row(row, copy) == EXIT_LINE_GONE:
         return finish("line gone", f"{row['unit']}:{row['line']} no longer matches", EXIT_LINE_GONE)
     # A test that already fails without the fault cannot kill it, so it is left out
-    # on that build and the table says so
-    builds = [b for b in TOP_BUILDS if runnable_tests(row, b)] if target == "top" else []
-    skipped = [f"{b}.{t}" for b in TOP_BUILDS for t in row_tests(row) if t not in runnable_tests(row, b)]
-    if skipped:
-        moved += f"known failures left out: {', '.join(skipped)}; "
-    if target == "top" and not builds:
-        return finish("error", "every test of the row already fails without the fault", EXIT_ERROR)
-
-    # A build error is never a kill, and neither is a time-out
+    # and the table says so. Of the two builds only one is run, the first on which the
+    # most of the row's tests pass.
     if target == "top":
-        state, detail = "error", "no build was run"
-        for build in builds:
-            status = run_limited(make_command(copy, target, row, args.jobs, build), log, deadline,
-                                 lambda: kill_seen(copy, target, row, [build]))
+        build = max(TOP_BUILDS, key=lambda b: len(runnable_tests(row, b)))
+        tests = runnable_tests(row, build)
+        skipped = [f"{build}.{t}" for t in row_tests(row) if t not in tests]
+        if skipped:
+            moved += f"known failures left out: {', '.join(skipped)}; "
+        if not tests:
+            return finish("error", "every test of the row already fails without the fault", EXIT_ERROR)
+
+    # A build error is never a kill, and neither is a time-out. The tests run one at a
+    # time in the table's order and stop at the first kill.
+    if target == "top":
+        state, detail = "error", "no test was run"
+        for index, test in enumerate(tests):
+            status = run_limited(make_command(copy, target, row, args.jobs, build, [test]), log, deadline,
+                                 lambda: kill_seen(copy, target, row, [build], [test]))
             if not (copy / BINARIES[target][TOP_BUILDS.index(build)]).exists():
                 if status is None:
                     return finish("timeout", f"wall-clock limit reached while building ({build})", EXIT_TIMEOUT)
                 return finish("no build", f"the mutant copy does not compile ({build})", EXIT_NO_BUILD)
-            state, detail = classify_run(copy, target, row, status, [build])
+            state, detail = classify_run(copy, target, row, status, [build], tests[:index + 1])
             if state != "survived":
                 break
         if state == "survived":
-            detail = f"{len(verdict_logs(copy, target, row, builds))} runs passed"
+            detail = f"{len(tests)} runs passed on the {build} build"
     else:
         status = run_limited(make_command(copy, target, row, args.jobs), log, deadline,
                              lambda: kill_seen(copy, target, row))
@@ -1047,8 +1068,15 @@ def prove_equivalent(row, copy, log, deadline):
 
 def command_report(args):
     rows = [r for r in read_table()[1] if not args.target or target_of(r) == args.target]
-    counts = {"killed": 0, "equivalent": 0, "survived": 0, "other": 0}
+    counts = {"killed": 0, "equivalent": 0, "survived": 0, "other": 0, "waived": 0}
     listed = known_survivors()
+    waived = waivers()
+    problems = []
+    if len(waived) > WAIVER_CAP:
+        problems.append(f"{len(waived)} rows are waived, at most {WAIVER_CAP} may be")
+    for ident, reason in waived.items():
+        if not reason:
+            problems.append(f"the waiver of {ident} gives no reason")
     known = 0
     print(f"{'id':4} {'unit:line':28} {'class':8} {'state':10} {'time':>6}  test / detail")
     for row in rows:
@@ -1057,7 +1085,11 @@ def command_report(args):
             _, state, seconds, detail = result.read_text().rstrip("\n").split("\t", 3)
         else:
             state, seconds, detail = "not run", "-", ""
-        if state == "survived" and row["id"] in listed:
+        if state == "survived" and row["id"] in waived:
+            state = "waived"
+            detail = f"{detail}; waived: {waived[row['id']]}"
+            counts["waived"] += 1
+        elif state == "survived" and row["id"] in listed:
             known += 1
             state = "known"
             detail = f"listed survivor: {listed[row['id']]}"
@@ -1067,8 +1099,12 @@ def command_report(args):
         print(f"{row['id']:4} {where:28} {row['class']:8} {state:10} {seconds:>6}  {row['test']}")
         if detail:
             print(f"{'':55}{detail}")
+    for problem in problems:
+        print(f"ERROR {problem}")
+    counts["other"] += len(problems)
     print(f"mutants: {counts['killed']} killed, {counts['equivalent']} equivalent, "
-          f"{counts['survived']} survived, {counts['other']} other, {known} listed survivors")
+          f"{counts['survived']} survived, {counts['other']} other, {counts['waived']} waived, "
+          f"{known} listed survivors")
     return 0 if counts["survived"] == 0 and counts["other"] == 0 else 1
 
 
@@ -1090,10 +1126,19 @@ def command_record(args):
     return 0
 
 
+def recorded_seconds(row):
+    match = re.match(r"\w[\w ]* in (\d+) s", row["result"])
+    return int(match.group(1)) if match else None
+
+
 def command_ids(args):
-    for row in read_table()[1]:
-        if not args.target or target_of(row) == args.target:
-            print(row["id"])
+    rows = [row for row in read_table()[1] if not args.target or target_of(row) == args.target]
+    # Longest recorded run first, so a parallel run does not end on one long row; rows
+    # without a recorded time count as longest
+    if args.longest_first:
+        rows.sort(key=lambda row: -(recorded_seconds(row) or 1 << 30))
+    for row in rows:
+        print(row["id"])
     return 0
 
 
@@ -1116,6 +1161,7 @@ def main():
     record.add_argument("ids", nargs="*")
     ids = sub.add_parser("ids")
     ids.add_argument("--target", choices=sorted(BINARIES))
+    ids.add_argument("--longest-first", action="store_true")
     args = parser.parse_args()
     handler = {"draw": command_draw, "apply": command_apply, "run": command_run,
                "report": command_report, "record": command_record, "ids": command_ids}[args.command]
