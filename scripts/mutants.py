@@ -816,12 +816,16 @@ def verdict_logs(copy, target, row, builds=None, tests=None):
             for t in (tests or runnable_tests(row, b))]
 
 
-def make_command(copy, target, row, jobs, build=None, tests=None):
+def make_command(copy, target, row, jobs, build=None, tests=None, limit=None):
     """The row's test in the copy; -k so one build's verdict is not lost to the other's."""
     command = ["make", "-k", "-C", str(copy), f"BUILD={copy / 'build'}", f"JOBS={jobs}", f"test-{target}"]
     if build:
         command.append("TB_TESTS=" + " ".join(tests or runnable_tests(row, build)))
         command += [f"TB_BUILDS={build}", f"TB_JOBS={max(1, jobs)}"]
+        # The row's own wall-clock limit governs, because a watchdog kill can take longer
+        # than make test-top's limit of one run on a busy machine
+        if limit:
+            command.append(f"TB_LIMIT={limit}")
         # MUTANT_TB_OPT=-O0 trades simulation speed for a build several times shorter
         if os.environ.get("MUTANT_TB_OPT"):
             command.append(f"TB_OPT={os.environ['MUTANT_TB_OPT']}")
@@ -1001,7 +1005,8 @@ def command_run(args):
     if target == "top":
         state, detail = "error", "no test was run"
         for index, test in enumerate(tests):
-            status = run_limited(make_command(copy, target, row, args.jobs, build, [test]), log, deadline,
+            limit = max(60, int(deadline - time.monotonic()))
+            status = run_limited(make_command(copy, target, row, args.jobs, build, [test], limit), log, deadline,
                                  lambda: kill_seen(copy, target, row, [build], [test]))
             if not (copy / BINARIES[target][TOP_BUILDS.index(build)]).exists():
                 if status is None:
