@@ -1016,7 +1016,7 @@ def command_run(args):
             if state != "survived":
                 break
         if state == "survived":
-            detail = f"{len(tests)} runs passed on the {build} build"
+            detail = f"{len(tests)} run{'s' if len(tests) > 1 else ''} passed on the {build} build"
     else:
         status = run_limited(make_command(copy, target, row, args.jobs), log, deadline,
                              lambda: kill_seen(copy, target, row))
