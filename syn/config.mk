@@ -39,15 +39,17 @@ export DESIGN_NICKNAME       = cmb_ddrc_$(CMB_BUILD)_$(CMB_UNIT)
 export CMB_UNIT
 export SYNTH_CANONICALIZE_TCL = $(CMB_TOP)/syn/unit_top.tcl
 
-# A unit alone has thousands of ports (the data path about 5,000), which need a
-# die perimeter that 40% utilization does not give at two tracks per pin
-export CORE_UTILIZATION = 25
+# A unit alone has thousands of ports (the data path about 5,000). Its die is the
+# larger of what its cells need at 25% and what its pins need (syn/unit_floorplan.tcl),
+# and the pins go on two layers in each direction.
+export CORE_UTILIZATION  = 25
+export IO_PLACER_H       = M4 M6
+export IO_PLACER_V       = M5 M7
+export CMB_PIN_LAYERS    = $(IO_PLACER_H) $(IO_PLACER_V)
+export PRE_FLOORPLAN_TCL = $(CMB_TOP)/syn/unit_floorplan.tcl
 
-# The data path's ports crowd one corner of its die, where global routing kept
-# about 50 overflowing cells through all its iterations at the platform's 25%
-# layer derating. It is routed at 10%, which leaves the rest to the detailed router.
-ifeq ($(CMB_UNIT),cmb_datapath)
-export FASTROUTE_TCL            = $(CMB_TOP)/syn/fastroute.tcl
-export ROUTING_LAYER_ADJUSTMENT = 0.10
-endif
+# Every macro has all its pins on one side edge. With a 2 um halo the port's two
+# write-buffer macros were placed pin edge to pin edge across a 4 um channel, where
+# global routing could not fan out their 1,600 pins, so units keep 8 um beside them.
+export MACRO_PLACE_HALO = 8 2
 endif
