@@ -68,7 +68,7 @@ PNR_UNITS ?= server:cmb_axi_port server:cmb_datapath server:cmb_bank_timing edge
 
 PNR_WORK = $(BUILD)/pnr/$(BUILD_KIND)_$(UNIT)
 
-.PHONY: pnr pnr-unit pnr-check
+.PHONY: pnr pnr-unit pnr-check pnr-stage
 
 pnr:
 	@failed=0; for entry in $(PNR_UNITS); do \
@@ -92,3 +92,16 @@ pnr-unit:
 pnr-check:
 	@test -n "$(UNIT)" || { echo "pnr-check: set UNIT=<module>"; exit 1; }
 	$(PYTHON) scripts/pnr_report.py --unit $(UNIT) --build $(BUILD_KIND) $(PNR_WORK)
+
+# Figures of a run stopped before its final report, from the database of one step:
+# make pnr-stage UNIT=cmb_axi_port PNR_STAGE=4_1_cts PNR_STAGE_SDC=4_cts.sdc
+PNR_STAGE     ?= 4_1_cts
+PNR_STAGE_SDC ?= 4_cts.sdc
+
+pnr-stage:
+	@test -n "$(UNIT)" || { echo "pnr-stage: set UNIT=<module>"; exit 1; }
+	$(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(TOP)/syn/config.mk \
+	  CMB_BUILD=$(BUILD_KIND) CMB_TOP=$(TOP) CMB_UNIT=$(UNIT) WORK_HOME=$(PNR_WORK) \
+	  CMB_STAGE_ODB=$(PNR_STAGE).odb CMB_STAGE_SDC=$(PNR_STAGE_SDC) \
+	  RUN_SCRIPT=$(TOP)/syn/stage_corners.tcl RUN_LOG_NAME_STEM=stage_corners run > /dev/null
+	$(MAKE) --no-print-directory pnr-check

@@ -24,8 +24,21 @@ def find(pattern, text, where):
     return match
 
 
+CORNER_LINES = [
+    re.compile(r"slack (\S+) (max|min) worst (\S+) total (\S+)"),
+    re.compile(r"nets signal (\d+) routed (\d+)"),
+    re.compile(r"cells (\d+) area ([\d.]+)"),
+    re.compile(r"macros (\d+) area ([\d.]+)"),
+    re.compile(r"core area ([\d.]+) utilization ([\d.]+)"),
+]
+
+
 def corner_figures(path):
     text = read(path)
+    for number, line in enumerate(text.splitlines(), 1):
+        if not any(pattern.fullmatch(line) for pattern in CORNER_LINES):
+            raise ReportError(f"unparsed line {number} in {path}: {line!r}")
+
     slack = {}
     for corner, check, worst, total in re.findall(
         r"^slack (\S+) (max|min) worst (\S+) total (\S+)$", text, re.MULTILINE
@@ -69,20 +82,75 @@ def drc_count(path):
 STEP_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
 
+STAGES = [
+    ("1_", "synthesis"),
+    ("2_1", "floorplan"),
+    ("2_2", "macro placement"),
+    ("2_3", "tap cells"),
+    ("2_4", "power grid"),
+    ("3_1", "global placement without pins"),
+    ("3_2", "pin placement"),
+    ("3_3", "global placement"),
+    ("3_4", "resizing"),
+    ("3_5", "detailed placement"),
+    ("4_", "clock tree"),
+    ("5_1", "global route"),
+    ("5_2", "detailed route"),
+    ("5_3", "fill"),
+    ("6_", "final report"),
+]
+
+
+def stage_name(log):
+    for prefix, name in STAGES:
+        if log.name.startswith(prefix):
+            return name
+    raise ReportError(f"step log {log} belongs to no known stage")
+
+
 def run_cost(log_dir):
-    logs = sorted(log_dir.glob("*.log"))
+    """Run time and peak memory of the finished steps, the last stage finished, and
+    the step that started without finishing (None when every step finished)."""
+    # Step logs are numbered; make pnr-stage writes its own beside them
+    logs = sorted(log_dir.glob("[0-9]*.log"))
     if not logs:
         raise ReportError(f"no step logs in {log_dir}")
     seconds = 0.0
     peak_kb = 0
+    reached = None
+    unfinished = None
     for log in logs:
         match = STEP_LINE.search(read(log))
         if not match:
-            raise ReportError(f"no elapsed time in {log}")
+            if unfinished is not None:
+                raise ReportError(f"no elapsed time in {unfinished} or {log}")
+            unfinished = log
+            continue
+        if unfinished is not None:
+            raise ReportError(f"no elapsed time in {unfinished}, though later steps finished")
         hours, minutes, secs, memory = match.groups()
         seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
         peak_kb = max(peak_kb, int(memory))
-    return seconds, peak_kb
+        reached = stage_name(log)
+    return seconds, peak_kb, reached, unfinished
+
+
+def last_stage_report(reports):
+    """Figures of the latest database of a stopped run (make pnr-stage), if any."""
+    stage_reports = sorted(p for p in reports.glob("*_corners.rpt") if p.name != "6_corners.rpt")
+    return stage_reports[-1] if stage_reports else None
+
+
+def describe(figures):
+    slack = figures["slack"]
+    return (
+        f"nets {figures['routed_nets']}/{figures['signal_nets']} routed, "
+        f"setup WC {slack[('WC', 'max')][0]:+.1f} ps, hold BC {slack[('BC', 'min')][0]:+.1f} ps "
+        f"(setup BC {slack[('BC', 'max')][0]:+.1f}, hold WC {slack[('WC', 'min')][0]:+.1f}), "
+        f"cells {figures['cells']} ({figures['cell_area']:.1f} um2), "
+        f"macros {figures['macros']} ({figures['macro_area']:.1f} um2), "
+        f"utilization {figures['utilization']:.1f}%"
+    )
 
 
 def main():
@@ -98,25 +166,27 @@ def main():
     name = f"{args.build} {args.unit}"
 
     try:
+        seconds, peak_kb, reached, unfinished = run_cost(logs)
+        cost = (f"reached {reached or 'nothing'}, runtime {seconds / 60:.0f} min, "
+                f"peak memory {peak_kb / 1048576:.1f} GB")
+        if unfinished is not None or not (reports / "6_corners.rpt").exists():
+            stopped = f"stopped in {unfinished.name}" if unfinished else "no final report"
+            print(f"PNR {name}: {cost}, {stopped}")
+            stage_report = last_stage_report(reports)
+            if stage_report is not None:
+                figures = corner_figures(stage_report)
+                print(f"PNR {name}: at {stage_report.name}, {describe(figures)}")
+            print(f"PNR FAIL {name}: the run did not reach the final report")
+            return 1
         figures = corner_figures(reports / "6_corners.rpt")
         drc = drc_count(logs / "5_2_route.log")
-        seconds, peak_kb = run_cost(logs)
     except ReportError as error:
         print(f"PNR ERROR {name}: {error}")
         return 1
 
     setup_wc = figures["slack"][("WC", "max")][0]
     hold_bc = figures["slack"][("BC", "min")][0]
-    print(
-        f"PNR {name}: nets {figures['routed_nets']}/{figures['signal_nets']} routed, "
-        f"DRC {drc}, setup WC {setup_wc:+.1f} ps, hold BC {hold_bc:+.1f} ps "
-        f"(setup BC {figures['slack'][('BC', 'max')][0]:+.1f}, "
-        f"hold WC {figures['slack'][('WC', 'min')][0]:+.1f}), "
-        f"cells {figures['cells']} ({figures['cell_area']:.1f} um2), "
-        f"macros {figures['macros']} ({figures['macro_area']:.1f} um2), "
-        f"utilization {figures['utilization']:.1f}%, "
-        f"runtime {seconds / 60:.0f} min, peak memory {peak_kb / 1048576:.1f} GB"
-    )
+    print(f"PNR {name}: DRC {drc}, {describe(figures)}, {cost}")
 
     failures = []
     if figures["routed_nets"] != figures["signal_nets"]:

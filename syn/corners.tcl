@@ -1,7 +1,12 @@
 # Sign-off figures per corner, run by the flow after its final report
 
-# The flow's own report merges the corners, so each corner is asked on its own here
-set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
+# The flow's own report merges the corners, so each corner is asked on its own here.
+# A run stopped early is reported through syn/stage_corners.tcl under the name of its stage.
+set report_name 6_corners.rpt
+if { [info exists ::env(CMB_CORNERS_REPORT)] } {
+  set report_name $::env(CMB_CORNERS_REPORT)
+}
+set report [open $::env(REPORTS_DIR)/$report_name w]
 foreach corner $::env(CORNERS) {
   foreach check {max min} {
     set worst [sta::worst_slack -corner $corner -$check]
