@@ -578,3 +578,54 @@ Cases worked through and found sound:
 * The registered CAS flag for tRCD. Its stale value for a bank activated in
   the previous cycle is masked by the rule that no command follows one to the
   same bank in the next cycle.
+
+Findings from top-level runs
+----------------------------
+
+These faults were found by top-level tests after the reviews above. Each fix
+was worked through against the specification in the same way before it went
+into the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Every read needs an ACT, ``PULLIN`` is 2 and the debt is at or below
+       zero. A bank reaches ``RFM_THRESH``, and its RFM waits for the
+       pulled-in refresh that covers the bank. That refresh waits until no
+       queued request needs its banks, and the bank's queued miss waits for
+       the RFM. Neither goes until the interval ends and the owed refresh
+       becomes urgent, so the bank's traffic stalls for up to an interval.
+       The specification said both that an RFM goes after a pending refresh
+       that shares a bank and that only an owed refresh is ordered first.
+     - high
+     - One rule (Refresh and RFM order): an RFM waits only for an urgent
+       refresh on a common bank, a refresh below its limit waits while an
+       RFM is requested, and the maintenance pick takes an urgent refresh,
+       then the RFM, then the rest. The PREs that maintenance waits for go
+       ahead of other PREs. A service bound for the RFM is specified under
+       Scheduling.
+     - ``top:rh_rfm_block``, the refresh checker's ``a_rfm_wait`` and
+       ``a_rfm_wait_ahead`` in every top-level run, and the ``sched_rfm``
+       proof
+   * - 2
+     - ``top:sched_watermark_share`` on the server build counts write runs of
+       36 and 51 WR with no RD between them against ``STARVE_CAP`` + 3, and
+       the cap might have been cleared by a refresh, a maintenance command or
+       a turn that restarts without a read batch.
+     - none
+     - None needed. A trace of the scheduler's read queue and starvation
+       count in that run shows one turn per run, taken at the cap, and no
+       maintenance command in any long run. Each long run began while the
+       subchannel's read queue held no read at all (for 18 cycles in the run
+       of 51), and exactly ``STARVE_CAP`` + 2 WR followed once a read was
+       queued. The bound of the specification holds, and the test counts the
+       WRs placed before any read was ready.
+     - The scheduler checker's ``a_write_batch_cap``, which counts only while
+       reads stay ready and did not fire in that run
