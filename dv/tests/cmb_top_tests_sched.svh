@@ -75,7 +75,6 @@ longint      rfm_last_maint[NumSc];
 bit          rfm_last_all[NumSc];
 bit          rfm_last_index[NumSc][4];
 int unsigned rfm_bound_judged = 0;
-int unsigned rfm_bound_misses = 0;
 longint      rfm_bound_worst = 0;
 
 // REF and RFM commands of the cycle, and power sequencer commands
@@ -209,9 +208,9 @@ function bit list_on();
   return apb != null && apb.list_running;
 endfunction
 
-// Counts and the pending refresh as the cycle starts. The refresh counts as urgent for the
-// commands it lets pass a bank by the debt the controller may already have. A refresh that
-// turns urgent moves R, and that is judged by the model's own debt, which is never ahead.
+// Counts and the pending refresh as the cycle starts. For letting a command pass a bank, the
+// refresh counts as urgent by the debt the controller may already have. For moving R, it counts
+// as urgent by the model's debt alone, which starts counting after the controller's.
 function void rfm_bound_begin(int s);
   int debt;
   int plain;
@@ -300,12 +299,10 @@ function void rfm_bound_judge(int s, int b);
   rfm_bound_judged++;
   if (cycle - rfm_start[s][b] > rfm_bound_worst) rfm_bound_worst = cycle - rfm_start[s][b];
   if (cycle > rfm_deadline[s][b]) begin
-    rfm_bound_misses++;
     slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d, the first REF or RFM came in cycle %0d, bound %0d",
                          s, b / 4, index, rfm_start[s][b], cycle, rfm_deadline[s][b]));
   end
   if (refresh && !rfm_urgent_ref[s] && cycle > rfm_start[s][b] + 2) begin
-    rfm_bound_misses++;
     slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d, and a refresh that is not urgent went out in cycle %0d",
                          s, b / 4, index, rfm_start[s][b], cycle));
     return;
@@ -317,7 +314,6 @@ function void rfm_bound_judge(int s, int b);
     if (maint_refsb[s][i] && (rfm_urgent_ref[s] || cycle <= rfm_start[s][b] + 2)) passed = 1'b1;
   end
   if (!passed) begin
-    rfm_bound_misses++;
     slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d, but a %s of another index went first in cycle %0d",
                          s, b / 4, index, rfm_start[s][b],
                          refresh ? "REFSB" : "RFMSB to a higher index", cycle));
@@ -343,7 +339,6 @@ function void rfm_bound_bank(int s, int b);
       if (!rfm_exempt[s][b]) rfm_bound_judge(s, b);
       rfm_start[s][b] = -1;
     end else if (!rfm_exempt[s][b] && cycle > rfm_deadline[s][b]) begin
-      rfm_bound_misses++;
       slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d at count %0d, and no REF or RFM came by cycle %0d",
                            s, b / 4, b % 4, rfm_start[s][b], slot_count[s][b], rfm_deadline[s][b]));
       rfm_exempt[s][b] = 1'b1;
