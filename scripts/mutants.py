@@ -982,6 +982,10 @@ def command_run(args):
     def finish(state, detail, code):
         seconds = int(time.monotonic() - start)
         detail = moved + detail
+        # The generated C++ and objects of a top-level copy take about 500 MB, and the
+        # cache keeps the objects anyway
+        for objects in (copy / "build" / "tb").glob("*/obj"):
+            shutil.rmtree(objects, ignore_errors=True)
         (copy / "result").write_text("\t".join([row["id"], state, str(seconds), detail]) + "\n")
         print(f"{row['id']} {state} ({seconds} s): {detail}")
         return code
