@@ -778,7 +778,9 @@ KILL_PATTERNS = {
     "ecc": r"^ecc: \d+ passed, [1-9]\d* failed|Assertion failed|watchdog expired",
     "sched": r"^RESULT: FAIL|Assertion failed|cycle watchdog expired",
     "regs": r"^FAIL|^regs: \d+ checks failed|Assertion failed|regs: watchdog",
-    "top": r"^TEST FAILED |Assertion failed|WATCHDOG:",
+    # Every scoreboard, APB, PHY monitor and directed check message counts toward the
+    # test's failure, so the first one is a kill and the run need not go on
+    "top": r"^TEST FAILED |Assertion failed|WATCHDOG:|^\[\d+\] (SB ERROR|APB ERROR|PHY MONITOR ERROR|CHECK FAILED): ",
 }
 # Verilator reports every $fatal as a failed assertion, so a bench that could not
 # start is caught first and never counted as a kill
