@@ -2,19 +2,37 @@ Coverage
 ========
 
 We measure coverage with Verilator's own instrumentation (``--coverage-line``
-for statement blocks and branch arms, ``--coverage-user`` for cover properties).
-``make coverage`` builds coverage variants of the top-level testbench for the
-server and the edge build, and of the ECC, scheduler and register unit benches.
-It runs the same test lists with the same seeds and plusargs as ``make test``,
-merges the data files of every passing run with ``verilator_coverage --write``,
-annotates the sources with ``verilator_coverage --annotate`` and checks the
-result with ``scripts/coverage_report.py``. The build folder is ``build/cov``,
-where ``annotate/`` holds the annotated sources and ``uncovered.txt`` lists
-every line and branch arm that was never reached.
+for statement blocks and branch arms, ``--coverage-user`` for cover
+properties). The top-level testbench of ``make test`` is built with both, and
+with the test plan's cover properties (``dv/tb/cmb_cover.sv``) bound into
+``cmb_ddrc``, so every passing run of ``make test-top`` leaves a data file
+beside its log (``build/tb/run/server.random_mix.dat``, for example).
+``make coverage`` builds coverage variants of the ECC, scheduler and register
+unit benches and runs them with the seeds and plusargs of ``make test``. It
+then merges the data of every passing run per build with
+``verilator_coverage --write``, annotates the sources with
+``verilator_coverage --annotate`` and checks the result with
+``scripts/coverage_report.py``. The build folder is ``build/cov``, where
+``annotate/`` holds the annotated sources and ``uncovered.txt`` lists every
+line and branch arm that was never reached.
 
-A run that fails stops without writing its data file, so it adds nothing to
-the figures. It is listed, and the target fails unless the top-level list of
-known failures names it.
+``make test coverage`` is the usual order, and CI runs it so. ``make
+coverage`` alone also works: a top-level run counts as done when its data file
+or its finished log is newer than its testbench, and the runs that are not
+done are run first.
+
+A run that fails stops without writing its data file, or its data file is
+removed, so it adds nothing to the figures. It is listed, and the target fails
+unless the top-level list of known failures names it.
+
+The instrumentation costs about 12% more processor time per simulated cycle
+(``random_mix`` and ``perf_stream`` on the server build, each run once with and
+once without it) and adds 11% to the testbench's C++ (157 MB instead of 141 MB
+for the server build). Note that the random tests see other traffic on the
+instrumented testbench: ``random_mix`` on the server build ran 32,286 cycles
+with the instrumentation and 39,235 without it on the same seed, and passed
+both times. The coverage build changes the random values that the testbench
+draws, as any change to the compiled design can.
 
 What is counted
 ---------------
@@ -25,17 +43,53 @@ server figures merge the server runs of the top-level testbench and of the
 scheduler and register benches with the ECC bench, and the edge figures do the
 same with the edge runs. Within one build, points of one source location are
 merged over instances and benches. Both builds must reach the thresholds, so a
-line that only one build can reach (an ``Edge`` branch, for example) counts as
-uncovered in the other.
+line that only one build can reach counts as uncovered in the other.
 
-A line is a source line inside a statement block, and it is covered when every
-block that contains it has run. Verilator does not instrument continuous
-assignments, so they are not counted as lines. A branch is one arm of an
-``if`` (the implicit ``else`` included), one arm of a ``?:`` or one ``case``
-item, and it is covered when it was taken at least once.
+Verilator 5.052 writes the following points with ``--coverage-line``. Its own
+split between line and branch points does not follow the code's structure: an
+``if`` with an ``else`` gets line points for both arms, while an ``if``
+without one gets branch points, so we classify the points ourselves.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 50
+
+   * - point
+     - Verilator type
+     - code
+   * - ``block``
+     - line
+     - straight-line statements of a process, task or function
+   * - ``case``
+     - line
+     - one ``case`` item, ``default`` included
+   * - ``if``, ``else``
+     - line
+     - the two arms of an ``if`` that has an ``else``
+   * - ``elsif``
+     - line
+     - the first arm of an ``if`` whose ``else`` is another ``if``
+   * - ``if``, ``else``
+     - branch
+     - the two arms of an ``if`` without an ``else``, where the ``else`` point
+       is the implicit empty arm and has no lines
+   * - ``cond_then``, ``cond_else``
+     - branch
+     - the two arms of a ``?:``, in a process or a continuous assignment
+
+A line is a source line of a statement block, that is a line listed by a
+``block``, ``case``, ``if``, ``else`` or ``elsif`` point. It is covered when
+every such block that contains it has run. Continuous assignments are not
+statement blocks, so they are not counted as lines. A branch is an arm: every
+``case``, ``if``, ``else``, ``elsif``, ``cond_then`` and ``cond_else`` point,
+covered when it was taken at least once. An ``if``/``else if``/``else`` chain
+of three conditions therefore counts four arms, and a ``case`` counts its
+items. A point of any other kind on a design file is reported as an error, so
+the classification cannot silently drop code.
 
 The report prints line and branch figures per unit and in total for each
-build, then the cover points, and ends with seven checks and
+build, the branch arms split into ``if`` arms, ``case`` items and ``?:`` arms,
+then the cover points, and ends with seven checks and
 ``coverage: N passed, N failed``:
 
 .. list-table::
@@ -49,103 +103,49 @@ build, then the cover points, and ends with seven checks and
    * - branches server, branches edge
      - at least 90% of the build's counted branch arms are covered
    * - data
-     - the merged data file of each build exists and every line of it parses
+     - the merged data file of each build exists, every line of it parses,
+       every point on a design file is of a known kind, and every unit that
+       one build measures has points in the other
    * - cover points
      - every cover property of ``dv/tb/cmb_cover.sv`` appears in the data and
        was hit at least once on either build
    * - exclusions
      - every exclusion has a reason and still excludes at least one point
 
-The threshold can be changed with ``COV_MIN``. The testbench C++ is compiled
-with ``-O0`` (``COV_OPT``), because the coverage build produces about 300 MB of
-C++ and compile time dominates.
+The threshold can be changed with ``COV_MIN``.
 
 Results
 -------
 
-The figures below are from the last run of ``make coverage`` before this
-release, which merged both builds into one figure. The per-build report has not
-been run yet. They were measured with the exclusions below. The data
-come from 18 top-level tests on each build, the ECC bench, the register bench on
-each build and 14 scheduler bench runs. Line and branch figures are the union
-over all of them. In the measured run, ``random_mix`` on the server build ran
-past the 540-second limit of a run on a heavily loaded machine and was left
-out. Run alone, it passed in 262 seconds, and adding its data changes none of
-the figures below.
+The figures below come from one ``make test-top`` run per build on the RTL of
+this release, merged with the ECC bench, the register bench and, for the server
+build, three scheduler bench runs, and checked with
+``scripts/coverage_report.py`` and the exclusions below. On the edge build all
+50 tests ran and 48 passed (``rh_rfm_block`` and ``sr_entry_open_page`` are
+known failures). On the server build only 7 of the 50 tests had finished, so
+its figures are not the release's. The whole ``make coverage`` has not been run
+on this release.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 18 18
+   :widths: 16 30 22 22
 
-   * - unit
+   * - build
+     - data
      - lines
-     - branches
-   * - ``cmb_addr_map``
-     - 100.0% (24 of 24)
-     - 100.0% (2 of 2)
-   * - ``cmb_axi_port_rd``
-     - 100.0% (40 of 40)
-     - 100.0% (46 of 46)
-   * - ``cmb_axi_port_wr``
-     - 100.0% (38 of 38)
-     - 100.0% (66 of 66)
-   * - ``cmb_bank_timing``
-     - 96.4% (161 of 167)
-     - 88.2% (45 of 51)
-   * - ``cmb_burst_split``
-     - 100.0% (33 of 33)
-     - 100.0% (20 of 20)
-   * - ``cmb_datapath``
-     - 90.5% (67 of 74)
-     - 100.0% (47 of 47)
-   * - ``cmb_ddrc``
-     - 100.0% (6 of 6)
-     - 100.0% (2 of 2)
-   * - ``cmb_ecc_dec``
-     - 100.0% (20 of 20)
-     - 100.0% (2 of 2)
-   * - ``cmb_ecc_enc``
-     - 100.0% (6 of 6)
-     - 100.0% (0 of 0)
-   * - ``cmb_ecc_line_dec``
-     - 100.0% (21 of 21)
-     - 100.0% (10 of 10)
-   * - ``cmb_ecc_line_enc``
-     - 100.0% (0 of 0)
-     - 100.0% (2 of 2)
-   * - ``cmb_init_power``
-     - 100.0% (56 of 56)
-     - 97.4% (37 of 38)
-   * - ``cmb_line_fifo``
-     - 100.0% (4 of 4)
-     - 100.0% (14 of 14)
-   * - ``cmb_port_arb``
-     - 100.0% (25 of 25)
-     - 100.0% (10 of 10)
-   * - ``cmb_ram_sp``
-     - 100.0% (2 of 2)
-     - 100.0% (4 of 4)
-   * - ``cmb_refresh_rh``
-     - 100.0% (21 of 21)
-     - 83.3% (15 of 18)
-   * - ``cmb_regs``
-     - 100.0% (129 of 129)
-     - 97.6% (40 of 41)
-   * - ``cmb_reset_sync``
-     - 100.0% (1 of 1)
-     - 100.0% (2 of 2)
-   * - ``cmb_sched``
-     - 99.0% (202 of 204)
-     - 95.6% (109 of 114)
-   * - ``cmb_slot_packer``
-     - 80.0% (48 of 60)
-     - 47.6% (10 of 21)
-   * - ``cmb_txn_queue``
-     - 100.0% (43 of 43)
-     - 100.0% (26 of 26)
-   * - **total**
-     - 97.2% (947 of 974)
-     - 95.0% (509 of 536)
+     - branch arms
+   * - edge
+     - 48 top-level runs, ECC and register benches
+     - 97.5% (2,101 of 2,155)
+     - 93.1% (927 of 996)
+   * - server
+     - 7 top-level runs, ECC, register and 3 scheduler bench runs
+     - 95.4% (2,055 of 2,155)
+     - 88.3% (879 of 996)
+
+On the edge build the branch arms split into 648 of 682 ``if`` arms, 72 of 90
+``case`` items and 207 of 224 ``?:`` arms. Every one of the 32 cover points was
+hit.
 
 Cover points
 ------------
@@ -156,107 +156,36 @@ in which its event was seen on any port or subchannel.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 52 12
+   :widths: 28 60
 
    * - cover property
      - event
-     - cycles
-   * - ``cov_aw_fixed``
-     - AW handshake of a FIXED burst
-     - 700
-   * - ``cov_aw_incr``
-     - AW handshake of an INCR burst
-     - 21,733
-   * - ``cov_aw_wrap``
-     - AW handshake of a WRAP burst
-     - 652
-   * - ``cov_ar_fixed``
-     - AR handshake of a FIXED burst
-     - 640
-   * - ``cov_ar_incr``
-     - AR handshake of an INCR burst
-     - 38,500
-   * - ``cov_ar_wrap``
-     - AR handshake of a WRAP burst
-     - 683
-   * - ``cov_aw_size_1``
-     - AW handshake with beats of 1 bytes
-     - 325
-   * - ``cov_aw_size_2``
-     - AW handshake with beats of 2 bytes
-     - 342
-   * - ``cov_aw_size_4``
-     - AW handshake with beats of 4 bytes
-     - 341
-   * - ``cov_aw_size_8``
-     - AW handshake with beats of 8 bytes
-     - 356
-   * - ``cov_aw_size_16``
-     - AW handshake with beats of 16 bytes
-     - 331
-   * - ``cov_aw_size_32``
-     - AW handshake with beats of 32 bytes
-     - 21,484
-   * - ``cov_ar_size_1``
-     - AR handshake with beats of 1 bytes
-     - 355
-   * - ``cov_ar_size_2``
-     - AR handshake with beats of 2 bytes
-     - 366
-   * - ``cov_ar_size_4``
-     - AR handshake with beats of 4 bytes
-     - 364
-   * - ``cov_ar_size_8``
-     - AR handshake with beats of 8 bytes
-     - 335
-   * - ``cov_ar_size_16``
-     - AR handshake with beats of 16 bytes
-     - 312
-   * - ``cov_ar_size_32``
-     - AR handshake with beats of 32 bytes
-     - 38,198
-   * - ``cov_wrap_len_2``
-     - WRAP burst of 2 beats on AW or AR
-     - 336
-   * - ``cov_wrap_len_4``
-     - WRAP burst of 4 beats on AW or AR
-     - 333
-   * - ``cov_wrap_len_8``
-     - WRAP burst of 8 beats on AW or AR
-     - 330
-   * - ``cov_wrap_len_16``
-     - WRAP burst of 16 beats on AW or AR
-     - 336
+   * - ``cov_aw_fixed``, ``cov_aw_incr``, ``cov_aw_wrap``
+     - AW handshake of a FIXED, INCR or WRAP burst
+   * - ``cov_ar_fixed``, ``cov_ar_incr``, ``cov_ar_wrap``
+     - AR handshake of a FIXED, INCR or WRAP burst
+   * - ``cov_aw_size_1`` to ``cov_aw_size_32``
+     - AW handshake with beats of 1, 2, 4, 8, 16 or 32 bytes
+   * - ``cov_ar_size_1`` to ``cov_ar_size_32``
+     - AR handshake with beats of 1, 2, 4, 8, 16 or 32 bytes
+   * - ``cov_wrap_len_2`` to ``cov_wrap_len_16``
+     - WRAP burst of 2, 4, 8 or 16 beats on AW or AR
    * - ``cov_narrow_write``
      - AW handshake with AWSIZE below 32 bytes
-     - 1,680
    * - ``cov_partial_strobe``
      - W beat accepted with WSTRB not all ones
-     - 29,440
    * - ``cov_b_decerr``
      - B handshake with DECERR
-     - 125
-   * - ``cov_r_decerr``
-     - R beat accepted with DECERR
-     - 2,533
-   * - ``cov_r_slverr``
-     - R beat accepted with SLVERR
-     - 72
+   * - ``cov_r_decerr``, ``cov_r_slverr``
+     - R beat accepted with DECERR or SLVERR
    * - ``cov_both_sc_one_port``
      - read words from both subchannels in one cycle, for one port
-     - 47
-   * - ``cov_r_backpressure``
-     - RVALID held with RREADY low
-     - 62,586
-   * - ``cov_b_backpressure``
-     - BVALID held with BREADY low
-     - 7,180
+   * - ``cov_r_backpressure``, ``cov_b_backpressure``
+     - RVALID or BVALID held with its READY low
    * - ``cov_refab_slot``
      - REFab in a command slot
-     - 722
    * - ``cov_wr_ap_slot``
      - WR with auto-precharge in a command slot
-     - 12,573
 
 The port side cannot tell a patrol scrub read from a port read, so
 ``cov_both_sc_one_port`` asks for read words on both subchannels in a cycle in
@@ -274,20 +203,22 @@ followed by the reason. Only code that no input can reach is excluded.
 
    * - lines
      - reason
-   * - ``cmb_regs.sv`` 80 to 179
-     - Constant functions that build the register address, mask and reset
-       tables. They are evaluated at elaboration only (localparams and
-       unrolled address compares), so no simulation executes them.
-   * - ``cmb_init_power.sv`` 171
-     - Default arm of the sequencer state case. The 3-bit state only holds
-       its six legal encodings, so the arm is reached only from an illegal
-       state.
+   * - ``cmb_regs.sv`` 134 to 225
+     - The functions that build the register write masks and the reset table
+       (``rw_mask``, ``map_row_reset``, ``map_row_word``, ``rw_reset``). They
+       are called only for localparams, so they are evaluated at elaboration
+       and no simulation executes them.
+   * - ``cmb_init_power.sv`` 295
+     - Default arm of the power state case. The 4-bit state is reset to
+       ``PwrActive`` and loaded only with its nine legal encodings.
+   * - ``cmb_init_power.sv`` 428
+     - Default arm of the command-list sequencer state case. The 3-bit state
+       is reset to ``SeqIdle`` and loaded only with its seven legal encodings.
 
 Known gaps
 ----------
 
-The following code was not reached. None of it is excluded, because each
-part can be reached through the ports or the registers.
+On the edge build the code below was not reached. None of it is excluded.
 
 .. list-table::
    :header-rows: 1
@@ -295,34 +226,25 @@ part can be reached through the ports or the registers.
 
    * - unit
      - not reached
-   * - ``cmb_bank_timing``
-     - Same-bank commands (PRESB, REFsb and RFMsb earliest-slot masks and the
-       PRESB bank close), the power-down entry mask, and the guard for a
-       programmed slot occupancy of 0 or above 8. The top-level tests run
-       all-bank refresh and never enter power-down.
-   * - ``cmb_sched``
-     - Bank close on PRESB and REFsb, the dropped write of a clean patrol
-       scrub, the scrub destination of a merge read, saturation of the page
-       idle counter, and the row-hit cap branch taken after a CAS to the bank
-       of the oldest miss. No test runs the patrol scrubber.
-   * - ``cmb_refresh_rh``
-     - The interval counter held while its enable is low, refresh debt
-       saturating at its maximum, and debt reaching the pull-in floor.
-   * - ``cmb_datapath``
-     - The write-delay clamps (programmed write delay of 3 or less, or at the
-       maximum) and the PHY protocol error for a read word that arrives with
-       no RD outstanding, which needs a faulty PHY model.
-   * - ``cmb_slot_packer``
-     - The overlap rule for two commands of one bank index (same-bank
-       commands again), and every arm of the two command decode functions.
-   * - ``cmb_init_power``
-     - One arm of the fetch condition of the command-list sequencer.
    * - ``cmb_regs``
-     - Saturation of an error counter at its maximum.
+     - Every arm of the register address function ``rw_addr`` (see below),
+       reads of the scrub address and pass registers, and saturation of an
+       error counter.
+   * - ``cmb_slot_packer``
+     - Every arm of the two command decode functions (see below), and the
+       PREA and PRESB occupancy arms.
+   * - ``cmb_timing_query``
+     - Maintenance picks of RD, WR, PRE and PRESB, and the own-command arms of
+       the maintenance legality.
+   * - ``cmb_datapath``
+     - The write-delay clamps (a programmed write delay of 3 or less, or at
+       the maximum) and the short write fetch.
+   * - ``cmb_scrub``, ``cmb_bw_cap``, ``cmb_bank_timing``
+     - The scrub pass wrap and restart, the cap window reload, and the PRESB
+       arm of the precharge cover.
 
-The decode functions of the slot packer (``kind_of`` and ``cover_of``) read
-zero on every arm in every bench, although every command kind passes through
-the packer. Verilator 5.052 does not count a ``case`` item that ends in
-``return`` inside a function, which a four-line function shows as well. These
-arms therefore count as uncovered (11 branch arms and 11 lines), and they are
-not excluded, because the code does run.
+Verilator 5.052 does not count an arm whose statement is a ``return``: the
+arms of ``rw_addr`` in ``cmb_regs`` and of ``kind_of`` and ``cover_of`` in
+``cmb_slot_packer`` read zero in every run, although every register access and
+every command passes through them. They are left in the figures as uncovered,
+because the code does run.
