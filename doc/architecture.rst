@@ -182,7 +182,8 @@ and one maintenance command. Stage three is the packer, which places them into
 the slots that go out on ``phy_slot`` in the next cycle, and the timing engine
 takes the exact slots used into its counters (the bank counters one cycle
 later, as described under Stage three in one cycle).
-Eligibility therefore lags issue by two cycles. Stage two masks every bank
+A pick is therefore placed two cycles after the state that stage one saw, and
+the engine's readiness looks ahead to that cycle. Stage two masks every bank
 picked in the two previous cycles (and the bank group, for CAS and ACT), and
 the packer has the last word. It checks every pick against the timing state
 and against what it has already placed in the same cycle, and withholds any
@@ -289,10 +290,23 @@ either, so the packer keeps it out of the slots up to the end of that ACT.
 
 The engine answers two questions, one per stage. For stage one it gives
 per-bank readiness of ACT, RD, WR and PRE, and readiness of REFab and of REFsb
-per bank index, each at the last slot where the command still fits in the
-cycle (slot 8 minus its occupancy), from the exact state at the start of the
-cycle. For stage three it gives the legal start slots of each pick as a mask
-that runs from the earliest legal slot to slot 7.
+per bank index, each at the last slot where the command still fits in a cycle
+(slot 8 minus its occupancy), from the exact state at the start of the cycle.
+For stage three it gives the legal start slots of each pick as a mask that
+runs from the earliest legal slot to slot 7.
+
+Stage one's readiness is for the cycle where its picks will be placed. The
+group and subchannel RD and WR counts (tCCD, tWTR, tRTW) and the bank waits
+(tRP before an ACT, tRAS and the CAS recoveries before a PRE) are compared as
+if they had drained two more cycles, and tRCD one more cycle, because the
+packer takes tRCD from a flag of the cycle before placement. For example, a RD
+after a WR to another bank group may be placed once CWL + 8 + tWTR_S has run
+out, where readiness of the present cycle alone would add two cycles to every
+write-to-read turn. The ACT counts of the bank group and the subchannel (tRRD,
+tFAW), tRFC, tREFSBRD and the exit count stay exact, because ACTs and refreshes
+placed in the two cycles between move them. A command placed in between can
+make a pick early, for example a WR placed right before the scheduler turns to
+reads, and the packer then withholds the pick.
 
 Stage three in one cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -305,11 +319,12 @@ placed commands works out its update from the picks alone and uses the placed
 bit and slot only at the end. Legality stays exact throughout.
 
 * The CAS lookup selects one bit per bank. A bank may take a CAS in this cycle
-  when it is open, no command covered it in the previous cycle, and stage-one
-  readiness in the previous cycle found tRCD met at the last slot where a CAS
-  fits. That flag is registered, and tRCD is then met at every slot of this
+  when it is open, no command covered it in the previous cycle, and the
+  engine's exact tRCD check in the previous cycle found tRCD met at the last
+  slot where a CAS fits. That flag is registered, and tRCD is then met at every slot of this
   cycle. It can be up to two cycles late against the exact slot, but never for
-  a CAS from stage two, whose readiness was two cycles old when it was picked.
+  a CAS from stage two, whose tRCD readiness looked ahead to the cycle before
+  its placement.
   Only a list RD or WR right after its ACT can wait longer.
 * The ACT and PRE lookups select the bank wait as a cycles-zero bit and a
   three-bit slot offset, and the open and covered bits, so they stay exact to

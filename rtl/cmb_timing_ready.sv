@@ -1,5 +1,6 @@
 // Scheduler readiness of the timing engine. Every counter is compared at the last
-// start slot that still fits its command in a cycle, and the per-bank results are
+// start slot that still fits its command in the cycle where a pick made from this
+// readiness would be placed, and the per-bank results are
 // combined with the bank group and subchannel ones into the vectors that stage
 // one of the scheduler looks up. It also gives the bank summaries that refresh,
 // self-refresh and the all-bank precharges wait for.
@@ -66,6 +67,19 @@ module cmb_timing_ready
     return (!a.possible || (b.possible && (b.slot < a.slot))) ? a : b;
   endfunction
 
+  // Stage one's vectors are picked in the next cycle and placed in the one after,
+  // so the CAS counters and the bank waits are compared two cycles ahead. tRCD
+  // looks one cycle ahead only, because the packer takes it from the exact flag
+  // of the cycle before placement. The ACT counters of the bank group and the
+  // subchannel stay exact, since the ACTs placed in between move them. A pick
+  // that a command placed in between has made early is withheld by the packer.
+  localparam span_t PickAhead = span_t'(2 * SlotsPerCycle);
+  localparam span_t RcdAhead = span_t'(SlotsPerCycle);
+
+  function automatic span_t ahead(span_t left, span_t by);
+    return (left > by) ? left - by : '0;
+  endfunction
+
   fit_t fit_act;
   fit_t fit_rd;
   fit_t fit_wr;
@@ -107,6 +121,7 @@ module cmb_timing_ready
   fit_t                 bank_rcd_fit;
   span_t                bank_rcd_limit;
   logic  [NumBanks-1:0] bank_wait_ok;
+  logic  [NumBanks-1:0] bank_rcd_ahead_ok;
 
   assign bank_wait_fit  = earlier_fit(fit_act, fit_pre);
   assign bank_rcd_fit   = earlier_fit(fit_rd, fit_wr);
@@ -114,9 +129,11 @@ module cmb_timing_ready
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      bank_wait_ok[b] = fits(span_t'(bank_wait_q[b]), bank_wait_fit);
+      bank_wait_ok[b] = fits(ahead(span_t'(bank_wait_q[b]), PickAhead), bank_wait_fit);
       bank_rcd_ok[b]  = bank_rcd_fit.possible &&
           (bank_cas_seen_q[b] || (span_t'(bank_wait_q[b]) <= bank_rcd_limit));
+      bank_rcd_ahead_ok[b] = bank_rcd_fit.possible &&
+          (bank_cas_seen_q[b] || (span_t'(bank_wait_q[b]) <= bank_rcd_limit + RcdAhead));
     end
   end
 
@@ -142,8 +159,8 @@ module cmb_timing_ready
   always_comb begin
     for (int g = 0; g < NumBg; g++) begin
       group_act_ok[g] = fits(span_t'(group_act_q[g]), fit_act);
-      group_rd_ok[g]  = fits(span_t'(group_rd_q[g]), fit_rd);
-      group_wr_ok[g]  = fits(span_t'(group_wr_q[g]), fit_wr);
+      group_rd_ok[g]  = fits(ahead(span_t'(group_rd_q[g]), PickAhead), fit_rd);
+      group_wr_ok[g]  = fits(ahead(span_t'(group_wr_q[g]), PickAhead), fit_wr);
     end
     rfc_refab_ok = 1'b1;
     for (int a = 0; a < NumBa; a++) begin
@@ -153,8 +170,8 @@ module cmb_timing_ready
       rfc_refab_ok &= fits(span_t'(rfc_q[a]), fit_refab);
     end
     sc_act_ok = fits(span_t'(sc_act_q), fit_act) && fits(span_t'(faw_oldest_q), fit_act);
-    sc_rd_ok = fits(span_t'(sc_rd_q), fit_rd);
-    sc_wr_ok = fits(span_t'(sc_wr_q), fit_wr);
+    sc_rd_ok = fits(ahead(span_t'(sc_rd_q), PickAhead), fit_rd);
+    sc_wr_ok = fits(ahead(span_t'(sc_wr_q), PickAhead), fit_wr);
     exit_act_ok = fits(span_t'(exit_q), fit_act);
     exit_rd_ok = fits(span_t'(exit_q), fit_rd);
     exit_wr_ok = fits(span_t'(exit_q), fit_wr);
@@ -172,9 +189,9 @@ module cmb_timing_ready
       ba = BaW'(b % NumBa);
       timing_sched_ready.act_ok[b] = awake && !bank_open_q[b] && bank_wait_ok[b] &&
           group_act_ok[bg] && sc_act_ok && rfc_act_ok[ba] && exit_act_ok && refsbrd_act_ok;
-      timing_sched_ready.rd_ok[b] = awake && bank_open_q[b] && bank_rcd_ok[b] &&
+      timing_sched_ready.rd_ok[b] = awake && bank_open_q[b] && bank_rcd_ahead_ok[b] &&
           group_rd_ok[bg] && sc_rd_ok && exit_rd_ok;
-      timing_sched_ready.wr_ok[b] = awake && bank_open_q[b] && bank_rcd_ok[b] &&
+      timing_sched_ready.wr_ok[b] = awake && bank_open_q[b] && bank_rcd_ahead_ok[b] &&
           group_wr_ok[bg] && sc_wr_ok && exit_wr_ok;
       timing_sched_ready.pre_ok[b] = awake && bank_wait_ok[b] && rfc_pre_ok[ba] && exit_pre_ok;
     end
