@@ -448,8 +448,12 @@ Stage two picks first-ready, oldest-first:
   the current direction has a miss waiting.
 * PRE: the lowest-numbered bank that wants closing. A bank wants closing when a
   ready miss of the current direction waits and no ready hit of that direction is
-  left, when its hit cap is reached, when refresh or RFM needs it, or after the
-  page timeout.
+  left, when a ready miss of the other direction waits and no ready hit of either
+  direction is left, when its hit cap is reached, when refresh or RFM needs it,
+  or after the page timeout. A row that the other direction opened during the
+  batch therefore stays open for its hit unless the current direction needs the
+  bank, and two requests of the other direction to one bank do not take turns
+  opening it.
 * Maintenance: the command-list entry while the list holds the scheduler, else
   a refresh or RFM whose banks are all closed.
 

@@ -300,14 +300,18 @@ module cmb_sched_elig
   assign rd_act_bank = act_bank & (dir_wr ? ~wr_miss_any : '1);
   assign wr_act_bank = act_bank & (dir_wr ? '1 : ~rd_miss_any);
 
-  // A miss closes its bank once the hits of the current direction are served,
-  // or once its cap is reached and only later hits are left. Hits of the other
-  // direction do not hold the bank, because that direction may not turn while
-  // this one still has ready work.
+  // A miss of the current direction closes its bank once the hits of that
+  // direction are served, or once its cap is reached and only later hits are
+  // left. Hits of the other direction do not hold the bank against it, because
+  // that direction may not turn while this one still has ready work. A miss of
+  // the other direction closes the bank only when no hit of either direction is
+  // left, so two of its requests to one bank do not take turns opening it.
   assign rd_pre_bank = pre_bank | (open & timing_sched_ready.pre_ok &
-                                   ((miss_wait & ~rd_hit_any) | (capped & ~rd_early_hit)));
+                                   ((rd_miss_any & ~rd_hit_any) | (miss_any & ~hit_any) |
+                                    (capped & ~rd_early_hit)));
   assign wr_pre_bank = pre_bank | (open & timing_sched_ready.pre_ok &
-                                   ((miss_wait & ~wr_hit_any) | (capped & ~wr_early_hit)));
+                                   ((wr_miss_any & ~wr_hit_any) | (miss_any & ~hit_any) |
+                                    (capped & ~wr_early_hit)));
 
   // ---------------------------------------------------------------------------
   // Entry candidates
