@@ -169,8 +169,7 @@ module cmb_sched_rfm_prove
   logic            [NumPicks-1:0][SlotsPerCycle-1:0] legal;
   cmb_slot_vec_t                                     phy_slot;
   cmb_bank_ready_t                                   ready;
-  cmb_open_row_t                                     open_row;
-  logic            [    RowW-1:0]                    ins_row_unused;
+  logic            [    RowW-1:0]                    timing_ins_row;
   logic                                              quiet;
   logic            [ QueueIdxW:0]                    rd_free;
   logic            [ QueueIdxW:0]                    wr_free;
@@ -193,7 +192,7 @@ module cmb_sched_rfm_prove
       .sched_arb_rd_free       (rd_free),
       .sched_arb_wr_free       (wr_free),
       .timing_sched_ready      (ready),
-      .timing_sched_open_row   (open_row),
+      .timing_sched_ins_row    (timing_ins_row),
       .ref_sched_req           (ref_req),
       .init_sched_hold         (1'b0),
       .init_sched_cmd          ('0),
@@ -216,10 +215,9 @@ module cmb_sched_rfm_prove
       .cfg                    (cfg),
       .pack_issue_s3          (issue),
       .timing_sched_ready     (ready),
-      .timing_sched_open_row  (open_row),
-      .arb_timing_ins_bank_s1 ('0),
-      .arb_timing_ins_valid_s1(1'b0),
-      .timing_sched_ins_row   (ins_row_unused),
+      .arb_timing_ins_bank_s1 ({ins_req.bg, ins_req.ba}),
+      .arb_timing_ins_valid_s1(ins_valid),
+      .timing_sched_ins_row   (timing_ins_row),
       .pack_timing_query_s3   (query),
       .timing_pack_legal_s3   (legal),
       .timing_regs_quiet      (quiet)

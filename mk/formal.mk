@@ -4,10 +4,10 @@ TOP          ?= $(CURDIR)
 BUILD        ?= $(TOP)/build
 SBY          ?= sby
 FORMAL_BUILD ?= $(BUILD)/formal
-# Wall-clock limit per proof. The per-bank timing proof takes several minutes on
-# a busy two-core machine, so the limit leaves room for that; a time-out still
-# fails the proof.
-FORMAL_LIMIT ?= 900
+# Wall-clock limit per proof. The group timing proof took 690 s and the RFM
+# bound proof 413 s on a busy machine, and CI runs the proofs beside its other
+# lanes, so the limit leaves room for that. A time-out still fails the proof.
+FORMAL_LIMIT ?= 1800
 
 FORMAL_PROOFS := txn_queue sched timing_bank timing_group axi_port_rd refresh_rh_debt refresh_rh_count \
                  refresh_rh_reset sched_rfm

@@ -18,9 +18,11 @@ TB_JOBS   ?= 2
 # The 140 MB of C++ of a build compiles much faster at -O0, which changes speed only
 TB_OPT    ?= -O0
 TB_KNOWN  := dv/tests/known_failures.txt
-# Wall-clock limit of one run. The unoptimized build runs the longest tests (random_mix on
-# the server build) in about 320 s of processor time, so the limit leaves room for a busy machine.
-TB_LIMIT  ?= 1200
+# Wall-clock limit of one run. The unoptimized build with coverage runs the longest tests
+# (perf_random and perf_stream on the server build) in about 440 s of processor time, and
+# CI runs the mutant and unit lanes beside the tests, so a run can get well under one core.
+# The testbench's own cycle watchdog still ends a run that hangs.
+TB_LIMIT  ?= 2400
 
 # A shared object cache when ccache is installed. Mutant copies point CCACHE_DIR at the main
 # build's cache, so a copy recompiles only the files its fault changed.

@@ -26,7 +26,9 @@ module cmb_sched_tb;
   logic            [  QueueIdxW:0]      sched_arb_rd_free;
   logic            [  QueueIdxW:0]      sched_arb_wr_free;
   cmb_bank_ready_t                      timing_sched_ready;
-  cmb_open_row_t                        timing_sched_open_row;
+  cmb_line_req_t                        arb_ins_req_s1;
+  logic                                 arb_ins_valid_s1;
+  logic            [       RowW-1:0]    timing_sched_ins_row;
   cmb_ref_req_t                         ref_sched_req;
   logic                                 init_sched_hold;
   cmb_slot_t                            init_sched_cmd;
@@ -57,7 +59,7 @@ module cmb_sched_tb;
       .sched_arb_rd_free       (sched_arb_rd_free),
       .sched_arb_wr_free       (sched_arb_wr_free),
       .timing_sched_ready      (timing_sched_ready),
-      .timing_sched_open_row   (timing_sched_open_row),
+      .timing_sched_ins_row    (timing_sched_ins_row),
       .ref_sched_req           (ref_sched_req),
       .init_sched_hold         (init_sched_hold),
       .init_sched_cmd          (init_sched_cmd),
@@ -80,10 +82,9 @@ module cmb_sched_tb;
       .cfg                    (cfg),
       .pack_issue_s3          (pack_issue_s3),
       .timing_sched_ready     (timing_sched_ready),
-      .timing_sched_open_row  (timing_sched_open_row),
-      .arb_timing_ins_bank_s1 ('0),
-      .arb_timing_ins_valid_s1(1'b0),
-      .timing_sched_ins_row   (),
+      .arb_timing_ins_bank_s1 ({arb_ins_req_s1.bg, arb_ins_req_s1.ba}),
+      .arb_timing_ins_valid_s1(arb_ins_valid_s1),
+      .timing_sched_ins_row   (timing_sched_ins_row),
       .pack_timing_query_s3   (pack_timing_query_s3),
       .timing_pack_legal_s3   (timing_pack_legal_s3),
       .timing_regs_quiet      ()
@@ -604,6 +605,16 @@ module cmb_sched_tb;
 
   int unsigned stream_col;
 
+  // Queue entries taken by the grant in stage one, which the free counts do not
+  // show until it is inserted
+  function automatic int wr_granted_s1();
+    return (arb_ins_valid_s1 && arb_ins_req_s1.write) ? 1 : 0;
+  endfunction
+
+  function automatic int rd_granted_s1();
+    return (arb_ins_valid_s1 && (!arb_ins_req_s1.write || arb_ins_req_s1.partial)) ? 1 : 0;
+  endfunction
+
   task automatic next_request(output bit valid, output cmb_line_req_t r);
     bit write;
     bit partial;
@@ -613,9 +624,9 @@ module cmb_sched_tb;
     if (inserted >= num_items || $urandom_range(99) >= ins_percent) return;
     write   = $urandom_range(99) < write_percent;
     partial = write && $urandom_range(99) < partial_percent;
-    if (write && (sched_arb_wr_free == 0 || free_wr_keys.size() == 0)) return;
-    if (write && partial && sched_arb_rd_free == 0) return;
-    if (!write && (sched_arb_rd_free == 0 || free_rd_keys.size() == 0)) return;
+    if (write && (sched_arb_wr_free <= wr_granted_s1() || free_wr_keys.size() == 0)) return;
+    if (write && partial && sched_arb_rd_free <= rd_granted_s1()) return;
+    if (!write && (sched_arb_rd_free <= rd_granted_s1() || free_rd_keys.size() == 0)) return;
 
     bank = bank_pool[$urandom_range(bank_pool.size()-1)];
     r.write = write;
@@ -859,18 +870,21 @@ module cmb_sched_tb;
       cycle_parity <= !cycle_parity;
       cycle <= cycle + 1;
 
-      // Grant for the next cycle
+      // Grant in stage one, inserted one cycle later. The timing engine reads the
+      // granted bank's open row in the grant cycle, as in the subchannel.
+      arb_sched_ins_valid_s2 <= arb_ins_valid_s1;
+      arb_sched_ins_req_s2   <= arb_ins_req_s1;
       if (directed.size() != 0) begin
         bit ok;
-        ok = sched_arb_wr_free != 0 && sched_arb_rd_free != 0;
-        arb_sched_ins_valid_s2 <= ok;
-        if (ok) arb_sched_ins_req_s2 <= directed.pop_front();
+        ok = sched_arb_wr_free > wr_granted_s1() && sched_arb_rd_free > rd_granted_s1();
+        arb_ins_valid_s1 <= ok;
+        if (ok) arb_ins_req_s1 <= directed.pop_front();
       end else begin
         bit v;
         cmb_line_req_t r;
         next_request(v, r);
-        arb_sched_ins_valid_s2 <= v;
-        arb_sched_ins_req_s2   <= r;
+        arb_ins_valid_s1 <= v;
+        arb_ins_req_s1   <= r;
       end
 
       // Command list in the middle of traffic
@@ -1053,6 +1067,8 @@ module cmb_sched_tb;
     cycle_parity = 1'b0;
     arb_sched_ins_valid_s2 = 1'b0;
     arb_sched_ins_req_s2 = '0;
+    arb_ins_valid_s1 = 1'b0;
+    arb_ins_req_s1 = '0;
     ref_debt = 0;
     ref_sb_done = '0;
     ref_sb_index = 0;
