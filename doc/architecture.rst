@@ -228,9 +228,10 @@ spans               1      The timing and occupancy registers and the derived sp
 ==================  =====  ================================================================
 
 The rows sit in a 32 x 17 register file (a ``cmb_ram_rf`` macro) rather than in
-flops. It is written in every cycle whose ACT pick targets a closed bank,
-placed or not, because a closed bank's row is never read and a placed ACT
-leaves the row it wrote. The arbiter gives the bank of the request it grants in
+flops, and the file is the only copy. It is written in every cycle whose ACT
+pick, or a list ACT on the maintenance pick, targets a closed bank, placed or
+not, because a closed bank's row is never read and a placed ACT leaves the row
+it wrote. The queues take an inserted request's row hit from it. The arbiter gives the bank of the request it grants in
 its grant cycle (``arb_timing_ins_bank_s1``), so the row is read in time for
 the insertion in the next cycle (``timing_sched_ins_row``). An ACT written at
 the same clock edge as that read is taken from a bypass register. For example,
