@@ -11,13 +11,13 @@ register-file macros (fakeram7_64x256, fakeregfile_32x46 and
 fakeregfile_64x64) are given to the flow as extra LEF and Liberty files.
 
 Both builds are far past the 40,000 cells or so that the flow routes in
-reasonable time and memory (the server build is about 227,000 cells and the
-edge build about 150,000), so we
-lay the design out unit by unit. ``make pnr-unit UNIT=<module>`` takes one
-unit from its instance in the elaborated build, with the parameters of that
-instance, and runs it through synthesis, floorplan, placement, clock tree,
-routing and the final report. ``make pnr`` runs the list of units one after
-the other and fails if any of them fails.
+reasonable time and memory (the server build is about 220,000 cells and the
+edge build 127,385 in ``make synth-edge``), so we lay the design out unit by
+unit. ``make pnr-unit UNIT=<module>`` takes one unit from its instance in the
+elaborated build, with the parameters of that instance, and runs it through
+synthesis, floorplan, placement, clock tree, routing and the final report.
+``make pnr`` runs the list of units one after the other and fails if any of
+them fails.
 
 Constraints of a unit alone
 ---------------------------
@@ -31,9 +31,27 @@ these units. Without it, every macro written straight from a port fails hold
 by up to 220 ps (the macro clock arrives about 250 ps late and the macros ask
 for 50 ps of hold), and the hold repair runs out of buffers.
 
-Units are placed at 25% utilization rather than the 40% of the build. A unit
-alone has thousands of ports (the data path about 5,000), and at 40% its die
-edge has too few pin positions for them.
+Die of a unit alone
+-------------------
+
+A unit alone has one pin for every wire that crosses its boundary, so it has
+far more pins per cell than the block (the AXI port 3,325, the data path
+5,000). Three settings in the unit part of ``syn/config.mk`` make room for
+them.
+
+- The die is the larger of two squares (``syn/unit_floorplan.tcl``, run before
+  the floorplan). One holds the unit's cells and macros at 25% utilization.
+  The other gives each pin three slots, at two tracks per slot, along the four
+  edges. For example, the data path's cells and macros fit in 124 um, but its
+  5,000 pins ask for 206 um, so its die is 209 um wide.
+- Pins go on two layers in each direction (M4 and M6 on the left and right
+  edges, M5 and M7 on the top and bottom), which gives about 73 slots per
+  micron of die width.
+- Every macro has all its pins on one side edge, on M4, and blocks M1 to M4.
+  With the platform's 2 um halo the placer put the AXI port's two
+  write-buffer macros pin edge to pin edge, 4 um apart, and about 3,000 global
+  routing cells overflowed there. Units therefore keep 8 um clear on the left
+  and right of every macro (``MACRO_PLACE_HALO``).
 
 Corners and sign-off
 --------------------
@@ -46,16 +64,21 @@ total slack of each check at each corner, the routed nets, and the cell and
 macro area. Both reports are in ``reports/asap7/<design>/base`` under the
 unit's work folder, ``build/pnr/<build>_<unit>``.
 
-``scripts/pnr_report.py`` reads those figures, the detailed router's last
-violation count and each step's run time and peak memory. A unit passes when
-the following hold:
+``make pnr-check`` (``scripts/pnr_report.py``) reads those figures, the
+detailed router's last violation count, and each step's run time and peak
+memory. A unit passes when the following hold:
 
 - every signal net with two pins or more has wires,
 - the detailed router ends with no violation,
 - the worst setup slack at WC is not negative,
 - the worst hold slack at BC is not negative.
 
-A missing report or a figure the script cannot read fails the unit as well.
+A missing report, a line of ``6_corners.rpt`` the script cannot read, or a run
+that stopped before its final report fails the unit as well. For a stopped
+run the script names the last stage finished. ``make pnr-stage UNIT=<module>``
+adds the corner figures of one stage's database (after clock tree synthesis
+by default, with placement parasitics), so that a unit that does not route
+still has its timing on record.
 
 Units
 -----
@@ -89,22 +112,31 @@ the edge depth only. The server queues have the same structure at twice the
 entries, so their selection trees are one level deeper and their timing is
 known only from ``make sta-server`` before placement.
 
+A whole edge subchannel (``cmb_subchannel``) has fewer pins per cell, but it
+holds the queues, the timing engine, the data path, the refresh manager and
+the packer of one subchannel, well past 40,000 cells, so it was not tried.
+
 Gate-level checks
 -----------------
 
-``make gate`` runs two checks on the synthesized netlist of each build (the
-``1_2_yosys.v`` that ``make synth-server`` and ``make synth-edge`` write, which
-is also the netlist that layout starts from). Neither runs in CI.
+``make gate`` runs two checks on the flat synthesized netlist of each build
+(the ``1_2_yosys.v`` that ``make synth-server`` and ``make synth-edge`` write
+with ``SYNTH_HIERARCHICAL=0``). Neither runs in CI.
 
 ``make gate-smoke-<build>`` builds the top-level testbench and reference model
 with Verilator against the netlist and runs the ``smoke`` test. The standard
 cells come from the platform's Verilog models. Verilator does not take the
 UDP tables of the sequential models, so the flops come from the platform's
-``dff.v`` and from ``dv/gate/cmb_asap7_seq.v``, which follow the platform's
-tables. The memory macros are modelled in ``dv/gate/cmb_macro_models.v`` with
-one cycle of read latency, as the behavioural branch of ``cmb_ram_sp`` and
-``cmb_ram_rf`` does. The bound checkers cannot bind into a netlist, so this
-build leaves them out.
+``dff.v`` and from ``dv/gate/cmb_asap7_seq.v``. The reset flop there follows
+its reset pins by level, as the platform's table does. A flop whose reset net
+starts low, with no falling edge, would otherwise keep its random start value
+until the first clock edge, and the DIMM model saw commands on the slots in
+the first cycle. The memory macros are modelled in
+``dv/gate/cmb_macro_models.v`` with one cycle of read latency, as the
+behavioural branch of ``cmb_ram_sp`` and ``cmb_ram_rf`` does. The bound
+checkers cannot bind into a netlist, and the testbench leaves out the start
+value it gives the RTL's reset synchronizers (``CMB_GATE_NETLIST``), whose
+names do not survive synthesis.
 
 ``make gate-xcheck-<build>`` runs the netlist in Icarus, where every flop and
 macro word starts at X, with the platform's own sequential models. The
@@ -122,53 +154,79 @@ Results
 -------
 
 No unit has yet run through detailed routing, so ``make pnr`` has no passing
-unit. The table gives how far each run of ``make pnr-unit`` got and its figures
-there. Slack comes from ``syn/corners.tcl`` on the database after clock tree
-synthesis, with placement parasitics. Cells exclude tap and filler cells.
+unit. The table gives how far each run of ``make pnr-unit`` got and its
+figures there. Slack comes from ``make pnr-stage`` on the database after clock
+tree synthesis, with placement parasitics. Cells exclude tap and filler cells.
+Run time and memory are the sum of the finished steps and the largest of them,
+from ``make pnr-check``, on a machine shared with other jobs (a load of about
+30 on 8 cores during these runs).
 
 .. list-table::
    :header-rows: 1
 
    * - Unit (build)
      - Reached
+     - Routed nets
+     - DRC
      - Setup WC
      - Hold BC
      - Cells
      - Macros
-     - Cell area (um²)
      - Utilization
-   * - ``cmb_axi_port`` (server)
-     - global route
-     - +223.7 ps
-     - 0.0 ps
-     - 14,580
+     - Run time
+     - Peak memory
+   * - ``cmb_axi_port`` (server), first run
+     - clock tree
+     - 0 of 17,284
+     - not run
+     - +233.6 ps
+     - +0.1 ps
+     - 14,104
      - 21
-     - 1,685
-     - 26.0%
+     - 25.9%
+     - 20 min
+     - 0.7 GB
    * - ``cmb_datapath`` (server)
      - global route
-     - +693.2 ps
-     - +0.4 ps
-     - 16,917
+     - 0 of 19,601
+     - not run
+     - +618.8 ps
+     - +0.2 ps
+     - 16,101
      - 10
-     - 2,216
-     - 27.8%
+     - 9.9%
+     - 50 min
+     - 1.3 GB
 
-Both units meet setup at WC and hold at BC after clock tree synthesis, and
-neither needed an RTL change. Global routing of the data path kept about 50
-overflowing cells near one corner of the die, where the port pins crowd,
-through 21 extra iterations, and the run was stopped there. ``syn/config.mk``
-now routes it at 10% layer derating, which has not been run yet. The AXI port fares worse. After ten
-extra iterations it still had about 4,500 overflowing cells, nearly all
-horizontal, along the die edge where the write buffer's wide fetch bus
-(``port_dp_fetch_data``) meets its pins, and the run was
-stopped there. Spreading those pins over more of the die edge is the next
-thing to try. No step took more than 0.7 GB of memory. The queues, the
-timing engine and the smaller units have not been laid out.
+The first run of the AXI port had its die from its cells (188 um, its 3,325
+pins need 137 um) and its pins on two layer pairs. Its global routing still
+overflowed in about 3,000 places after five extra iterations, nearly all
+horizontal and all beside the two write-buffer macros, whose pin edges the
+placer had put 4 um apart. It was stopped there, and its second run has the
+8 um macro halo. The data path has its die from its 5,000 pins (209 um) and
+the 8 um halo. Its global routing converged with no overflow after 12 extra
+iterations, which the last layout of this unit did not reach at 25%
+utilization.
+Its detailed routing had not finished when this table was written. It was
+halfway through the first pass, with 976 violations open, after 30 minutes.
 
-Both builds pass ``make gate-xcheck-server`` and ``make gate-xcheck-edge``. The
-same testbench with the resets held high from the start fails at the first
-cycle, on the AXI readies of port 0. ``make gate-smoke-<build>`` has not run to
-the end yet. The top-level testbench forces the state of the reset
-synchronizers by hierarchical name, and those names do not survive synthesis,
-so the gate build needs that force left out before it can elaborate.
+Neither unit needed an RTL change. The queues, the timing engine and the
+smaller units have not been laid out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check (make target)
+     - Server
+     - Edge
+   * - ``make gate-xcheck-<build>``
+     - pass, 200 cycles after reset, in 2.1 min and 2.6 GB
+     - pass, 200 cycles after reset, in 56 s and 1.7 GB
+   * - ``make gate-smoke-<build>``
+     - not finished (the Verilator build of the netlist took over 30 min)
+     - pass, 689 cycles in 4.9 s of simulation after a 15 min build (2.7 GB)
+
+Both checks ran on the flat netlists of ``make synth-edge SYNTH_HIERARCHICAL=0``
+(127,385 cells, 28 min) and ``make synth-server SYNTH_HIERARCHICAL=0``
+(194,090 cells, 58 min), both on the loaded machine. The edge
+netlist simulates at about 140 cycles a second in Verilator.
