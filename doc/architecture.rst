@@ -431,12 +431,15 @@ Stage two picks first-ready, oldest-first:
 * ACT: the oldest ready entry whose bank is closed, from the current direction
   first. The other direction may open banks during a batch, but not a bank where
   the current direction has a miss waiting.
-* PRE: the lowest-numbered bank that wants closing. A bank wants closing when a
-  ready miss of the current direction waits and no ready hit of that direction is
-  left, when its hit cap is reached, when refresh or RFM needs it, or after the
-  page timeout.
+* PRE: the lowest-numbered bank that a refresh or RFM waits for, and only when
+  there is none, the lowest-numbered bank that wants closing. A bank wants
+  closing when a ready miss of the current direction waits and no ready hit of
+  that direction is left, when its hit cap is reached, or after the page
+  timeout.
 * Maintenance: the command-list entry while the list holds the scheduler, else
-  a refresh or RFM whose banks are all closed.
+  a refresh or RFM whose banks are all closed. An urgent refresh goes first,
+  then the RFM, then a refresh below its limit, and an RFM that shares a bank
+  with an urgent refresh waits for it.
 
 The picks of one cycle fall in different banks by construction, since CAS goes
 to open banks with a ready hit, ACT to closed banks, PRE to open banks without
@@ -484,9 +487,12 @@ A refresh below its postponement limit goes only when no ready request targets
 its banks (all of them for REFab, one bank index in every group for REFsb).
 Traffic to the other bank indices goes on during a same-bank refresh. An urgent
 refresh and an RFM are served alike: no new ACT or hit to their banks, the open
-ones are closed, and the command goes out when they are all closed. An RFM that
-shares a bank with a pending refresh waits for that refresh, which the refresh
-manager marks urgent for that reason. ``act_block`` keeps the ACT of a bank out
+ones are closed, and the command goes out when they are all closed. Their PREs
+go ahead of every other PRE, one a cycle, which keeps the RFM within its
+service bound while the batch turns or other banks time out. An RFM waits only
+for an urgent refresh that shares a bank with it. A refresh below its limit
+waits while an RFM is requested, because the RFM stops ACTs to its banks and
+their queued misses would keep the refresh waiting in turn. ``act_block`` keeps the ACT of a bank out
 of stage one, and stage three drops an ACT whose bank became blocked after it
 was picked.
 
@@ -497,7 +503,8 @@ The refresh manager counts the interval in controller cycles and keeps the
 debt as a signed count, negative after pull-in. The request stays raised until
 a refresh is placed, like the refresh counter of the reference paper (A Design
 of DDR SDRAM Controller, section 2.2). Below the postponement limit the
-scheduler sends the refresh when nothing queued needs its banks. At the limit
+scheduler sends the refresh when nothing queued needs its banks and no RFM is
+requested. At the limit
 the request is urgent: no new ACT or hit to the covered banks, the banks are
 closed, and the refresh goes out before the next interval, so the debt never
 passes its limit.
@@ -543,7 +550,7 @@ with a walk owed is blocked and its RFM flag is ignored, and no RFM request is
 raised at all. So an ACT is never counted ahead of an older decrement, and an
 RFM is never requested from a count that is about to fall. Reset and a change of
 either threshold owe a compare-only walk over all four indices, which rebuilds
-every flag in 32 cycles while the banks are blocked.
+every flag in 32 cycles without an ACT while the banks are blocked.
 
 A bank is also blocked in the cycle its own ACT sits in the compact register,
 so the block covers every ACT placed up to the previous cycle. No legal
@@ -573,10 +580,20 @@ rule, but with a low blocking threshold and small decrements it keeps the banks
 blocked for many refresh intervals after every reset.
 
 When an owed refresh covers a bank that wants an RFM, the refresh is made
-urgent at once and the RFMs covering that bank are held, because the RFM would
-stop the bank's queued requests while a non-urgent refresh waits for them.
-After the refresh the flags are recomputed from the lowered count, which
-decides whether the RFM is still needed.
+urgent at once and the RFMs covering that bank are held. The refresh is owed
+anyway and lowers the count too, so it goes first and often makes the RFM
+unnecessary. Being urgent, it closes its banks like an RFM and does not wait
+for their queued requests. After the refresh the flags are recomputed from the
+lowered count, which decides whether the RFM is still needed. A refresh that is
+not urgent never holds an RFM back.
+
+In RFMSB mode the request names the lowest index that wants an RFM and is not
+held, and a small register keeps that index for as long as the request stays
+raised. Without it a lower index reaching the threshold later would take the
+request over and release the stop on the first index's banks, whose RFMSB
+could then be put off once for each index. The request drops when a REF or RFM
+is placed (its walk starts) and the held index loses its turn when an urgent
+refresh holds it, so the next request names the lowest index again.
 
 The packer reports its placements late in the cycle, after the engine's bank
 lookup and its four placements, while the command fields of each pick come
@@ -611,9 +628,11 @@ picking one, or it would act on a copy that does not yet show the first.
 Field              Meaning
 =================  ================================================================
 ``pending``        A refresh may be sent: owed, pulled in, or a round partly done
-``urgent``         Debt at the limit, or an RFM waits on the refresh's banks
+``urgent``         Debt at the limit, or owed with a bank of the refresh wanting an RFM
 ``same_bank``      The refresh is a REFsb, to index ``ba``
-``rfm_pending``    An RFM is needed, RFMsb to index ``rfm_ba`` if ``rfm_same_bank``
+``rfm_pending``    An RFM is needed, RFMsb to index ``rfm_ba`` if ``rfm_same_bank``.
+                   ``rfm_ba`` stays the same while ``rfm_pending`` stays set,
+                   unless an urgent refresh holds that index
 ``act_block``      Per bank, no ACT may be placed
 =================  ================================================================
 

@@ -331,7 +331,8 @@ A bank requests an RFM                   A REF or RFM is on the slots by cycle
 ``act_block`` of a bank                  No ACT to the bank while it is asserted.
 Open bank with no queued hit             Closed between 7/8 and all of
                                          ``PAGE_TIMEOUT`` cycles after its last
-                                         command (values below 8 act as 8).
+                                         command. 0 means never, and 1 to 7
+                                         act as 8.
 Close-page mode                          A RD or WR carries auto-precharge when no
                                          other ready request hits its row.
 Open-page mode                           A RD or WR carries auto-precharge when no
@@ -356,12 +357,16 @@ the cycle before at least one does not:
   steps for each bank index it covers (8 for a same-bank command and 32 for an
   all-bank one), and from cycle m on one owed step is made in each cycle with
   no ACT on the slots. A decrement is outstanding in every cycle that starts
-  with a step owed, which includes cycle m itself.
+  with a step owed, which includes cycle m itself. The compare walk owes 32
+  steps in the same way, from the first cycle after reset and from the cycle
+  after a register write that changes ``RFM_THRESH`` or ``BLOCK_THRESH``.
 
 R is therefore at the earliest the cycle after the ACT that takes the count to
 ``RFM_THRESH``. Every REF or RFM on the slots, including one from the command
 list, ends the stretch that began at R, and the bound holds again from the
-first cycle of the next stretch. A refresh that becomes urgent during the
+first cycle of the next stretch. The compare walk is part of the second
+condition, so a stretch begins only once its 32 steps are done, however long
+draining traffic delays them. A refresh that becomes urgent during the
 stretch (see Refresh and RFM order) can hold the RFM back or share the PREs
 with it, so R moves to the cycle after it became urgent. A testbench finds the
 urgency from the debt and the counts. The other terms are:
@@ -387,19 +392,31 @@ With the reference timing set T_RFM is 17 + 6 + 32 + 8 = 63 cycles for RFMAB
 and 39 cycles for an RFMSB alone. The command that ends a stretch covers the
 bank unless it is one of these:
 
-* an RFMSB to a lower bank index, which goes first (see Activation counters),
+* an RFMSB to an index that was requested before R, which keeps its request
+  until it is placed (see Activation counters), or to a lower index whose own
+  stretch began in cycle R,
 * an urgent refresh (see Refresh and RFM order), or an RFMSB to another index
   while an urgent refresh holds back the bank's own RFM,
-* a refresh on the slots in cycle R + 1 or R + 2, which was chosen before the
-  request.
+* a REF or RFM on the slots in cycle R + 1 or R + 2, which was chosen before
+  the request.
 
-The bound does not apply while ``RFM_THRESH`` is 0, to a stretch that begins
-within 40 cycles of the end of reset or of a write to ``ROW_HAMMER0`` or
-``ROW_HAMMER1`` (the compare walk), to a stretch that overlaps a run of the
-command list, or to a stretch in which a PREA, PDE or SRE from the power
-sequencer goes out before the bank's REF or RFM. The power sequencer holds the
+An index counts as requested from the first cycle of the earliest stretch
+among its banks that is still running. Take RFMSB mode with the ACT in R3 - 1
+taking bank 31 (index 3) to ``RFM_THRESH`` and a later ACT taking bank 5
+(index 1) there, so that bank 5's stretch begins at R1 > R3. RFMSB 3 still goes
+out by R3 + T_RFM and ends bank 5's stretch without covering it. Bank 5 starts
+a new stretch once that RFMSB's decrement is done, and RFMSB 1 follows within
+the bound of the new stretch.
+
+The bound does not apply while ``RFM_THRESH`` is 0 or while the command list
+or the power sequencer holds the scheduler. A stretch that overlaps a run of
+the command list, or in which a PREA, PDE or SRE from the power sequencer goes
+out before the bank's REF or RFM, is not checked. The power sequencer holds the
 scheduler from its entry decision, which can come some cycles before the first
-of those commands, and no RFM is requested in self-refresh.
+of those commands, and no RFM is requested in self-refresh. A bank that still
+wants an RFM starts a new stretch in the first cycle after the list run ends,
+or after tXP or tXS has passed following PDX or SRX, and that stretch is
+checked in full.
 
 An ACT, RD, WR or PRE is never placed in the cycle right after a command that
 covers its bank (ACT, RD, WR, PRE, PREA or PRESB), even where the timings would
@@ -747,7 +764,9 @@ A refresh is requested while the debt is above zero, while it is above minus
 request stays raised until a refresh is sent, like the refresh counter of the
 reference design (A Design of DDR SDRAM Controller, section 2.2). Below the
 postponement limit the scheduler sends a refresh only when no queued request
-needs the banks it covers, so pulled-in refreshes use idle time. When the debt
+needs the banks it covers and no RFM is requested, so pulled-in refreshes use
+idle time. The order of refreshes and RFMs is given under Refresh and RFM
+order. When the debt
 reaches ``POSTPONE`` the request is urgent. The scheduler then sends no new ACT
 and no further row hit to the covered banks, closes them, and sends the refresh
 before the next interval ends.
@@ -811,9 +830,12 @@ A REFAB or RFMAB covers all 32 banks, and a REFSB or RFMSB with index i covers
 bank i of every bank group. Self-refresh leaves the counts as they are.
 
 A bank whose count is at or above ``ROW_HAMMER0.RFM_THRESH`` requests refresh
-management. With ``ROW_HAMMER0.RFM_SAME_BANK`` set the controller sends RFMSB to the
-lowest bank index that has such a bank and is not held back (see below), and
-otherwise RFMAB. The RFM is served
+management. With ``ROW_HAMMER0.RFM_SAME_BANK`` set the controller sends RFMSB,
+and otherwise RFMAB. When the RFMSB request is raised it names the lowest bank
+index that has such a bank and is not held back (see below). It keeps that
+index until the RFMSB is placed, or until an urgent refresh holds the index
+back, even when a lower index reaches the threshold meanwhile. The next request
+again names the lowest index. The RFM is served
 like an urgent refresh: no new ACT and no further row hit to the covered banks,
 which are closed before it goes out. How it is ordered against refreshes is
 given under Refresh and RFM order below.
@@ -823,7 +845,12 @@ so no count ever exceeds ``BLOCK_THRESH``. Requests to a blocked bank wait in
 their queue until a REF or RFM brings its count below the threshold. A
 threshold of zero turns its function off. ``BLOCK_THRESH`` should be above
 ``RFM_THRESH``, so that the RFM unblocks the bank, and a ``REF_DEC`` or
-``RFM_DEC`` of zero means the command does not lower the count. The
+``RFM_DEC`` of zero means the command does not lower the count. Firmware must
+keep ``RFM_DEC`` nonzero while ``RFM_THRESH`` is nonzero. With a zero
+decrement the RFM leaves the bank at its threshold, so it is requested again
+after every decrement walk. The RFMs then stop the traffic to their banks and
+hold back every refresh below its limit until an owed refresh brings the count
+down, which can take several thousand cycles. The
 row-hammer fields may be changed only while traffic is disabled. Counts
 gathered before a threshold is turned on are kept, so a bank already at or
 above a new ``BLOCK_THRESH`` stays blocked until refreshes bring it down.
@@ -836,9 +863,10 @@ for an all-bank command, normally well inside tRFC, and the decrements of
 several commands are applied one after another. Until the last covered bank of
 an index is updated, every bank of that index is blocked for ACT, and while any
 decrement is outstanding no RFM is requested. Reset and a change of either
-threshold make the block compare every count again in the same way, which takes
-32 cycles. The banks of each index stay blocked until their compare is done,
-and no RFM is requested meanwhile.
+threshold make the block compare every count again in the same way, in 32
+steps taken in cycles with no ACT, so draining traffic can stretch the walk
+well beyond 32 cycles. The banks of each index stay blocked until their
+compare is done, and no RFM is requested until the whole walk is done.
 
 Refresh and RFM order
 ~~~~~~~~~~~~~~~~~~~~~
@@ -854,6 +882,11 @@ rest of a same-bank round sent ahead of the debt) never holds back an RFM, and
 it waits while an RFM is requested. Among the maintenance commands that are
 ready in one cycle, an urgent refresh goes first, then the RFM, then a refresh
 that is not urgent. Any other order of refreshes and RFMs on the slots is free.
+
+The scheduler chooses a maintenance command two cycles before it is on the
+slots. An RFM on the slots in the cycle a refresh becomes urgent, or in either
+of the two cycles after, was chosen before the urgency, and its order against
+that refresh is then free.
 
 We chose this rule because every wait it allows ends. An urgent refresh stops
 new ACTs and hits to its banks and goes out once they are closed, and so does

@@ -678,7 +678,8 @@ setting is RFM_THRESH 80, BLOCK_THRESH 480 and both decrements 80 (ROW_HAMMER0
      - 24:16
      - RFM_DEC
      - 0
-     - Subtracted from the count of each bank an RFM covers
+     - Subtracted from the count of each bank an RFM covers. Must be nonzero
+       while RFM_THRESH is nonzero
 
 Arbiter
 ~~~~~~~
