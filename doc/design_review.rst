@@ -582,9 +582,9 @@ Cases worked through and found sound:
 Findings from top-level runs
 ----------------------------
 
-These faults were found by top-level tests after the reviews above. Each fix
-was worked through against the specification in the same way before it went
-into the RTL.
+These faults were found by top-level tests after the reviews above, and rows
+3 to 11 by a review of the fix of row 1. Each fix was worked through against
+the specification in the same way before it went into the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -629,3 +629,87 @@ into the RTL.
        WRs placed before any read was ready.
      - The scheduler checker's ``a_write_batch_cap``, which counts only while
        reads stay ready and did not fire in that run
+   * - 3
+     - An urgent refresh that closes all banks got the budget of an RFMSB.
+       ``RFM_SAME_BANK`` set, all-bank refresh, debt 1 and all 32 banks open.
+       The ACT that takes bank 31 to ``RFM_THRESH`` makes the REFAB urgent at
+       once, and the REFAB closes all 32 banks before it goes out at about
+       R + 41, while the bound took N = 8 and ended at R + 39.
+     - medium
+     - N counts the banks of the RFM and of every refresh that is urgent in
+       the stretch, 32 when either is all-bank, in the specification and in
+       the checker's ``a_rfm_wait``.
+     - ``top:rh_rfm_order``, the refresh checker's ``a_rfm_wait`` in every
+       top-level run
+   * - 4
+     - A lower bank index that reached ``RFM_THRESH`` later took the RFMSB
+       request over from a higher index that was already being served. Its
+       banks' stop was released and their RFMSB was put off past the bound,
+       by up to about four times T_RFM when indices 2, 1 and 0 follow in turn.
+     - medium
+     - The refresh manager keeps the index named when the request rises until
+       the request drops or an urgent refresh holds that index. The exception
+       in the bound is now an RFMSB to an index requested before R, or to a
+       lower index whose stretch began in cycle R.
+     - ``top:rh_rfm_order``, the refresh checker's ``a_rfm_index_kept`` and
+       ``a_rfm_wait_ahead`` in every top-level run, ``a_rfm_index_kept`` in
+       the ``refresh_rh_count`` and ``refresh_rh_reset`` proofs, and the
+       ``sched_rfm`` proof with the index change on a hold in its contract
+   * - 5
+     - The PREs of the banks an RFM waits for competed with other closes, so
+       24 PREs to other banks on a turn to reads could come first and push the
+       RFMSB past the bound.
+     - medium
+     - The banks that a refresh or RFM waits for are closed ahead of every
+       other bank. The architecture now states it.
+     - The ``sched_rfm`` proof, the refresh checker's ``a_rfm_wait``
+   * - 6
+     - An RFMSB to a higher index, chosen in the two cycles before R and on
+       the slots in R + 1 or R + 2, was not an exception of the bound, since
+       only a refresh was allowed there.
+     - low
+     - The exception covers a REF or RFM on the slots in R + 1 or R + 2.
+     - The refresh checker's ``a_rfm_wait_ahead``
+   * - 7
+     - An RFM chosen just before a refresh turned urgent goes out ahead of that
+       refresh, against the letter of the order rule. The outcome is safe.
+     - low
+     - The specification states that the order of such an RFM against the
+       refresh is free when it is on the slots in the cycle of the urgency or
+       the two after.
+     - None needed, since no order is checked there
+   * - 8
+     - The 40 cycles allowed for the compare walk after a threshold write are
+       too short while accepted traffic still drains, because the walk steps
+       only in cycles without an ACT.
+     - low
+     - The compare walk counts as an outstanding decrement of 32 steps, one in
+       each cycle with no ACT, so a stretch begins only after it. The checker
+       already waited for the walk.
+     - The refresh checker's ``a_rfm_wait``
+   * - 9
+     - A stretch that crossed a power state or a run of the command list was
+       never checked after the exit.
+     - low
+     - A new stretch starts in the first cycle after the list run, or after
+       tXP or tXS following the exit. The checker restarts the wait while the
+       scheduler is held instead of dropping the stretch.
+     - The refresh checker's ``a_rfm_wait``
+   * - 10
+     - ``RFM_DEC`` = 0 with RFM on repeats the RFM after every decrement walk,
+       which stalls the traffic of its banks and the refreshes below their
+       limit for up to thousands of cycles.
+     - low
+     - Firmware must keep ``RFM_DEC`` nonzero while ``RFM_THRESH`` is nonzero,
+       as the register table and the specification now say.
+     - None, a programming rule
+   * - 11
+     - The architecture still gave the old order (an RFM waits for any pending
+       refresh on a common bank), the old meaning of ``urgent``, a maintenance
+       pick with no order and no PRE priority. The specification's refresh
+       paragraph left out the RFM condition, and its page timeout row said
+       values below 8 act as 8 although 0 means never.
+     - low
+     - The architecture and the specification state the new rule throughout,
+       and the page timeout row says 0 means never and 1 to 7 act as 8.
+     - None, documents only
