@@ -588,12 +588,12 @@ lowered count, which decides whether the RFM is still needed. A refresh that is
 not urgent never holds an RFM back.
 
 In RFMSB mode the request names the lowest index that wants an RFM and is not
-held, and a small register keeps that index for as long as the request stays
-raised. Without it a lower index reaching the threshold later would take the
-request over and release the stop on the first index's banks, whose RFMSB
-could then be put off once for each index. The request drops when a REF or RFM
-is placed (its walk starts) and the held index loses its turn when an urgent
-refresh holds it, so the next request names the lowest index again.
+held, worked out again in every cycle. The specification asks the request to
+keep its index until the RFMSB is placed, and this manager does not yet do so.
+A lower index that reaches the threshold later takes the request over and
+releases the stop on the first index's banks, whose RFMSB can then be put off
+once for each index. The design review lists this as open (Findings from
+top-level runs, row 4).
 
 The packer reports its placements late in the cycle, after the engine's bank
 lookup and its four placements, while the command fields of each pick come
@@ -630,9 +630,7 @@ Field              Meaning
 ``pending``        A refresh may be sent: owed, pulled in, or a round partly done
 ``urgent``         Debt at the limit, or owed with a bank of the refresh wanting an RFM
 ``same_bank``      The refresh is a REFsb, to index ``ba``
-``rfm_pending``    An RFM is needed, RFMsb to index ``rfm_ba`` if ``rfm_same_bank``.
-                   ``rfm_ba`` stays the same while ``rfm_pending`` stays set,
-                   unless an urgent refresh holds that index
+``rfm_pending``    An RFM is needed, RFMsb to index ``rfm_ba`` if ``rfm_same_bank``
 ``act_block``      Per bank, no ACT may be placed
 =================  ================================================================
 

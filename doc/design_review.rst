@@ -647,14 +647,17 @@ the specification in the same way before it went into the RTL.
        banks' stop was released and their RFMSB was put off past the bound,
        by up to about four times T_RFM when indices 2, 1 and 0 follow in turn.
      - medium
-     - The refresh manager keeps the index named when the request rises until
-       the request drops or an urgent refresh holds that index. The exception
-       in the bound is now an RFMSB to an index requested before R, or to a
-       lower index whose stretch began in cycle R.
-     - ``top:rh_rfm_order``, the refresh checker's ``a_rfm_index_kept`` and
-       ``a_rfm_wait_ahead`` in every top-level run, ``a_rfm_index_kept`` in
-       the ``refresh_rh_count`` and ``refresh_rh_reset`` proofs, and the
-       ``sched_rfm`` proof with the index change on a hold in its contract
+     - Open in the RTL. The specification now has the refresh manager keep
+       the index named when the request rises until the request drops or an
+       urgent refresh holds that index, and the exception in the bound is an
+       RFMSB to an index requested before R, or to a lower index whose stretch
+       began in cycle R. The RTL, its checks and the proof contract that do
+       this passed lint, ``make test-sched`` and the ``refresh_rh`` and
+       ``sched_rfm`` proofs but were taken back out, because the top-level
+       runs could not be completed in time.
+     - ``top:rh_rfm_order`` (to come). The checks are ``a_rfm_index_kept`` in
+       the refresh checker and in the ``refresh_rh_count`` proof, and
+       ``a_rfm_wait_ahead`` with the new exception
    * - 5
      - The PREs of the banks an RFM waits for competed with other closes, so
        24 PREs to other banks on a turn to reads could come first and push the
@@ -668,8 +671,10 @@ the specification in the same way before it went into the RTL.
        the slots in R + 1 or R + 2, was not an exception of the bound, since
        only a refresh was allowed there.
      - low
-     - The exception covers a REF or RFM on the slots in R + 1 or R + 2.
-     - The refresh checker's ``a_rfm_wait_ahead``
+     - The exception covers a REF or RFM on the slots in R + 1 or R + 2. The
+       refresh checker's ``a_rfm_wait_ahead`` still allows only a refresh
+       there, and is aligned together with row 4.
+     - ``a_rfm_wait_ahead`` once aligned
    * - 7
      - An RFM chosen just before a refresh turned urgent goes out ahead of that
        refresh, against the letter of the order rule. The outcome is safe.
@@ -692,9 +697,9 @@ the specification in the same way before it went into the RTL.
        never checked after the exit.
      - low
      - A new stretch starts in the first cycle after the list run, or after
-       tXP or tXS following the exit. The checker restarts the wait while the
-       scheduler is held instead of dropping the stretch.
-     - The refresh checker's ``a_rfm_wait``
+       tXP or tXS following the exit. The refresh checker still drops such a
+       stretch, and is aligned together with row 4.
+     - ``a_rfm_wait`` once aligned
    * - 10
      - ``RFM_DEC`` = 0 with RFM on repeats the RFM after every decrement walk,
        which stalls the traffic of its banks and the refreshes below their
