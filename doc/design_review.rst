@@ -582,9 +582,10 @@ Cases worked through and found sound:
 Findings from top-level runs
 ----------------------------
 
-These faults were found by top-level tests after the reviews above, and rows
-3 to 11 by a review of the fix of row 1. Each fix was worked through against
-the specification in the same way before it went into the RTL.
+Rows 1 and 2 were found by top-level tests after the reviews above, rows 3 to
+11 by a review of the fix of row 1, and rows 12 to 17 by a code review of the
+closure work. Each fix was worked through against the specification in the
+same way before it went into the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -718,3 +719,60 @@ the specification in the same way before it went into the RTL.
      - The architecture and the specification state the new rule throughout,
        and the page timeout row says 0 means never and 1 to 7 act as 8.
      - None, documents only
+   * - 12
+     - ``top:sr_entry_open_page`` never reached its case. Its pages were
+       closed by the page timeout or a pulled-in refresh before the
+       self-refresh command was written, so entry with an open page was not
+       exercised.
+     - medium
+     - The test opens its pages just after a pulled-in refresh, with a
+       ``PAGE_TIMEOUT`` of 8,000 cycles, and fails if no page is open when
+       the command is written.
+     - ``top:sr_entry_open_page`` on both builds
+   * - 13
+     - ``top:reset_ctrl_alone`` on the edge build reset the controller while
+       the DRAM was owed -2 and 1 refreshes, so the case of a controller reset
+       while a refresh is owed was not reached there.
+     - medium
+     - The test runs with ``PULLIN`` 0 and a read stream to every bank of
+       both subchannels until the reset, so the debt is positive when it
+       lands.
+     - ``top:reset_ctrl_alone`` on both builds
+   * - 14
+     - The open-row text left out the command list's ACT. A list that leaves
+       a bank open would give a stale row, a false row hit and a CAS to the
+       wrong row if the file were written by the ACT pick alone.
+     - low
+     - The architecture says the file is written by the ACT pick or a list
+       ACT on the maintenance pick, as the RTL already did. The engine's 32
+       open-row flops are removed, so the file is the only copy.
+     - The timing engine checker's ``a_ins_row`` in every top-level run,
+       ``top:list_act_queued``
+   * - 15
+     - The whole-build cell count came from the hierarchical netlist
+       (145,819 cells on the edge build), while the netlist a whole-block
+       layout starts from is the flat one (127,385 cells). The two open-row
+       register files were kept in the first and removed from the second.
+     - medium
+     - ``make synth-<build>`` gives the flat netlist, which cell counts,
+       static timing and the gate-level checks read. The per-unit table
+       comes from ``make synth-<build>-units``.
+     - ``make synth-edge``, ``make synth-server``
+   * - 16
+     - Unit layouts stalled in global routing where the port pins of a unit
+       cut out of the block crowd one die edge (about 3,300 pins for the AXI
+       port, about 5,000 for the data path).
+     - medium
+     - The die of a unit is sized for its pins as well as its cells, pins go
+       on all four sides and on two layer pairs, and macros get a wider
+       halo. The data path then passed global routing. No unit has finished
+       detailed routing yet.
+     - ``make pnr-unit UNIT=cmb_datapath``, ``make pnr-unit UNIT=cmb_axi_port``
+   * - 17
+     - The register block held every configuration bit inverted because the
+       platform's reset flop has only a QN output, which puts one library's
+       flop polarity into the RTL.
+     - low
+     - Plain polarity in the RTL. The flop map of synthesis folds the
+       inversion.
+     - ``make test-regs`` on both builds, ``make synth-edge``
