@@ -640,8 +640,9 @@ same way before it went into the RTL.
      - N counts the banks of the RFM and of every refresh that is urgent in
        the stretch, 32 when either is all-bank, in the specification and in
        the checker's ``a_rfm_wait``.
-     - ``top:rh_rfm_order``, the refresh checker's ``a_rfm_wait`` in every
-       top-level run
+     - The refresh checker's ``a_rfm_wait`` in every top-level run. A
+       directed test of this case (an owed REFAB with every bank open in RFMSB
+       mode) is written but not yet run, so it is not in the suite.
    * - 4
      - A lower bank index that reached ``RFM_THRESH`` later took the RFMSB
        request over from a higher index that was already being served. Its
@@ -655,10 +656,12 @@ same way before it went into the RTL.
        began in cycle R. The RTL, its checks and the proof contract that do
        this passed lint, ``make test-sched`` and the ``refresh_rh`` and
        ``sched_rfm`` proofs but were taken back out, because the top-level
-       runs could not be completed in time.
-     - ``top:rh_rfm_order`` (to come). The checks are ``a_rfm_index_kept`` in
-       the refresh checker and in the ``refresh_rh_count`` proof, and
-       ``a_rfm_wait_ahead`` with the new exception
+       runs could not be completed in time. The slot monitor of the top-level
+       tests still checks the bound as first written, which lets a lower index
+       go first.
+     - None yet. A directed test with staggered thresholds on indices 3 and 1
+       and the slot monitor aligned with this row are written but not yet
+       run, so they are not in the suite
    * - 5
      - The PREs of the banks an RFM waits for competed with other closes, so
        24 PREs to other banks on a turn to reads could come first and push the
