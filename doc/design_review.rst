@@ -779,3 +779,50 @@ same way before it went into the RTL.
      - Plain polarity in the RTL. The flop map of synthesis folds the
        inversion.
      - ``make test-regs`` on both builds, ``make synth-edge``
+
+Review of the readiness look-ahead
+----------------------------------
+
+Stage one's readiness now judges the CAS counters and the bank waits at the
+cycle its picks are placed in, and a miss of the other direction closes a bank
+only when no hit of either direction is left. Both were built to raise the 2:1
+mix and reviewed afterwards by a reviewer who had no part in them, who read
+the documents and the RTL diff and ran ``make test-sched`` and the ``sched``,
+``sched_rfm``, ``timing_bank`` and ``timing_group`` proofs (all passed). The
+bank-wait and group look-ahead is exact, because stage two masks every bank
+and CAS group picked in the two cycles between, so only CAS commands to other
+groups and slot competition in the placement cycle can make a pick early.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A PRE or ACT can lose its slots to the CAS and ACT placed before it in
+       the same cycle. A bank that an RFMSB waits for has its PRE wait end at
+       slot 6 of cycle T while a read stream places a RD at slot 6 in every
+       cycle. Stage one sees the PRE legal two cycles ahead, the packer
+       withholds it at T because the RD holds slots 6 and 7, and it is placed
+       at T + 3 instead of T + 2. Each bank loses at most one attempt, no
+       timing rule is broken and the RFM bound still holds, because its N term
+       covers one cycle per bank.
+     - low
+     - Open. Compare the bank wait at a slot that leaves room for the picks
+       placed first (three with the default occupancies for PRE, four for
+       ACT), or keep the look-ahead only where the command is legal from
+       slot 0.
+     - None yet. A scheduler bench case with a RD stream at slot 6 and an
+       RFMSB on a bank whose wait ends at slot 6 would show it
+
+Cases worked through and found sound: a CAS pick withheld at most twice in a
+row, which costs nothing because no CAS is placed meanwhile; a WR followed by
+a RD around a turn; tCCD_S above 8; an ACT after a PRE or auto-precharge in
+the cycle before; tRCD judged one cycle ahead with the ACT late in its cycle;
+the idle summaries that REF, RFM, PREA, PRESB and SRE wait for, which stay
+exact; the maintenance PRE priority; every assertion in the checkers; and the
+new close rule against the hit cap, batching and watermark bounds.
