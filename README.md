@@ -56,224 +56,253 @@ registers through `include/cmb_ddrc_regs.h`.
 make lint      # Verilator -Wall and slang, both builds
 make test      # unit benches and top-level tests, both builds
 make elab      # Yosys read_slang: no latch, loop, undriven or multiply driven net
+make coverage  # line, branch and cover-point coverage, from the runs of make test
 make formal    # SymbiYosys proofs
+make mutants-unit UNIT=<ecc|regs|sched|top>       # one share of the mutant table
 make model     # Murphi models (outside CI)
-make synth     # OpenROAD flow synthesis on ASAP7 (outside CI)
-make sta       # static timing of the synthesized netlists at 333 MHz (outside CI)
+make synth-<build>            # flat synthesis on ASAP7, the whole-build cell count (outside CI)
+make synth-<build>-units      # hierarchical synthesis, the per-unit table (outside CI)
+make sta-<build>              # static timing of the flat netlist at 333 MHz (outside CI)
 make synth-unit UNIT=<module> [BUILD_KIND=edge]   # one unit alone, as the flow does it
-make coverage  # line, branch and cover-point coverage (outside CI)
-make test-seeds                    # random top-level tests on 20 seeds, both builds (outside CI)
-make pnr [BUILD_KIND=edge]         # unit-by-unit layout with the stock flow (outside CI)
-make pnr-unit UNIT=<module>        # one unit's layout and its report check
-make gate-xcheck-<build>           # netlist from X in Icarus: control outputs known after reset
-make gate-smoke-<build>            # netlist against the ASAP7 cell models, smoke test
-make mutant-proof MUTANT=m39       # sequential miter of a surviving mutant
+make test-seeds               # random top-level tests on 20 seeds, both builds (outside CI)
+make pnr                      # unit-by-unit layout with the stock flow (outside CI)
+make pnr-unit UNIT=<module> [BUILD_KIND=edge]     # one unit's layout and its report check
+make gate-xcheck-<build>      # flat netlist from X in Icarus: control outputs known after reset
+make gate-smoke-<build>       # flat netlist against the ASAP7 cell models, smoke test
+make mutant-proof MUTANT=m39  # sequential miter of a surviving mutant
 ```
 
 CI runs `.ci/run`, which installs the Debian package `ccache` and the Python
-package `galois` and runs `make lint`, `make elab`, `make test` (with
-`TB_JOBS` set to half the cores, so the two top-level builds compile side by
-side), `make formal` and the mutants of the ECC, register and scheduler
-testbenches (`make mutants-unit UNIT=ecc`, `UNIT=regs`, and `UNIT=sched JOBS=2
-MUTANT_UNIT_OPT=-O0`). Every Verilator build in CI goes through one ccache
-folder (`build/ccache`), and `scripts/mutants.py` points the mutant copies at
-the same folder, so a copy recompiles only the C++ files of the module its
-fault changed. Top-level tests listed in `dv/tests/known_failures.txt` are
-reported as known failures and do not fail `make test`.
+package `galois`. It runs four lanes side by side: the two top-level testbench
+builds, then `make test` and `make coverage`; the top-level share of the
+mutants once those builds are done; the scheduler's share; and `make lint`,
+`make elab`, the unit benches with coverage, `make formal` and the ECC and
+register shares. The top-level testbench is built once per build with coverage
+instrumentation, so the passing runs of `make test` give `make coverage` its
+data. Every Verilator build goes through one ccache folder (`build/ccache`),
+and a mutant copy builds only the build kind its test needs, through the same
+folder, so it recompiles only the C++ files its fault changed. Top-level tests
+listed in `dv/tests/known_failures.txt` are reported as known failures and do
+not fail `make test`. At the end `.ci/run` prints the time of each part.
 
 The top-level testbench is built at `-O0` (`TB_OPT`), and every generated C++
 file is compiled on its own (`--output-groups 0`). Each test runs in an
 initial block of its own, which keeps the generated function of a test below
-about 13,000 lines (the design's own largest is about 36,000). The slot
-monitor of the scheduler tests is the exception at about 160,000 lines,
-because Verilator ran its loops wrongly when they were kept rolled. The run log of a
-top-level test ends with its wall-clock time (`RUN TIME`).
+about 13,000 lines. The slot monitor of the scheduler tests is the exception
+at about 160,000 lines, because Verilator ran its loops wrongly when they were
+kept rolled. A top-level run has a wall-clock limit of 2,400 s (`TB_LIMIT`)
+and a proof one of 1,800 s (`FORMAL_LIMIT`), because the lanes share the
+machine. A time-out fails.
 
-The table gives the time of each part as measured in this release. The
-machine has 8 cores and was shared with other work, at the load average
-given (8 means fully busy), so an idle machine is faster.
+The last full `.ci/run` on record took 46 minutes (the previous release,
+without coverage and the top-level mutants). A run of the new `.ci/run` on a
+clean clone of this release's RTL was started on the 8-core machine while a
+layout and a synthesis run shared it, and had not finished when this README
+was written. The parts it had finished took:
 
 | part | make target | time | load |
 |---|---|---|---|
-| lint, both builds | `make -j2 lint` | 108 s | 19 |
-| elaboration, both builds | `make -j2 elab` | 74 s | 17 |
-| ECC bench | `make -j4 test-ecc` | 32 s | 15 |
-| register bench, both builds | `make -j4 test-regs` | 65 s | 15 |
-| DIMM model self-test | `make -j4 test-dimm` | 66 s | 18 |
-| ECC vectors regenerated and compared | `make ecc-vectors-check` | 449 s | 43 |
-| SymbiYosys proofs, 7 passed | `make formal` | 877 s | 26 to 43 |
-| top-level builds at `-O0`, both at once with `TB_JOBS=4` | `make -j2 tb-build TB_OPT=-O0 TB_JOBS=4` | 1,203 s (server), 1,173 s (edge) | 25 to 38 |
-| top-level runs at `-O0`, six at a time (15 tests of the server build) | `make -j6 test-top TB_OPT=-O0` | 9 to 76 s for 10 tests, 146 s (`out_of_range`), 214 s (`watermark_qos`), 470 s (`backpressure`), over the 540-second limit (`random_mix`, `random_hot`) | 25 to 38 |
+| lint, both builds | `make -j2 lint` | 377 s | 20 to 30 |
+| elaboration, both builds | `make -j2 elab` | 294 s | 20 to 30 |
+| scheduler mutants, 6 rows | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` | 1,309 s | 15 to 30 |
+| top-level testbench builds with coverage, cold object cache | `make -j2 tb-build TB_JOBS=4` | 1,813 s | 15 to 30 |
+| unit benches with coverage (ECC, register, scheduler) | `make -j2 coverage-units` | 2,096 s | 15 to 20 |
+| longest top-level runs, eight at a time beside the other lanes | `make -j8 test` | 1,197 s (`server.random_mix`), 497 s (`server.random_hot`), 406 s (`server.backpressure`) | about 17 |
 
-A later partial run of `.ci/run` on the integrated RTL, at a load of about 10,
-built both top-level testbenches in about 9 minutes with a cold object cache,
-and its longest top-level runs took 559 to 606 s (`random_mix`, `perf_random`
-and `perf_stream` on the server build). The scheduler's mutant share took 24
-minutes with two rows at a time, most of it the eqy proof of m19 (961 s). The
-whole of `.ci/run` was not timed end to end in this release, so the aim of
-about half an hour is not shown. Most figures above were taken at a load of 30
-to 45, where a run gets about a tenth of a core (which is why `random_mix` and
-`random_hot` passed the old 540-second limit there), so they overstate an idle
-machine by several times.
+Measured by parts earlier in this release at a load of 20 to 37, the coverage
+instrumentation adds about 12% to the processor time of a top-level run, the
+100 top-level runs take about 7,000 processor-seconds and the 14 top-level
+mutant rows about 6,400, of which the five rows whose fault changes the
+generated root header rebuild the whole testbench. The estimate for an
+otherwise idle 8-core machine is 40 to 50 minutes, so the aim of half an hour
+is not reached.
 
 ## Measured results
 
-These figures were measured on the integrated RTL of this release, except
-where a row says otherwise. The top-level runs used the testbench built with
-`TB_OPT=-O0`, which changes speed only.
+Unless a row says otherwise, these figures come from one run of `.ci/run` on a
+clean clone of the release RTL with an empty HOME, on an 8-core machine that
+other work (a layout and a synthesis run) shared at the same time.
 
 | measurement | figure | make target |
 |---|---|---|
 | Lint, both builds | clean | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| ECC testbench against galois vectors (with the line check) | 2,242 passed, 0 failed | `make test-ecc` |
-| Scheduler testbench (queues, scheduler, timing engine, packer; 14 server and 12 edge runs) | 26 passed, 0 failed | `make test-sched` |
-| Register test through the C header (DPI-C), both builds | 1,601 passed, 0 failed each | `make test-regs` |
-| DIMM model self-test (with tREFSBRD, tPD, tCSSR and its own `dram_reset_n` pin) | 137 passed, 0 failed | `make test-dimm` |
-| Top-level tests, 50 per build, 100 runs | 84 passed, 10 failed, 6 known failures in the full run; the 10 failed and 2 known then rerun on the rebuilt testbench: 18 passed, 0 failed, 2 known failures | `make test-top`, then `make test-top TB_TESTS="..."` |
-| SymbiYosys proofs (queues, scheduler, per-bank and group timing with the maintenance pick and tREFSBRD, port same-ID order bounded at 12 cycles, refresh debt, activation counts, counts across a controller reset bounded at 24 cycles) | 8 of 8 passed (4 to 209 s each) | `make formal` |
-| Mutants of the ECC testbench's units (7 rows) | 7 killed | `make mutants-unit UNIT=ecc` |
-| Mutants of the register testbench's units (3 rows) | 2 killed, m39 proven equivalent by a sequential miter | `make mutants-unit UNIT=regs JOBS=1 MUTANT_UNIT_OPT=-O0` |
+| ECC vectors regenerated with galois and compared, poison proof | vectors identical to the generator, poison proof passed | `make ecc-vectors-check` |
+| Scheduler testbench (14 server and 12 edge runs) | 26 passed, 0 failed (on the integrated RTL, outside `.ci/run`) | `make test-sched` |
+| Register test through the C header (DPI-C), both builds | 1,601 passed, 0 failed each (on the area branch before integration) | `make test-regs` |
+| DIMM model self-test (with tREFSBRD on the refreshed index, tPD, tCSSR and its own `dram_reset_n` pin) | 139 passed, 0 failed (run on the test branch before integration) | `make test-dimm` |
+| Top-level tests, 51 per build | the runs finished in `.ci/run` when this was written passed: `random_mix`, `random_hot` and `backpressure` on both builds. The tests changed or fixed in this release passed on their branches: `rh_rfm_block`, `rh_rfm_hammer`, `ref_rh_corner`, `rh_refsb_decrement`, `ref_same_bank`, `rh_reset`, `sched_watermark_share`, `sr_entry_open_page`, `reset_ctrl_alone`, `reset_traffic`, `watermark_qos` and `power_sr_debt` on both builds, and the four `perf_*` tests on the server build. No test is listed as a known failure | `make test-top` |
+| SymbiYosys proofs, 9 (queues, scheduler, per-bank and group timing, port same-ID order bounded at 12 cycles, refresh debt, activation counts, counts across a controller reset bounded at 24 cycles, RFM service bound at 24 cycles) | not finished in `.ci/run`. In separate runs `timing_bank` passed on the integrated RTL (469 s), `timing_group`, `sched` and `sched_rfm` passed on their branches (166 to 690 s) and again in the review of the look-ahead, and `timing_group` once reached the old 900-second limit at a load of about 30, which is why the limit is now 1,800 s | `make formal` |
+| Coverage of lines and of if, case and `?:` arms on both builds, and the 32 cover points | not finished in `.ci/run`. A partial measure on the RTL before integration gave 97.5% of lines and 93.1% of arms on the edge build with all its top-level runs, and 95.4% and 88.3% on the server build with 7 of its 50 | `make coverage` |
 | Mutants of the scheduler testbench's units (6 rows) | 5 killed, m19 proven equivalent by eqy | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` |
-| Mutants checked by top-level tests (14 rows) | not rerun this release; last result 11 killed, m30 equivalent, m06 and m38 waived | `make mutants-unit UNIT=top` |
-| Coverage | not rerun this release; last result 97.2% of lines, 95.0% of branches, 32 of 32 cover points | `make coverage` |
-
-Of the 10 failed top-level runs, four (`random_mix`, `perf_stream`,
-`perf_random` and `perf_mix` on the server build) reached the old 540-second
-wall-clock limit of a run on a machine at a load of 10 to 15, and the limit is
-now 1,200 s (`TB_LIMIT`). Four (`rh_rfm_hammer` and `ref_rh_corner` on both
-builds) failed on the scheduler tests' slot monitor, whose loops Verilator ran
-wrongly while they were kept rolled. They are unrolled again. The last two are
-listed below (`edge.reset_ctrl_alone`, `server.sched_watermark_share`). On the
-rebuilt testbench those ten, with `rh_reset` and `list_act_queued`, were run
-again on both builds, and every one passed except the two listed.
+| Mutants checked by top-level tests (14 rows, one build and one test each) | in `.ci/run` when this was written: m18 killed, m30 proven equivalent by eqy, m06 and m38 survived as waived. Before integration: m12, m15, m16, m18, m21, m22, m29, m33, m35 and m36 killed, m30 equivalent, m06 and m38 waived, m02 without a verdict | `make mutants-unit UNIT=top` |
+| Mutants of the ECC (7 rows) and register (3 rows) testbenches' units | not rerun. Last result all killed, with m39 proven equivalent by a sequential miter | `make mutants-unit UNIT=ecc`, `UNIT=regs` |
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
 same-bank refresh at the fine-granularity interval (650 cycles), patrol scrub
 on at one pass a day over a 32 GiB channel (interval 53,600 cycles) and the
 same AxQOS on every port, from `make test-top` (tests `perf_*` and
-`watermark_qos`), on the RTL of this release, which keeps tREFSBRD.
+`watermark_qos`) in the same run. The testbench is built with coverage, which
+changes speed only.
 
 | measure | target (server) | server | edge (of its two-port ceiling) |
 |---|---|---|---|
-| streaming reads, all ports | 90% of peak | 90.3% | 48.4% (96.7%) |
-| uniformly random 64-byte reads | 65% | 72.6% | 47.5% (95.1%) |
-| random 2:1 read-write mix | 55% | 54.1% | 41.2% (82.3%) |
-| idle page-hit read, AR to first R beat minus RD_LAT | at most 10 cycles | 10 | 10 |
-| reads under a write stream (`watermark_qos`), read and write bursts per 1,000 cycles | none stated | 159.2 and 357.8 | 130.5 and 304.0 |
+| streaming reads, all ports | 90% of peak | 90.5% | not rerun (last release 96.7%) |
+| uniformly random 64-byte reads | 65% | 69.5% | not rerun (last release 95.1%) |
+| random 2:1 read-write mix | 55% | 57.4% | not rerun (last release 82.3%) |
+| idle page-hit read, AR to first R beat minus RD_LAT | at most 10 cycles | 10 | 10 (last release) |
 
-Cells, SRAM and register-file macros excluded, from the whole-build synthesis
-(`make synth-edge`, `make synth-server`). Synthesis maps ASAP7's reset flops
-with the inversion on D (`syn/dff_map.v`), so the inverter that the QN-only
-flop needs folds into the logic in front of it. The per-unit column gives one
-instance of each module as the synthesis report lists it.
+These server figures were measured with `make test-top` on the branch that
+made the two scheduler changes below, on the RTL of the start of this release
+with a testbench built without coverage, one run each. The `.ci/run` above had
+not reached the `perf_*` tests when this was written.
 
-| unit (one instance) | budget server / edge | server | edge |
+The 2:1 mix gained from two scheduler changes of this release. Stage one now
+judges the CAS counters and bank waits at the cycle its picks are placed in,
+two cycles later, rather than at its own cycle, which took about two cycles off
+every write-to-read turn and one off every tRCD. A miss of the other direction
+now closes a bank only when no hit of either direction is left, which cut the
+ACTs wasted on rows reopened within a batch from 19% to 11%. An accounting of
+every data-bus cycle of the mix (a throwaway monitor, not in the repository)
+put the largest remaining losses in the stage-two bank and group masks (about
+16%, where the only candidate was the CAS just picked), the write-data fetch
+parity (7%), write-to-read turns (6%) and refresh (3%).
+
+Cells, SRAM and register-file macros excluded. The whole-build figure comes
+from the flat netlist that a whole-block layout starts from (`make
+synth-<build>`). Synthesis maps ASAP7's reset flops with the inversion on D
+(`syn/dff_map.v`), so the register block keeps its flops in plain polarity.
+
+| build | cells | macros | limit | make target |
+|---|---|---|---|---|
+| edge | 127,385 | 71 | below 130,000 | `make synth-edge` |
+| server | 194,090 | 113 | below 250,000 | `make synth-server` |
+
+These flat figures are of the RTL at the start of this release. Since then the
+timing engine lost its 32 open-row flops (about 2,000 cells per subchannel),
+the register block went back to plain polarity and the readiness look-ahead
+added one compare per counter, and a flat synthesis of the release RTL had not
+finished when this was written. Per unit, one instance, with `make synth-unit`
+after the open-row change:
+
+| unit | line server / edge | server | edge |
 |---|---|---|---|
-| whole build | below 250,000 / 130,000 | 219,780 | 145,399 |
-| queues and scheduler | 40,000 / 20,000 | 51,970 | 27,708 |
-| timing engine | 9,000 | 13,170 | 13,010 |
-| slot packer | 2,500 | 2,403 | 2,328 |
-| refresh and row hammer | 4,000 / 3,200 | 3,296 | 3,242 |
-| port arbiter with its address mapper | 2,500 + 2,500 / 1,200 + 2,100 | 3,940 | 3,012 |
-| data path with ECC and merge buffers | 14,000 / 11,000 | 11,146 | 9,264 |
-| patrol scrub (one) | part of the data path | 1,328 | 1,329 |
-| registers, error log and interrupts | 8,000 / 7,500 with init and power | 5,397 | 5,475 |
-| init and power | | 1,033 | 1,036 |
+| timing engine (`cmb_bank_timing`) | 9,000 | 11,408 (was 13,311) | 11,287 (was 13,269) |
+| queues and scheduler (`cmb_sched`) | 40,000 / 20,000 | 52,180 before the change | 26,324 (was 27,484) |
 
-Static timing at 333 MHz (3,000 ps), data pins only, setup at the ASAP7 slow
-corner and hold at the fast corner (`make sta-edge`, `make sta-server`):
+The other units were last measured in the previous release by a hierarchical
+synthesis (now `make synth-<build>-units`), server and edge: slot packer 2,403
+and 2,328, refresh and row hammer 3,296 and 3,242, port arbiter with its
+address mapper 3,940 and 3,012, data path 11,146 and 9,264, patrol scrub 1,328
+and 1,329, registers 5,397 and 5,475, init and power 1,033 and 1,036. All are
+within their lines except refresh and row hammer on the edge build (3,242
+against 3,200).
 
-| build | worst setup slack | path | worst hold slack |
-|---|---|---|---|
-| edge, integrated RTL | +254.7 ps | scheduler pick register to the engine's group read counter | +1.9 ps (scheduler read tag into the data path's tag FIFO macro) |
-| server, integrated RTL | +329.8 ps | scheduler pick register to the engine's subchannel read counter | +1.9 ps (the same tag FIFO path) |
+Static timing at 333 MHz (3,000 ps), data pins only, of the flat netlist.
+Before layout the clock is ideal, so `make sta-<build>` fails on setup at the
+slow corner only and reports hold at the fast corner, which is signed off
+after clock tree synthesis in `make pnr`.
 
-Both builds meet 333 MHz before layout. The worst path of the last release
-(-106.9 ps server, -29.0 ps edge) ran from the scheduler's pick register
-through the engine's bank lookup and the packer into the refresh manager's
-debt counter. The engine now looks banks up without a command select and
-takes tRCD from a registered per-bank flag, and the refresh manager takes the
-placed bit last.
+`make sta-edge` and `make sta-server` were not run on the flat netlists in
+this release. The last figures, from the hierarchical netlists of the previous
+release, were +254.7 ps (edge) and +329.8 ps (server) of setup slack at the
+slow corner and +1.9 ps of hold slack at the fast corner. The open-row file's
+read address now comes from the arbiter's grant through the address mapper,
+a path that synthesis used to remove because nothing read the file, and it
+has not been timed.
 
-Layout (`make pnr-unit`, stock OpenROAD flow, ASAP7, one config and SDC, 25%
-utilization, port delays taken from the clock at one of the unit's own flops;
-see `doc/physical.rst`):
+Layout (`make pnr-unit`, stock OpenROAD flow, ASAP7, one config and SDC; a
+unit's die is sized for its pins as well as its cells, with pins on all four
+sides and two layer pairs; see `doc/physical.rst`). Slacks are after clock tree
+synthesis with placement parasitics.
 
 | unit (build) | reached | setup WC | hold BC | cells | macros | utilization |
 |---|---|---|---|---|---|---|
-| AXI port (server) | global route, not converged | +223.7 ps | 0.0 ps | 14,580 | 21 | 26.0% |
-| data path (server) | global route, not converged | +693.2 ps | +0.4 ps | 16,917 | 10 | 27.8% |
+| AXI port (server), first attempt | clock tree; global route left about 3,000 overflowing places beside the two write-buffer macros | +233.6 ps | +0.1 ps | 14,104 | 21 | 25.9% |
+| AXI port (server), second attempt with a wider macro halo | stopped during clock tree synthesis to free the machine | | | | | |
+| data path (server) | global route with no overflow; detailed route killed by the out-of-memory killer after 54 minutes (9.9 GB) while other work ran | +618.8 ps | +0.2 ps | 16,101 | 10 | 9.9% |
+| queues and scheduler (edge), timing engine (server), small units | not run | | | | | |
 
-| gate-level check | server | edge |
+| gate-level check (flat netlists of the RTL at the start of this release) | server | edge |
 |---|---|---|
-| `make gate-xcheck-<build>`: netlist from X in Icarus, control outputs known after reset | pass (netlist of the RTL before tREFSBRD) | pass |
-| `make gate-smoke-<build>`: netlist against the ASAP7 cell models, `smoke` | not run | not run |
+| `make gate-xcheck-<build>`: netlist from X in Icarus, control outputs known after reset | pass | pass |
+| `make gate-smoke-<build>`: netlist against the ASAP7 cell models, `smoke` with the same testbench and reference model | pass | pass (689 cycles) |
 
 ## Known issues
 
-Misses against the requirements.
+This is not release 1.0. A release passes `make pnr`, and no unit has been
+routed yet.
 
-- Cell count of the edge build: 145,399 against its limit of 130,000
-  (`make synth-edge`), down from 149,903. The queues and scheduler (27,708
-  per subchannel against 20,000) and the timing engine (13,010 against 9,000)
-  are over their lines. A restructure of the scheduler's stage one (per-bank
-  flags kept up to date by events, one lookup per entry) was designed,
-  reviewed and built to 23,469 per subchannel (`make synth-unit UNIT=cmb_sched
-  BUILD_KIND=edge`), but its top-level run was not clean in time, so it is not
-  in this release. The engine keeps its 32 open rows both in flops and in the
-  new register file until the scheduler reads the row from there. With both
-  the build would come to about 135,000. This is the fourth attempt at the
-  edge limit, so the miss is listed here.
-- The 2:1 read-write mix reaches 54.1% against 55% (server), down from 54.5%
-  now that every same-bank refresh holds ACTs for tREFSBRD.
+Misses against the requirements and the unit lines.
+
+- `make pnr` has no unit through detailed routing (see the layout table). The
+  data path passed global routing once its die was sized for its pins, and its
+  detailed route was then killed for memory by the other work on the machine.
+  The AXI port's first attempt overflowed beside its write-buffer macros, and
+  its second attempt, the queues with scheduler, the timing engine and the
+  small units have not run. This is the second attempt at the layout.
+- The unit lines of the queues with scheduler (40,000 server and 20,000 edge
+  per subchannel) and the timing engine (9,000) are missed: the scheduler is 52,180 (server, before the open-row change) and 26,324 (edge) per subchannel, and the timing engine 11,408 and 11,287 (`make synth-unit`). Refresh and row hammer on the edge build is 3,242 against 3,200.
+  A restructure of the scheduler's stage one (per-bank flags kept up to date
+  by events, one lookup per entry) was built to 23,469 edge cells per
+  subchannel in the last release but did not land, its sources did not
+  survive, and it was not rebuilt in this one. The whole-build limits are met
+  by the flat netlists. After more than two attempts each, these lines are
+  listed here.
 - The idle page-hit latency is 10 cycles, exactly the limit.
-- `make pnr` has no unit through detailed routing. The AXI port and the data
-  path meet setup at the slow corner and hold at the fast corner after clock
-  tree synthesis but stall in global routing on pin crowding at the die edge.
-  The queues, timing engine and small units were not laid out. The server
-  netlist of the X check predates tREFSBRD, and `make gate-smoke-*` has not run.
-  Release 1.0 waits for these.
+- Uniformly random reads fell from 72.6% to 69.5% of peak with the readiness look-ahead (target 65%, met). The cause was not found, and the look-ahead of the bank waits for ACT is the suspect.
+- Static timing of the release RTL's flat netlists has not been run (see above), so 333 MHz is shown only for the previous release's hierarchical netlists.
+- `.ci/run` aims at about half an hour and is estimated at 40 to 50 minutes on an idle 8-core machine.
 
-Failing tests, each listed in `dv/tests/known_failures.txt`.
+Row hammer.
 
-- `rh_rfm_block`: with one read outstanding per row the count reaches
-  `RFM_THRESH`, but no RFM is sent, because the RFM waits behind a pulled-in
-  refresh, which waits for the bank's queued miss, which waits for the RFM,
-  until the interval end makes the debt positive. The rule that makes a
-  refresh urgent when an RFM waits behind it covers only an owed refresh. A
-  fix was tried and taken back, because it changed what `ref_rh_corner` and
-  `rh_rfm_hammer` check.
-- `server.sched_watermark_share`: since the timing engine rework, write runs
-  of 36 and 51 WR commands with no RD between them are seen against
-  `STARVE_CAP` + 3. The test counts every run with no RD, while the
-  specification bounds runs only while reads stay ready, and whether reads
-  were ready during those runs was not traced. The edge build passes.
-- `sr_entry_open_page` (new): its traffic leaves no page open before the
-  self-refresh command, so the case it was written for is not reached.
-- `edge.reset_ctrl_alone` (new): on the edge build the reset does not land
-  while the DRAM owes a refresh, so its precondition fails. The server build
-  passes.
+- A lower bank index that reaches `RFM_THRESH` later still takes the RFMSB
+  request over from a higher index already being served, so that index's RFMSB
+  can be put off past the RFM service bound (design review, findings from
+  top-level runs, row 4). The specification keeps the index. The RTL fix, its
+  assertion and proof passed lint, `make test-sched` and the refresh and RFM
+  proofs, but its top-level runs did not finish, so it is not in this release.
+  The slot monitor of the top-level tests checks the bound as first written
+  (a lower index may go first, a fixed 40-cycle allowance after a threshold
+  write, no new stretch after a power-state exit or a list run), not the
+  revised text. A directed test of rows 3 and 4 is written but its runs did
+  not finish, so it is not in the suite.
+- The RFM service bound is proven for 24 cycles only, against a contract of
+  the refresh manager and four banks (`sched_rfm`).
+- Power-down can be entered with an RFM requested, because the power
+  sequencer waits only for an owed refresh. The RFM then waits for the wake,
+  which is safe, since no ACT goes out in power-down, and the bound exempts it.
+- After a controller reset alone the activation counts restart at 511, so the
+  first ACTs after recovery wait for RFMs (about 400 cycles without ACTs with
+  the typical setting). The proof of the rule is bounded at 24 cycles with
+  thresholds up to 7. Activate blocking is proven at thresholds up to 31 only
+  and with ACTs to four of the 32 banks, and the refresh proofs leave the
+  command list's own refreshes out.
 
 Open checks and weaknesses.
 
-- The top-level share of the mutants and `make coverage` are not in CI and
-  were not rerun this release. The testbench builds at `-O0` in about 10
-  minutes per build on a quiet machine, and a mutant copy recompiles only the
-  C++ files that its fault changes when ccache is present, but neither was
-  timed end to end.
-- The slot monitor of the scheduler tests is one generated function of about
-  160,000 lines. It compiles in minutes at `-O0`, but an `-O1` build of the
-  testbench would take far longer.
+- The readiness look-ahead and the new close rule of this release were
+  reviewed after they were built, not before. The review found one low finding, which is open: a PRE or ACT judged ready two cycles ahead can lose its slots to the CAS and ACT placed before it in the placement cycle, which costs it one cycle (design review, Review of the readiness look-ahead).
+- `make test-seeds` (20 seeds of the random tests on both builds, about
+  42,000 processor-seconds) was not run in this release either, so only seed 1
+  of each top-level test has run.
+- The testbench built with coverage sees different random traffic from one
+  built without it on the same seed (`random_mix` on the server build ran
+  32,286 cycles against 39,235), so a seed's traffic is tied to the build
+  flags.
+- Verilator counts an `if` arm whose only statement is `return` as never
+  taken, which lowers the branch figure slightly (`doc/coverage.rst`).
+- The port same-ID proof is bounded at 12 cycles, because k-induction fails
+  from states that reset cannot reach and closing it needs per-ID chain
+  invariants over the slot files.
 - Design review of the port rework: a 64-byte WRAP write that starts inside a
   line is two partial writes, so it does not clear a poisoned line (the
   specification says so). A port takes W at about two thirds of a beat per
   cycle. Reads whose IDs share a 4-bit chain key (`ARID[7:4]` XOR `ARID[3:0]`)
   wait for each other, which AXI allows and which neither the Murphi model nor
   the proof exercises. R runs at half rate for one-beat lines of one key.
-- Design review of the engine rework: no test enters self-refresh with a page
-  left open (`sr_entry_open_page` does not reach it yet), and no test counts
-  the ACTs of a read stream beside a merge read that waits for a buffer.
+- No test counts the ACTs of a read stream beside a merge read that waits for
+  a buffer.
 - Timing registers may only be written with traffic off, the block idle, no
   command list running and every bank closed, so firmware changes timings
   through self-refresh. The closed-bank state is not readable in `STATUS`.
@@ -283,15 +312,5 @@ Open checks and weaknesses.
 - The merge buffers sit in sixteen 64 x 64 register files per build for 2 Kbit
   of data, and the return banks use 64 x 64 register files at half their
   depth, which saves cells but not silicon.
-- After a controller reset alone the activation counts restart at 511, so the
-  first ACTs after recovery wait for RFMs (about 400 cycles without ACTs with
-  the typical setting). The proof of the rule is bounded at 24 cycles with
-  thresholds up to 7.
-- Activate blocking is proven at thresholds up to 31 only and with ACTs to
-  four of the 32 banks, and the refresh proofs leave the command list's own
-  refreshes out. The port same-ID proof is bounded at 12 cycles, because
-  k-induction fails from states that reset cannot reach and closing it needs
-  per-ID chain invariants over the slot files.
-- Only seed 1 of each top-level test runs in `make test`. `make test-seeds`
-  (20 seeds of the random tests on both builds, about 42,000 processor-seconds
-  at `-O0`) was not completed this release.
+- Yosys runs ABC in the flow's synthesis even with `SYNTH_ARGS = -noabc`, and
+  a flat synthesis of the server build took 58 minutes on the shared machine.
