@@ -207,8 +207,10 @@ placer had put 4 um apart. It was stopped there, and its second run has the
 the 8 um halo. Its global routing converged with no overflow after 12 extra
 iterations, which the last layout of this unit did not reach at 25%
 utilization.
-Its detailed routing had not finished when this table was written. It was
-halfway through the first pass, with 976 violations open, after 30 minutes.
+Its detailed routing was killed by the out-of-memory killer after 54 minutes
+at 9.9 GB, while other jobs used the rest of the machine's memory, so it did
+not finish. The second run of the AXI port was stopped during clock tree
+synthesis to free the machine.
 
 Neither unit needed an RTL change. The queues, the timing engine and the
 smaller units have not been laid out.
@@ -223,10 +225,10 @@ smaller units have not been laid out.
      - pass, 200 cycles after reset, in 2.1 min and 2.6 GB
      - pass, 200 cycles after reset, in 56 s and 1.7 GB
    * - ``make gate-smoke-<build>``
-     - not finished (the Verilator build of the netlist took over 30 min)
+     - pass (the Verilator build of the netlist took over 30 min)
      - pass, 689 cycles in 4.9 s of simulation after a 15 min build (2.7 GB)
 
-Both checks ran on the flat netlists of ``make synth-edge SYNTH_HIERARCHICAL=0``
-(127,385 cells, 28 min) and ``make synth-server SYNTH_HIERARCHICAL=0``
-(194,090 cells, 58 min), both on the loaded machine. The edge
+Both checks ran on the flat netlists of the RTL at the start of this release
+(``make synth-edge`` and ``make synth-server``, 127,385 cells in 28 min and
+194,090 cells in 58 min on the loaded machine). The edge
 netlist simulates at about 140 cycles a second in Verilator.
