@@ -131,11 +131,11 @@ other work (a layout and a synthesis run) shared at the same time.
 | Scheduler testbench (14 server and 12 edge runs) | 26 passed, 0 failed (on the integrated RTL, outside `.ci/run`) | `make test-sched` |
 | Register test through the C header (DPI-C), both builds | 1,601 passed, 0 failed each (on the area branch before integration) | `make test-regs` |
 | DIMM model self-test (with tREFSBRD on the refreshed index, tPD, tCSSR and its own `dram_reset_n` pin) | 139 passed, 0 failed (run on the test branch before integration) | `make test-dimm` |
-| Top-level tests, 51 per build | the runs finished in `.ci/run` when this was written passed: `random_mix`, `random_hot` and `backpressure` on both builds. The tests changed or fixed in this release passed on their branches: `rh_rfm_block`, `rh_rfm_hammer`, `ref_rh_corner`, `rh_refsb_decrement`, `ref_same_bank`, `rh_reset`, `sched_watermark_share`, `sr_entry_open_page`, `reset_ctrl_alone`, `reset_traffic`, `watermark_qos` and `power_sr_debt` on both builds, and the four `perf_*` tests on the server build. No test is listed as a known failure | `make test-top` |
+| Top-level tests, 51 per build | 58 of the 102 runs had finished in `.ci/run` when this was written, and all passed, among them `random_mix`, `random_hot`, `backpressure`, `reset_traffic` and the `perf_*` tests but `perf_mix` on both builds. The tests changed or fixed in this release passed on their branches: `rh_rfm_block`, `rh_rfm_hammer`, `ref_rh_corner`, `rh_refsb_decrement`, `ref_same_bank`, `rh_reset`, `sched_watermark_share`, `sr_entry_open_page`, `reset_ctrl_alone`, `reset_traffic`, `watermark_qos` and `power_sr_debt` on both builds. No test is listed as a known failure | `make test-top` |
 | SymbiYosys proofs, 9 (queues, scheduler, per-bank and group timing, port same-ID order bounded at 12 cycles, refresh debt, activation counts, counts across a controller reset bounded at 24 cycles, RFM service bound at 24 cycles) | not finished in `.ci/run`. In separate runs `timing_bank` passed on the integrated RTL (469 s), `timing_group`, `sched` and `sched_rfm` passed on their branches (166 to 690 s) and again in the review of the look-ahead, and `timing_group` once reached the old 900-second limit at a load of about 30, which is why the limit is now 1,800 s | `make formal` |
 | Coverage of lines and of if, case and `?:` arms on both builds, and the 32 cover points | not finished in `.ci/run`. A partial measure on the RTL before integration gave 97.5% of lines and 93.1% of arms on the edge build with all its top-level runs, and 95.4% and 88.3% on the server build with 7 of its 50 | `make coverage` |
 | Mutants of the scheduler testbench's units (6 rows) | 5 killed, m19 proven equivalent by eqy | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` |
-| Mutants checked by top-level tests (14 rows, one build and one test each) | in `.ci/run` when this was written: m18 killed, m30 proven equivalent by eqy, m06 and m38 survived as waived. Before integration: m12, m15, m16, m18, m21, m22, m29, m33, m35 and m36 killed, m30 equivalent, m06 and m38 waived, m02 without a verdict | `make mutants-unit UNIT=top` |
+| Mutants checked by top-level tests (14 rows, one build and one test each) | in `.ci/run` when this was written: m12, m16, m18, m21, m22, m29, m35 and m36 killed, m30 proven equivalent by eqy, m06 and m38 survived as waived, m02, m15 and m33 still running. Before integration m15 and m33 were killed and m02 had no verdict | `make mutants-unit UNIT=top` |
 | Mutants of the ECC (7 rows) and register (3 rows) testbenches' units | not rerun. Last result all killed, with m39 proven equivalent by a sequential miter | `make mutants-unit UNIT=ecc`, `UNIT=regs` |
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
@@ -147,15 +147,16 @@ changes speed only.
 
 | measure | target (server) | server | edge (of its two-port ceiling) |
 |---|---|---|---|
-| streaming reads, all ports | 90% of peak | 90.5% | not rerun (last release 96.7%) |
-| uniformly random 64-byte reads | 65% | 69.5% | not rerun (last release 95.1%) |
-| random 2:1 read-write mix | 55% | 57.4% | not rerun (last release 82.3%) |
-| idle page-hit read, AR to first R beat minus RD_LAT | at most 10 cycles | 10 | 10 (last release) |
+| streaming reads, all ports | 90% of peak | 90.5% | 48.4% (96.8%) |
+| uniformly random 64-byte reads | 65% | 69.2% | 48.1% (96.1%) |
+| random 2:1 read-write mix | 55% | 57.4% (branch run, see below) | 45.2% (90.4%) |
+| idle page-hit read, AR to first R beat minus RD_LAT | at most 10 cycles | 10 | 10 |
+| reads under a write stream (`watermark_qos`), read and write bursts per 1,000 cycles | none stated | 173.0 and 385.0 | not finished |
 
-These server figures were measured with `make test-top` on the branch that
-made the two scheduler changes below, on the RTL of the start of this release
-with a testbench built without coverage, one run each. The `.ci/run` above had
-not reached the `perf_*` tests when this was written.
+The server's `perf_mix` had not finished in `.ci/run` when this was written.
+Its figure was measured with `make test-top` on the branch that made the two
+scheduler changes below, on the RTL of the start of this release with a
+testbench built without coverage.
 
 The 2:1 mix gained from two scheduler changes of this release. Stage one now
 judges the CAS counters and bank waits at the cycle its picks are placed in,
@@ -250,7 +251,7 @@ Misses against the requirements and the unit lines.
   by the flat netlists. After more than two attempts each, these lines are
   listed here.
 - The idle page-hit latency is 10 cycles, exactly the limit.
-- Uniformly random reads fell from 72.6% to 69.5% of peak with the readiness look-ahead (target 65%, met). The cause was not found, and the look-ahead of the bank waits for ACT is the suspect.
+- Uniformly random reads fell from 72.6% to 69.2% of peak with the readiness look-ahead (target 65%, met). The cause was not found, and the look-ahead of the bank waits for ACT is the suspect.
 - Static timing of the release RTL's flat netlists has not been run (see above), so 333 MHz is shown only for the previous release's hierarchical netlists.
 - `.ci/run` aims at about half an hour and is estimated at 40 to 50 minutes on an idle 8-core machine.
 
