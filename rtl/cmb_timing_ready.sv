@@ -1,6 +1,7 @@
 // Scheduler readiness of the timing engine. Every counter is compared at the last
-// start slot that still fits its command in the cycle where a pick made from this
-// readiness would be placed, and the per-bank results are
+// start slot that still fits its command, the CAS counters and bank waits in the
+// cycle where a pick made from this readiness would be placed and the rest in the
+// current cycle, and the per-bank results are
 // combined with the bank group and subchannel ones into the vectors that stage
 // one of the scheduler looks up. It also gives the bank summaries that refresh,
 // self-refresh and the all-bank precharges wait for.
