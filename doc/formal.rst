@@ -513,6 +513,11 @@ placement.
        counted, equals the reference
      - count
      - none (harness only)
+   * - a_rfm_index_kept
+     - an RFMSB request keeps its index from one cycle to the next unless an urgent REFsb to
+       that index is owed
+     - count, reset
+     - a_rfm_index_kept
    * - a_ref_count_block_a, a_ref_count_block_b
      - after a reset the DRAM kept through, the device counts never pass ``BLOCK_THRESH``
      - reset
@@ -623,8 +628,10 @@ may be wanted from any cycle, and it keeps its index until a refresh or RFM is
 placed. A refresh request may rise, and may turn urgent, at any time, and it
 stays until a refresh or RFM is placed. An urgent refresh that covers one of
 the RFM's banks may hold the RFM back, as the manager does when it orders the
-owed refresh first. The cycle after each placement is free of requests, which
-stands for the decrement walk.
+owed refresh first. With RFMSB and same-bank refresh the manager may instead
+name the other index in the cycle the refresh turns urgent, as it does when
+another index also wants an RFM. The cycle after each placement is free of
+requests, which stands for the decrement walk.
 
 a_rfm_wait is the bound of the specification with N set to the banks that can
 be open here: two for an RFMSB alone and four otherwise, so the limit is 16 or

@@ -337,6 +337,15 @@ module cmb_refresh_rh_prove
     else if (run_age_q != '1) run_age_q <= run_age_q + 1'b1;
   end
 
+  // RFMSB request of the cycle before
+  logic           rfm_sb_q;
+  logic [BaW-1:0] rfm_sb_ba_q;
+
+  always_ff @(posedge clk) begin
+    rfm_sb_q    <= rst_n && req.rfm_pending && req.rfm_same_bank;
+    rfm_sb_ba_q <= req.rfm_ba;
+  end
+
   // Properties
   always_comb begin
     if (rst_n && !RowHammer) begin
@@ -368,6 +377,11 @@ module cmb_refresh_rh_prove
     end
 
     if (rst_n && RowHammer) begin
+      // An RFMSB request keeps its index unless an urgent refresh now holds it
+      if (rfm_sb_q && req.rfm_pending && req.rfm_same_bank &&
+          !(u_dut.owed && req.same_bank && req.ba == rfm_sb_ba_q))
+        a_rfm_index_kept : assert (req.rfm_ba == rfm_sb_ba_q);
+
       // No count passes the blocking threshold. After a reset that the DRAM
       // kept through, the unit's counts may sit above it, blocked.
       if (cfg.rh_block_thresh != '0) begin

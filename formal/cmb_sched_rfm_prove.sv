@@ -21,6 +21,7 @@ module cmb_sched_rfm_prove
     input logic                want_raise,
     input logic [     BaW-1:0] want_ba_in,
     input logic                want_held_in,
+    input logic                want_switch_in,
     input logic                ref_raise,
     input logic                urgent_raise,
     input logic [     BaW-1:0] ref_ba_in
@@ -107,9 +108,11 @@ module cmb_sched_rfm_prove
 
   // Refresh manager contract. A wanted RFM keeps its index until a refresh or
   // RFM is placed, and an urgent refresh that covers one of its banks may hold
-  // it back. A refresh request only rises until one is placed. The first cycle
-  // after a placement is always free of requests, as the decrement walk makes
-  // it.
+  // it back. In RFMSB mode with same-bank refresh the manager may then name
+  // another index that wants an RFM, which it does in the cycle the refresh
+  // turns urgent. A refresh request only rises until one is placed. The first
+  // cycle after a placement is always free of requests, as the decrement walk
+  // makes it.
   cmb_issue_t   [NumPicks-1:0] issue;
   logic                        maint_placed;
   logic                        want_q;
@@ -146,7 +149,12 @@ module cmb_sched_rfm_prove
         ref_ba_q      <= ref_ba_in;
       end
       if (!walk_q && urgent_raise) ref_urgent_q <= 1'b1;
-      if (!walk_q && want_held_in && (ref_urgent_q || urgent_raise)) want_held_q <= 1'b1;
+      if (!walk_q && want_held_in && (ref_urgent_q || urgent_raise)) begin
+        if (want_q && want_switch_in && urgent_raise && !ref_urgent_q && rfm_same_bank_q &&
+            ref_same_bank_q)
+          want_ba_q <= {want_ba_q[BaW-1:1], !want_ba_q[0]};
+        else want_held_q <= 1'b1;
+      end
       if (!walk_q && want_q && (ref_urgent_q || urgent_raise)) urgent_seen_q <= 1'b1;
     end
   end

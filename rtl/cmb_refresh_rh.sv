@@ -493,7 +493,11 @@ module cmb_refresh_rh
   logic              ref_first;
   logic [NumIdx-1:0] idx_held;
   logic [NumIdx-1:0] idx_ready;
+  logic [   BaW-1:0] rfm_lowest;
   logic [   BaW-1:0] rfm_ba;
+  logic              rfm_named_q;
+  logic [   BaW-1:0] rfm_named_ba_q;
+  logic              rfm_keep;
 
   assign owed          = (debt_q > debt_t'(0));
   assign pull_in       = cfg.ref_enable && (debt_q > debt_floor);
@@ -505,12 +509,30 @@ module cmb_refresh_rh
       if (ref_same_bank) idx_held[round_next] = idx_want[round_next];
       else idx_held = idx_want;
     end
-    ref_first = |idx_held;
-    idx_ready = idx_want & ~idx_held;
+    ref_first  = |idx_held;
+    idx_ready  = idx_want & ~idx_held;
 
-    rfm_ba = '0;
+    rfm_lowest = '0;
     for (int i = NumIdx - 1; i >= 0; i--) begin
-      if (idx_ready[i]) rfm_ba = BaW'(i);
+      if (idx_ready[i]) rfm_lowest = BaW'(i);
+    end
+  end
+
+  // RFMSB index
+  // The index named when the request rises is kept until the request drops,
+  // which it does once a REF or RFM is placed, or until an urgent refresh holds
+  // that index. A lower index reaching the threshold meanwhile would otherwise
+  // take the request over and release the stop on the named index's banks.
+  assign rfm_keep = rfm_named_q && idx_ready[rfm_named_ba_q];
+  assign rfm_ba   = rfm_keep ? rfm_named_ba_q : rfm_lowest;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rfm_named_q    <= 1'b0;
+      rfm_named_ba_q <= '0;
+    end else begin
+      rfm_named_q <= ref_sched_req.rfm_pending && cfg.rh_rfm_same_bank;
+      if (ref_sched_req.rfm_pending) rfm_named_ba_q <= rfm_ba;
     end
   end
 

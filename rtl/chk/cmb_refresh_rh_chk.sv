@@ -321,6 +321,27 @@ module cmb_refresh_rh_chk
       (ref_sched_req.rfm_pending && ref_sched_req.rfm_same_bank) |->
       idx_want[ref_sched_req.rfm_ba]);
 
+  // An RFMSB request keeps its index unless an urgent refresh now holds it
+  logic           rfm_sb_q;
+  logic [BaW-1:0] rfm_sb_ba_q;
+  logic           rfm_sb_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rfm_sb_q    <= 1'b0;
+      rfm_sb_ba_q <= '0;
+    end else begin
+      rfm_sb_q    <= ref_sched_req.rfm_pending && ref_sched_req.rfm_same_bank;
+      rfm_sb_ba_q <= ref_sched_req.rfm_ba;
+    end
+  end
+
+  assign rfm_sb_held = (debt_q > 0) && ref_sched_req.same_bank && (round_next == rfm_sb_ba_q);
+
+  a_rfm_index_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rfm_sb_q && ref_sched_req.rfm_pending && ref_sched_req.rfm_same_bank && !rfm_sb_held) |->
+      (ref_sched_req.rfm_ba == rfm_sb_ba_q));
 
   // RFM service bound
   // A bank waits from the first cycle in which its flag asks for an RFM with no
@@ -381,20 +402,38 @@ module cmb_refresh_rh_chk
 
   assign urgent_rise = ref_sched_req.urgent && !urgent_q[0];
 
+  // Indices with a bank waiting, now and in the cycle before
+  logic [(1<<BaW)-1:0] idx_waiting;
+  logic [(1<<BaW)-1:0] idx_waiting_q;
+
+  always_comb begin
+    idx_waiting = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (rfm_want[b] && !settling && !self_refresh_q) idx_waiting[b%(1<<BaW)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) idx_waiting_q <= '0;
+    else idx_waiting_q <= idx_waiting;
+  end
+
   // A refresh that turns urgent in the wait restarts it, and the banks of every
-  // urgent refresh in the wait share the PREs with the RFM
+  // urgent refresh in the wait share the PREs with the RFM. While the command
+  // list or the power sequencer holds the scheduler the wait is not counted,
+  // and it starts again in the first cycle after the hold.
   for (genvar b = 0; b < NumBanks; b++) begin : g_rfm_wait
     localparam logic [BaW-1:0] Index = BaW'(b % (1 << BaW));
 
-    logic  waiting;
-    logic  covers_last;
-    logic  covers_now;
+    logic waiting;
+    logic covers_last;
+    logic covers_now;
     wait_t gap_limit;
     wait_t close_banks;
     wait_t wait_q;
-    logic  held_q;
-    logic  urgent_seen_q;
-    logic  urgent_all_q;
+    logic [(1<<BaW)-1:0] ahead_q;
+    logic urgent_seen_q;
+    logic urgent_all_q;
 
     assign waiting = rfm_want[b] && !settling && !self_refresh_q;
     assign close_banks = (!rh_rfm_same_bank || urgent_all_q) ? wait_t'(32) :
@@ -406,17 +445,20 @@ module cmb_refresh_rh_chk
     ) + wait_t'(4);
 
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        wait_q <= '0;
-        held_q <= 1'b0;
-      end else if (!waiting) begin
-        wait_q <= '0;
-        held_q <= 1'b0;
-      end else begin
-        if (urgent_rise) wait_q <= '0;
-        else if (wait_q != '1) wait_q <= wait_q + wait_t'(1);
-        if (init_ref_hold) held_q <= 1'b1;
-      end
+      if (!rst_n) wait_q <= '0;
+      else if (!waiting || urgent_rise || init_ref_hold) wait_q <= '0;
+      else if (wait_q != '1) wait_q <= wait_q + wait_t'(1);
+    end
+
+    // Indices whose request is older than this bank's wait, or as old and
+    // lower, may have their RFMSB placed first
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) ahead_q <= '0;
+      else if (!waiting) ahead_q <= '0;
+      else if (wait_q == '0) begin
+        ahead_q <= idx_waiting_q;
+        for (int i = 0; i < int'(Index); i++) ahead_q[i] <= idx_waiting_q[i] || idx_waiting[i];
+      end else ahead_q <= ahead_q & idx_waiting;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -432,20 +474,20 @@ module cmb_refresh_rh_chk
       end
     end
 
-    // The command list and the power sequencer hold the scheduler, so a wait
-    // they overlap is not bounded
     a_rfm_wait :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (waiting && !held_q && !init_ref_hold && wait_q >= rfm_limit + close_banks) |->
+        (waiting && !init_ref_hold && wait_q >= rfm_limit + close_banks) |->
         (since_maint_q <= gap_limit));
 
-    // Only an RFMSB to a lower index, or to any index while an urgent refresh
-    // holds the bank's own back, an urgent refresh or a refresh picked before
-    // the wait began goes ahead of the bank's own command
+    // Only an RFMSB to an index requested ahead of this bank, an RFMSB to any
+    // index while an urgent refresh holds the bank's own back, an urgent
+    // refresh, or a REF or RFM picked before the wait began goes ahead of the
+    // bank's own command
     a_rfm_wait_ahead :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (waiting && !held_q && !init_ref_hold && maint_now && !covers_now) |->
-        (urgent_q[1] || (maint_now_rfm ? (int'(maint_now_ba) < int'(Index)) : (wait_q <= wait_t'(1)))));
+        (waiting && !init_ref_hold && maint_now && !covers_now) |->
+        (urgent_q[1] || (wait_q <= wait_t'(1)) ||
+         (maint_now_rfm && ahead_q[maint_now_ba])));
   end
 
 endmodule
