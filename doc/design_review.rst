@@ -585,7 +585,9 @@ Findings from top-level runs
 Rows 1 and 2 were found by top-level tests after the reviews above, rows 3 to
 11 by a review of the fix of row 1, and rows 12 to 17 by a code review of the
 closure work. Each fix was worked through against the specification in the
-same way before it went into the RTL.
+same way before it went into the RTL. Rows 18 to 21 came from a review of the
+kept RFMSB index, which worked its cases through the refresh manager and the
+scheduler's first stage cycle by cycle, and are open.
 
 .. list-table::
    :header-rows: 1
@@ -779,6 +781,94 @@ same way before it went into the RTL.
      - Plain polarity in the RTL. The flop map of synthesis folds the
        inversion.
      - ``make test-regs`` on both builds, ``make synth-edge``
+   * - 18
+     - The kept index is lost whenever a REF or RFM of another index is
+       placed first, because its decrement walk drops the request and the
+       request that rises after the walk names the lowest index again. Take
+       RFMSB mode, same-bank refresh with REFSB 0 next in the round, and
+       ``POSTPONE`` = 1. Bank 3 (index 3) reaches ``RFM_THRESH`` and the
+       request names index 3 from cycle R. Bank 2 (index 2) reaches it in
+       R + 3. The debt reaches 1 in R + 9, so REFSB 0 is urgent and goes out
+       first, say in R + 13. The request is low from R + 14, and in R + 22 it
+       rises naming index 2, although RFMSB 3 was never placed and no
+       refresh held index 3 back. Index 3's banks are not stopped from R + 14
+       until the request names index 3 again after RFMSB 2 and its walk. A
+       refresh chosen before R and placed in R + 1 or R + 2, or a REF from
+       the command list, does the same.
+       At the debt limit in same-bank mode each REFSB of a round can hand
+       the name to a lower index again, which brings back the delay of row
+       4. The bound still holds stretch by stretch, but the rule under
+       Activation counters ends the name only at its RFMSB or at an urgent
+       refresh that holds the index.
+     - medium
+     - Keep ``rfm_named_q`` through a decrement walk unless the placed
+       command covers the named index (an all-bank command, or a same-bank
+       one to that index), and clear it at SRE, at a threshold change and
+       when ``RFM_SAME_BANK`` is cleared. The specification then says that
+       the named index counts as requested from the cycle it was named until
+       its RFMSB is placed or an urgent refresh holds it, so that RFMSB 3 may
+       also end bank 2's next stretch. If the RTL stays as it is, the
+       specification must instead say that every REF or RFM ends the name.
+     - Open. ``a_rfm_index_kept`` compares each cycle with the one before, so
+       a name lost while ``settling`` holds the request low goes unseen. It
+       would catch this if it carried the name across those cycles.
+   * - 19
+     - The kept index outlives a power-down or a command-list run, while the
+       specification starts the stretch of every waiting bank again after
+       the hold, so the kept RFMSB can pass a bank that no exception lets it
+       pass. Take RFMSB mode with bank 31 (index 3) named in R3 and bank 5
+       (index 1) at ``RFM_THRESH`` from R3 + 2. The queues then empty and a
+       short ``PD_IDLE`` sends PDE before RFMSB 3, with bank 31 still open.
+       After PDX and tXP both banks start new stretches in cycle X. The
+       request still names index 3, so RFMSB 3 goes out once bank 31 is
+       closed, later than X + 2, and ends bank 5's stretch without covering
+       it. Index 3 was not requested before X and is not lower than index 1.
+       ``a_rfm_wait_ahead`` lets it pass, because ``ahead_q`` is seeded again
+       in every cycle of the hold with every index then waiting.
+     - medium
+     - Say in the specification that an index named before a list run or a
+       power state stays requested from the cycle it was named, so its RFMSB
+       may end the stretches that start after the hold. This keeps the order
+       of row 4 across the hold and is what the checker already allows.
+       Dropping the name at the end of every hold would match the present
+       wording but give that order up.
+     - Open. No test puts a power-down or a list run inside a kept request.
+   * - 20
+     - Nothing that runs places an RFMSB to a named index while a lower index
+       waits, and the top-level slot monitor would fail such an RFMSB. No
+       top-level test brings a lower index to ``RFM_THRESH`` while a higher
+       one is named. Each RFMSB test hammers one bank, and after the
+       controller reset of ``top:rh_reset`` all four indices cross together.
+       The ``sched_rfm`` harness has one wanted index at a time, and the
+       refresh manager proofs hold the configuration from reset and tie the
+       list hold low, so ``a_rfm_index_kept`` is proven without threshold
+       writes, ``RFM_SAME_BANK`` changes or list runs. Once a test places
+       RFMSB 3 with bank 5 (index 1) waiting since R3 + 2, the monitor's
+       ``check_rfm`` reports that the lowest index at ``RFM_THRESH`` is 1, and
+       its stretch judge reports an RFMSB to a higher index ahead of bank 5.
+     - low
+     - Align ``check_rfm`` and the stretch judge with the kept index, and run
+       the directed test of row 4 with two more variants, one with an urgent
+       REFSB of another index between the two requests (row 18) and one with
+       a power-down between them (row 19). A cover point on
+       ``a_rfm_index_kept`` with a lower index ready shows that the check is
+       reached.
+     - Open
+   * - 21
+     - ``a_rfm_wait_ahead`` lets any REF or RFM pass a waiting bank once a
+       refresh has been urgent for two cycles, although its comment and the
+       specification let an RFMSB to another index pass only while an urgent
+       refresh holds back the bank's own RFM. Take bank 1 (index 1) named
+       from R1, an urgent REFSB 0 from U, which moves bank 1's request cycle
+       to U + 1, and bank 3 (index 3) at ``RFM_THRESH`` from U + 2. An RFMSB
+       3 placed in U + 6, ahead of bank 1, passes the check. The same
+       placement with no urgent refresh fails it. The RTL does not place such
+       an RFMSB, so only a fault in the scheduler would be missed.
+     - low
+     - Let the urgency of two cycles earlier exempt the urgent refresh
+       itself, and an RFMSB to another index only when that refresh covers
+       the bank.
+     - Open
 
 Review of the readiness look-ahead
 ----------------------------------
