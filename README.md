@@ -284,9 +284,16 @@ Open checks and weaknesses.
 
 - The readiness look-ahead and the new close rule of this release were
   reviewed after they were built, not before. The review found one low finding, which is open: a PRE or ACT judged ready two cycles ahead can lose its slots to the CAS and ACT placed before it in the placement cycle, which costs it one cycle (design review, Review of the readiness look-ahead).
-- `make test-seeds` (20 seeds of the random tests on both builds, about
-  42,000 processor-seconds) was not run in this release either, so only seed 1
-  of each top-level test has run.
+- `make test-seeds` ran once on this release's RTL with the RFMSB request's
+  index kept until it is placed, and all 200 runs passed (20 seeds each of
+  `random_mix`, `random_hot`, `backpressure`, `reset_traffic` and `perf_mix` on
+  both builds, 0 failed). The testbench was built without coverage and at `-O1`
+  (`make tb-build TB_COVERAGE= TB_OPT=-O1`, then
+  `make test-seeds TB_COVERAGE= TB_OPT=-O1 -j3`). The sweep took 25 minutes of
+  wall time and 2,732 processor-seconds on the 8-core machine at a load of
+  about 15. The other top-level tests have run on seed 1 only, and the sweep's
+  seed 1 is not the seed 1 of `make test`, because the build flags change the
+  random traffic (next item).
 - The testbench built with coverage sees different random traffic from one
   built without it on the same seed (`random_mix` on the server build ran
   32,286 cycles against 39,235), so a seed's traffic is tied to the build
