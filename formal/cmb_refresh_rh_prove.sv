@@ -337,13 +337,27 @@ module cmb_refresh_rh_prove
     else if (run_age_q != '1) run_age_q <= run_age_q + 1'b1;
   end
 
-  // RFMSB request of the cycle before
-  logic           rfm_sb_q;
-  logic [BaW-1:0] rfm_sb_ba_q;
+  // Kept RFMSB name, carried across the cycles in which the request is low. A
+  // REF or RFM that covers it or an SRE ends it, and so does an owed refresh
+  // that holds its index.
+  logic           name_q;
+  logic [BaW-1:0] name_ba_q;
+  logic           name_held;
+  logic           name_now;
+  logic [BaW-1:0] name_now_ba;
+  logic           name_cover;
+  logic           name_cover_q;
+
+  assign name_held = name_q && u_dut.idx_held[name_ba_q];
+  assign name_now = (req.rfm_pending && req.rfm_same_bank) || (name_q && !name_held);
+  assign name_now_ba = req.rfm_pending ? req.rfm_ba : name_ba_q;
+  assign name_cover = is_refab || (maint_cmd == CMD_RFMAB) ||
+      ((is_refsb || maint_cmd == CMD_RFMSB) && maint_ba_in == name_now_ba);
 
   always_ff @(posedge clk) begin
-    rfm_sb_q    <= rst_n && req.rfm_pending && req.rfm_same_bank;
-    rfm_sb_ba_q <= req.rfm_ba;
+    name_q       <= rst_n && name_now && !name_cover && (maint_cmd != CMD_SRE);
+    name_ba_q    <= name_now_ba;
+    name_cover_q <= rst_n && name_now && name_cover;
   end
 
   // Properties
@@ -377,10 +391,17 @@ module cmb_refresh_rh_prove
     end
 
     if (rst_n && RowHammer) begin
-      // An RFMSB request keeps its index unless an urgent refresh now holds it
-      if (rfm_sb_q && req.rfm_pending && req.rfm_same_bank &&
-          !(u_dut.owed && req.same_bank && req.ba == rfm_sb_ba_q))
-        a_rfm_index_kept : assert (req.rfm_ba == rfm_sb_ba_q);
+      // An RFMSB request names the kept index while that index still wants an
+      // RFM and no owed refresh holds it
+      if (name_q && req.rfm_pending && req.rfm_same_bank && u_dut.idx_want[name_ba_q] && !name_held)
+        a_rfm_index_kept : assert (req.rfm_ba == name_ba_q);
+
+      // Induction helpers: the manager's name is the kept one, and ends a
+      // cycle after the placement that covers it or the SRE
+      a_name_self_refresh : assert (u_dut.self_refresh_q == in_sr_q);
+      if (in_sr_q) a_name_none : assert (!name_q);
+      if (!name_cover_q && !in_sr_q) a_name_kept : assert (u_dut.rfm_named_q == name_q);
+      if (name_q) a_name_index : assert (u_dut.rfm_named_ba_q == name_ba_q);
 
       // No count passes the blocking threshold. After a reset that the DRAM
       // kept through, the unit's counts may sit above it, blocked.

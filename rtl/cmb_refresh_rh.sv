@@ -519,20 +519,30 @@ module cmb_refresh_rh
   end
 
   // RFMSB index
-  // The index named when the request rises is kept until the request drops,
-  // which it does once a REF or RFM is placed, or until an urgent refresh holds
-  // that index. A lower index reaching the threshold meanwhile would otherwise
-  // take the request over and release the stop on the named index's banks.
+  // The named index stays named while the request is low for another index's
+  // walk or a hold, so a lower index reaching the threshold never takes the
+  // stop off its banks. A covering REF or RFM ends the name from issue_q, a
+  // cycle after placement, while its own walk already keeps the request low.
+  logic rfm_name_cover;
+  logic rfm_name_end;
+  logic rfm_name_held;
+  logic rfm_name_load;
+
+  assign rfm_name_cover = maint_valid && (issue_q.all_bank || (issue_q.ba == rfm_named_ba_q));
+  assign rfm_name_end = rfm_name_cover || self_refresh_q || thresh_changed || !cfg.rh_rfm_same_bank;
+  assign rfm_name_held = rfm_named_q && idx_held[rfm_named_ba_q];
+  assign rfm_name_load = ref_sched_req.rfm_pending && !rfm_keep;
+
   assign rfm_keep = rfm_named_q && idx_ready[rfm_named_ba_q];
-  assign rfm_ba   = rfm_keep ? rfm_named_ba_q : rfm_lowest;
+  assign rfm_ba = rfm_keep ? rfm_named_ba_q : rfm_lowest;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rfm_named_q    <= 1'b0;
       rfm_named_ba_q <= '0;
-    end else begin
-      rfm_named_q <= ref_sched_req.rfm_pending && cfg.rh_rfm_same_bank;
-      if (ref_sched_req.rfm_pending) rfm_named_ba_q <= rfm_ba;
+    end else if (rfm_name_end || rfm_name_held || rfm_name_load) begin
+      rfm_named_q <= rfm_name_load && !rfm_name_end;
+      if (rfm_name_load) rfm_named_ba_q <= rfm_ba;
     end
   end
 

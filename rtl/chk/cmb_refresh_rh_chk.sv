@@ -321,27 +321,48 @@ module cmb_refresh_rh_chk
       (ref_sched_req.rfm_pending && ref_sched_req.rfm_same_bank) |->
       idx_want[ref_sched_req.rfm_ba]);
 
-  // An RFMSB request keeps its index unless an urgent refresh now holds it
-  logic           rfm_sb_q;
-  logic [BaW-1:0] rfm_sb_ba_q;
-  logic           rfm_sb_held;
+  // Kept RFMSB index
+  // The name is carried across the cycles in which a walk or a hold keeps the
+  // request low. It ends at a placed REF or RFM that covers it, at SRE, at a
+  // threshold change, when RFMSB mode is cleared, or when an owed refresh holds
+  // the index.
+  logic           name_held;
+  logic           name_now;
+  logic [BaW-1:0] name_now_ba;
+  logic           maint_cover_name;
+  logic           sre_now;
+  logic           name_end;
+  logic           name_q;
+  logic [BaW-1:0] name_ba_q;
+
+  assign name_held = name_q && (debt_q > 0) && idx_want[name_ba_q] &&
+      (!ref_sched_req.same_bank || (round_next == name_ba_q));
+  assign name_now = (ref_sched_req.rfm_pending && ref_sched_req.rfm_same_bank) ||
+      (name_q && !name_held);
+  assign name_now_ba = ref_sched_req.rfm_pending ? ref_sched_req.rfm_ba : name_ba_q;
+
+  assign maint_cover_name = pack_issue_s3[PICK_MAINT].valid &&
+      ((pack_issue_s3[PICK_MAINT].cmd inside {CMD_REFAB, CMD_RFMAB}) ||
+       ((pack_issue_s3[PICK_MAINT].cmd inside {CMD_REFSB, CMD_RFMSB}) &&
+        (pack_issue_s3[PICK_MAINT].ba == name_now_ba)));
+  assign sre_now = pack_issue_s3[PICK_MAINT].valid && (pack_issue_s3[PICK_MAINT].cmd == CMD_SRE);
+  assign name_end = maint_cover_name || sre_now || !thresh_stable || !rh_rfm_same_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rfm_sb_q    <= 1'b0;
-      rfm_sb_ba_q <= '0;
+      name_q    <= 1'b0;
+      name_ba_q <= '0;
     end else begin
-      rfm_sb_q    <= ref_sched_req.rfm_pending && ref_sched_req.rfm_same_bank;
-      rfm_sb_ba_q <= ref_sched_req.rfm_ba;
+      name_q    <= name_now && !name_end;
+      name_ba_q <= name_now_ba;
     end
   end
 
-  assign rfm_sb_held = (debt_q > 0) && ref_sched_req.same_bank && (round_next == rfm_sb_ba_q);
-
   a_rfm_index_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rfm_sb_q && ref_sched_req.rfm_pending && ref_sched_req.rfm_same_bank && !rfm_sb_held) |->
-      (ref_sched_req.rfm_ba == rfm_sb_ba_q));
+      (name_q && ref_sched_req.rfm_pending && ref_sched_req.rfm_same_bank &&
+       idx_want[name_ba_q] && !name_held) |->
+      (ref_sched_req.rfm_ba == name_ba_q));
 
   // RFM service bound
   // A bank waits from the first cycle in which its flag asks for an RFM with no
@@ -356,17 +377,21 @@ module cmb_refresh_rh_chk
     return (tck + wait_t'(7)) >> 3;
   endfunction
 
-  logic            maint_now;
-  logic            maint_now_all;
-  logic            maint_now_rfm;
-  logic  [BaW-1:0] maint_now_ba;
-  wait_t           close_tck;
-  wait_t           rfm_limit;
-  wait_t           since_maint_q;
-  logic            last_all_q;
-  logic  [BaW-1:0] last_ba_q;
-  logic  [    1:0] urgent_q;
-  logic            urgent_rise;
+  logic                 maint_now;
+  logic                 maint_now_all;
+  logic                 maint_now_rfm;
+  logic  [     BaW-1:0] maint_now_ba;
+  wait_t                close_tck;
+  wait_t                rfm_limit;
+  wait_t                since_maint_q;
+  logic                 last_all_q;
+  logic  [     BaW-1:0] last_ba_q;
+  logic  [         1:0] urgent_q;
+  logic                 urgent_rise;
+  logic  [(1<<BaW)-1:0] urgent_covers;
+  logic  [(1<<BaW)-1:0] urgent_covers_q1;
+  logic  [(1<<BaW)-1:0] urgent_covers_q2;
+  logic                 hold_q;
 
   assign maint_now = pack_issue_s3[PICK_MAINT].valid &&
       pack_issue_s3[PICK_MAINT].cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB};
@@ -384,10 +409,13 @@ module cmb_refresh_rh_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      since_maint_q <= '1;
-      last_all_q    <= 1'b0;
-      last_ba_q     <= '0;
-      urgent_q      <= '0;
+      since_maint_q    <= '1;
+      last_all_q       <= 1'b0;
+      last_ba_q        <= '0;
+      urgent_q         <= '0;
+      urgent_covers_q1 <= '0;
+      urgent_covers_q2 <= '0;
+      hold_q           <= 1'b0;
     end else begin
       if (maint_now) begin
         since_maint_q <= wait_t'(1);
@@ -397,10 +425,22 @@ module cmb_refresh_rh_chk
         since_maint_q <= since_maint_q + wait_t'(1);
       end
       urgent_q <= {urgent_q[0], ref_sched_req.urgent};
+      urgent_covers_q1 <= urgent_covers;
+      urgent_covers_q2 <= urgent_covers_q1;
+      hold_q <= init_ref_hold;
     end
   end
 
   assign urgent_rise = ref_sched_req.urgent && !urgent_q[0];
+
+  // Indices whose RFM the urgent refresh holds back
+  always_comb begin
+    urgent_covers = '0;
+    if (ref_sched_req.urgent) begin
+      if (ref_sched_req.same_bank) urgent_covers[ref_sched_req.ba] = 1'b1;
+      else urgent_covers = '1;
+    end
+  end
 
   // Indices with a bank waiting, now and in the cycle before
   logic [(1<<BaW)-1:0] idx_waiting;
@@ -451,13 +491,17 @@ module cmb_refresh_rh_chk
     end
 
     // Indices whose request is older than this bank's wait, or as old and
-    // lower, may have their RFMSB placed first
+    // lower, may have their RFMSB placed first. Every waiting bank starts again
+    // after a hold, so only the kept name is older then.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) ahead_q <= '0;
       else if (!waiting) ahead_q <= '0;
       else if (wait_q == '0) begin
-        ahead_q <= idx_waiting_q;
-        for (int i = 0; i < int'(Index); i++) ahead_q[i] <= idx_waiting_q[i] || idx_waiting[i];
+        ahead_q <= hold_q ? '0 : idx_waiting_q;
+        for (int i = 0; i < int'(Index); i++) begin
+          ahead_q[i] <= (!hold_q && idx_waiting_q[i]) || idx_waiting[i];
+        end
+        if (name_q) ahead_q[name_ba_q] <= 1'b1;
       end else ahead_q <= ahead_q & idx_waiting;
     end
 
@@ -482,12 +526,13 @@ module cmb_refresh_rh_chk
     // Only an RFMSB to an index requested ahead of this bank, an RFMSB to any
     // index while an urgent refresh holds the bank's own back, an urgent
     // refresh, or a REF or RFM picked before the wait began goes ahead of the
-    // bank's own command
+    // bank's own command. Urgency is taken from the pick cycle, two cycles
+    // before the placement.
     a_rfm_wait_ahead :
     assert property (@(posedge clk) disable iff (!rst_n)
         (waiting && !init_ref_hold && maint_now && !covers_now) |->
-        (urgent_q[1] || (wait_q <= wait_t'(1)) ||
-         (maint_now_rfm && ahead_q[maint_now_ba])));
+        ((!maint_now_rfm && urgent_q[1]) || (wait_q <= wait_t'(1)) ||
+         (maint_now_rfm && (urgent_covers_q2[Index] || ahead_q[maint_now_ba]))));
   end
 
 endmodule
