@@ -608,12 +608,33 @@ lowered count, which decides whether the RFM is still needed. A refresh that is
 not urgent never holds an RFM back.
 
 In RFMSB mode the request names the lowest index that wants an RFM and is not
-held, worked out again in every cycle. The specification asks the request to
-keep its index until the RFMSB is placed, and this manager does not yet do so.
-A lower index that reaches the threshold later takes the request over and
-releases the stop on the first index's banks, whose RFMSB can then be put off
-once for each index. The design review lists this as open (Findings from
-top-level runs, row 4).
+held, and the manager keeps that name in ``rfm_named_q`` and
+``rfm_named_ba_q``. While a name is kept and its index still wants an RFM and
+is not held, the request names it, even when a lower index has reached the
+threshold meanwhile. Without this the lower index would take the request over
+and release the stop on the first index's banks, whose RFMSB could then be put
+off once for each index (design review, Findings from top-level runs, rows 4
+and 18). The name is loaded when the request is raised with no usable name,
+and it survives the cycles in which the request is low for another index's
+decrement walk, a power-down or a run of the command list. It ends at the
+events listed under Activation counters in the specification: a placed REF or
+RFM that covers it, an owed refresh that holds its index, SRE, a threshold
+write, ``RFM_SAME_BANK`` cleared, and reset.
+
+A covering REF or RFM is taken from ``issue_q``, the registered copy of the
+placed maintenance command that also starts the decrement walks, so the name
+ends one cycle after the placement. That is early enough, because the walk
+the same register starts keeps the request low from that cycle on, and it
+keeps the placed bit off the name's flops. SRE ends the name in the same way,
+from the self-refresh flag in the cycle after it is placed. For example, with index 3 named
+and index 2 waiting, an urgent REFSB 0 placed in cycle t shows in ``issue_q``
+in t + 1, leaves the name alone because it does not cover index 3, and its
+walk keeps the request low until about t + 9. The request then rises naming
+index 3 again. RFMSB 3 ends the name in the cycle after its placement, and the
+request that rises after its walk names index 2. With the name kept this way
+the unit comes to 3,432 cells on the edge build, against 3,311 when the name
+ended at every REF or RFM, and its line is 3,200 (both figures from
+``make synth-unit UNIT=cmb_refresh_rh BUILD_KIND=edge``).
 
 The packer reports its placements late in the cycle, after the engine's bank
 lookup and its four placements, while the command fields of each pick come

@@ -587,7 +587,8 @@ Rows 1 and 2 were found by top-level tests after the reviews above, rows 3 to
 closure work. Each fix was worked through against the specification in the
 same way before it went into the RTL. Rows 18 to 21 came from a review of the
 kept RFMSB index, which worked its cases through the refresh manager and the
-scheduler's first stage cycle by cycle, and are open.
+scheduler's first stage cycle by cycle. Rows 18, 19 and 21 are fixed, and row
+20 is open.
 
 .. list-table::
    :header-rows: 1
@@ -801,17 +802,22 @@ scheduler's first stage cycle by cycle, and are open.
        Activation counters ends the name only at its RFMSB or at an urgent
        refresh that holds the index.
      - medium
-     - Keep ``rfm_named_q`` through a decrement walk unless the placed
-       command covers the named index (an all-bank command, or a same-bank
-       one to that index), and clear it at SRE, at a threshold change and
-       when ``RFM_SAME_BANK`` is cleared. The specification then says that
-       the named index counts as requested from the cycle it was named until
-       its RFMSB is placed or an urgent refresh holds it, so that RFMSB 3 may
-       also end bank 2's next stretch. If the RTL stays as it is, the
-       specification must instead say that every REF or RFM ends the name.
-     - Open. ``a_rfm_index_kept`` compares each cycle with the one before, so
-       a name lost while ``settling`` holds the request low goes unseen. It
-       would catch this if it carried the name across those cycles.
+     - The manager keeps ``rfm_named_q`` through the decrement walk of a REF
+       or RFM that does not cover the named index. It ends the name at a
+       placed REFAB, RFMAB, or REFSB or RFMSB of that index, which it takes
+       from ``issue_q`` one cycle after placement while the walk keeps the
+       request low, at SRE, at a threshold change, when ``RFM_SAME_BANK`` is
+       cleared, and when an owed refresh holds the index. The specification
+       lists these events under Activation counters, and the named index
+       counts as requested from the cycle it was named until the name ends,
+       so RFMSB 3 may end bank 2's next stretch.
+     - The refresh checker's ``a_rfm_index_kept`` in every top-level run. It
+       now carries the name across the cycles in which the request is low and
+       ends it at the same events, and it fails on the manager from before
+       the fix in this case. The ``refresh_rh_count`` and
+       ``refresh_rh_reset`` proofs, whose harness carries the name the same
+       way with the configuration held from reset. The top-level test is row
+       20.
    * - 19
      - The kept index outlives a power-down or a command-list run, while the
        specification starts the stretch of every waiting bank again after
@@ -826,13 +832,15 @@ scheduler's first stage cycle by cycle, and are open.
        ``a_rfm_wait_ahead`` lets it pass, because ``ahead_q`` is seeded again
        in every cycle of the hold with every index then waiting.
      - medium
-     - Say in the specification that an index named before a list run or a
-       power state stays requested from the cycle it was named, so its RFMSB
-       may end the stretches that start after the hold. This keeps the order
-       of row 4 across the hold and is what the checker already allows.
-       Dropping the name at the end of every hold would match the present
-       wording but give that order up.
-     - Open. No test puts a power-down or a list run inside a kept request.
+     - The RTL is unchanged. The specification now says, beside the
+       bound's exceptions, that a power-down or a list run does not end the
+       name and that the named index counts as requested from the cycle it
+       was named, so RFMSB 3 may end the stretches that start after the hold.
+       ``a_rfm_wait_ahead`` no longer counts every index that waited during
+       the hold as requested before X, only the kept name.
+     - The refresh checker's ``a_rfm_wait_ahead`` and ``a_rfm_index_kept`` in
+       every top-level run. No test puts a power-down or a list run inside a
+       kept request yet (row 20).
    * - 20
      - Nothing that runs places an RFMSB to a named index while a lower index
        waits, and the top-level slot monitor would fail such an RFMSB. No
@@ -865,10 +873,13 @@ scheduler's first stage cycle by cycle, and are open.
        placement with no urgent refresh fails it. The RTL does not place such
        an RFMSB, so only a fault in the scheduler would be missed.
      - low
-     - Let the urgency of two cycles earlier exempt the urgent refresh
-       itself, and an RFMSB to another index only when that refresh covers
-       the bank.
-     - Open
+     - An urgent refresh of two cycles earlier, the pick cycle, may still
+       pass the waiting bank. An RFMSB to another index passes only when the
+       urgent refresh of its pick cycle covers the bank's index (a REFAB, or
+       the REFSB of that index).
+     - ``a_rfm_wait_ahead`` in every top-level run. On the manager alone it
+       fails on this case and passes when the urgent refresh is a REFAB,
+       which covers bank 1.
 
 Review of the readiness look-ahead
 ----------------------------------

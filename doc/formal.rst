@@ -66,18 +66,18 @@ processor time.
      - ``cmb_refresh_rh``, row hammer off
      - smtbmc yices
      - unbounded (k-induction, depth 22)
-     - 7 s
+     - 6 s
    * - refresh_rh_count
      - ``cmb_refresh_rh``, ACTs to banks 0, 13, 22 and 31, thresholds up to 31
      - smtbmc yices
      - unbounded (k-induction, depth 14)
-     - 46 s
+     - 60 s
    * - refresh_rh_reset
      - as refresh_rh_count with thresholds up to 7, after a controller reset that the DRAM kept
        through
      - abc bmc3
      - bounded, 24 cycles
-     - 91 s
+     - 59 s
    * - sched_rfm
      - ``cmb_sched`` with both queues at depth 2, ``cmb_bank_timing`` and ``cmb_slot_packer``,
        requests to four banks
@@ -514,10 +514,19 @@ placement.
      - count
      - none (harness only)
    * - a_rfm_index_kept
-     - an RFMSB request keeps its index from one cycle to the next unless an urgent REFsb to
-       that index is owed
+     - an RFMSB request names the kept index while that index wants an RFM and no owed refresh
+       holds it. The harness carries the name across the cycles in which the request is low
+       and ends it at a placed REF or RFM that covers it, at SRE and when an owed refresh holds
+       its index
      - count, reset
      - a_rfm_index_kept
+   * - a_name_kept, a_name_index, a_name_self_refresh, a_name_none
+     - induction helpers: the manager's kept name is the harness's, except in the cycle after
+       a placement that covers it and in self-refresh, where the manager drops it a cycle
+       after the SRE. The manager's self-refresh state is the reference's, and no name is
+       kept in self-refresh
+     - count, reset
+     - none (harness only)
    * - a_ref_count_block_a, a_ref_count_block_b
      - after a reset the DRAM kept through, the device counts never pass ``BLOCK_THRESH``
      - reset
@@ -631,7 +640,9 @@ the RFM's banks may hold the RFM back, as the manager does when it orders the
 owed refresh first. With RFMSB and same-bank refresh the manager may instead
 name the other index in the cycle the refresh turns urgent, as it does when
 another index also wants an RFM. The cycle after each placement is free of
-requests, which stands for the decrement walk.
+requests, which stands for the decrement walk. The manager keeps its RFMSB
+index across a REF or RFM of another index too, so the contract, which lets
+the index change after any placement, allows more than the manager does.
 
 a_rfm_wait is the bound of the specification with N set to the banks that can
 be open here: two for an RFMSB alone and four otherwise, so the limit is 16 or

@@ -392,21 +392,30 @@ With the reference timing set T_RFM is 17 + 6 + 32 + 8 = 63 cycles for RFMAB
 and 39 cycles for an RFMSB alone. The command that ends a stretch covers the
 bank unless it is one of these:
 
-* an RFMSB to an index that was requested before R, which keeps its request
-  until it is placed (see Activation counters), or to a lower index whose own
-  stretch began in cycle R,
+* an RFMSB to an index that was requested before R, or to a lower index whose
+  own stretch began in cycle R,
 * an urgent refresh (see Refresh and RFM order), or an RFMSB to another index
   while an urgent refresh holds back the bank's own RFM,
 * a REF or RFM on the slots in cycle R + 1 or R + 2, which was chosen before
   the request.
 
 An index counts as requested from the first cycle of the earliest stretch
-among its banks that is still running. Take RFMSB mode with the ACT in R3 - 1
-taking bank 31 (index 3) to ``RFM_THRESH`` and a later ACT taking bank 5
-(index 1) there, so that bank 5's stretch begins at R1 > R3. RFMSB 3 still goes
-out by R3 + T_RFM and ends bank 5's stretch without covering it. Bank 5 starts
-a new stretch once that RFMSB's decrement is done, and RFMSB 1 follows within
-the bound of the new stretch.
+among its banks that is still running. The index that the RFMSB request names
+(see Activation counters) also counts as requested from the cycle it was named
+until its name ends. Take RFMSB mode with the ACT in R3 - 1 taking bank 31
+(index 3) to ``RFM_THRESH`` and a later ACT taking bank 5 (index 1) there, so
+that bank 5's stretch begins at R1 > R3. The request names index 3 from R3.
+RFMSB 3 still goes out by R3 + T_RFM and ends bank 5's stretch without
+covering it. Bank 5 starts a new stretch once that RFMSB's decrement is done,
+and RFMSB 1 follows within the bound of the new stretch.
+
+A REF or RFM of another index ends the stretches but not the name. If an
+urgent REFSB 0 goes out before RFMSB 3 in the example, both banks start new
+stretches in the same cycle X once its decrement is done. Index 3 is still
+named, so it was requested before X, and RFMSB 3 may end bank 5's new stretch
+without covering it. A power-down or a run of the command list between R1 and
+RFMSB 3 works the same way, with X the first cycle of the stretches that start
+after the hold (see below), unless the list places a REF that covers index 3.
 
 The bound does not apply while ``RFM_THRESH`` is 0 or while the command list
 or the power sequencer holds the scheduler. A stretch that overlaps a run of
@@ -831,14 +840,32 @@ bank i of every bank group. Self-refresh leaves the counts as they are.
 
 A bank whose count is at or above ``ROW_HAMMER0.RFM_THRESH`` requests refresh
 management. With ``ROW_HAMMER0.RFM_SAME_BANK`` set the controller sends RFMSB,
-and otherwise RFMAB. When the RFMSB request is raised it names the lowest bank
-index that has such a bank and is not held back (see below). It keeps that
-index until the RFMSB is placed, or until an urgent refresh holds the index
-back, even when a lower index reaches the threshold meanwhile. The next request
-again names the lowest index. The RFM is served
-like an urgent refresh: no new ACT and no further row hit to the covered banks,
-which are closed before it goes out. How it is ordered against refreshes is
-given under Refresh and RFM order below.
+and otherwise RFMAB. The RFM is served like an urgent refresh: no new ACT and
+no further row hit to the covered banks, which are closed before it goes out.
+How it is ordered against refreshes is given under Refresh and RFM order below.
+
+When the RFMSB request is raised with no index named, it names the lowest bank
+index that has such a bank and is not held back (see Refresh and RFM order).
+That index stays named until one of these events ends the name:
+
+* its RFMSB is placed,
+* a REF or RFM that covers it is placed (REFAB, RFMAB, or a REFSB of that
+  index),
+* the next refresh is owed and covers it, which makes that refresh urgent and
+  holds the index back,
+* a controller reset, which restarts the counts,
+* SRE,
+* a register write that changes ``RFM_THRESH`` or ``BLOCK_THRESH``, which
+  starts the compare walk again,
+* ``RFM_SAME_BANK`` is cleared.
+
+Nothing else ends the name. A REF or RFM of another index, its decrement walk,
+a run of the command list and a power-down leave it in place, and so does a
+lower index that reaches the threshold meanwhile. Whenever the request is
+raised again, it names the kept index if that index still has a bank at
+``RFM_THRESH``. Once the name has ended, the next request again names the
+lowest index. How the kept name enters the RFM bound is given under
+Scheduling.
 
 No ACT goes to a bank whose count is at or above ``ROW_HAMMER0.BLOCK_THRESH``,
 so no count ever exceeds ``BLOCK_THRESH``. Requests to a blocked bank wait in
