@@ -309,6 +309,15 @@ placed in the two cycles between move them. A command placed in between can
 make a pick early, for example a WR placed right before the scheduler turns to
 reads, and the packer then withholds the pick.
 
+The bank wait gates both ACT and PRE and is compared once per bank, at the
+earlier of their two last slots (slot 6 with the default occupancies, the
+ACT's). A PRE whose wait ends in slot 7 of the placement cycle is therefore
+judged ready a cycle late. Compared at slot 7 instead, the look-ahead would
+pick an ACT whose tRP ends there, the two-slot ACT would not fit, and the
+packer would withhold it and lose that cycle's ACT. Random reads are bound by
+the ACT rate, so each such loss costs a read. RD and WR share the tRCD compare
+in the same way.
+
 Stage three in one cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -65,7 +65,7 @@ module cmb_timing_ready
   endfunction
 
   function automatic fit_t earlier_fit(fit_t a, fit_t b);
-    return (!a.possible || (b.possible && (b.slot < a.slot))) ? a : b;
+    return (b.possible && (!a.possible || (b.slot < a.slot))) ? b : a;
   endfunction
 
   // Stage one's vectors are picked in the next cycle and placed in the one after,
@@ -117,7 +117,9 @@ module cmb_timing_ready
 
   // The bank counters are compared once, at the earlier of the two last start
   // slots of the commands they gate. Readiness is a hint, and the packer places
-  // a command that fits later than that.
+  // a command that fits later than that. At the later of the two slots, the
+  // look-ahead would pick an ACT whose tRP ends past its own last start slot,
+  // and the packer would withhold it and waste the cycle's ACT pick.
   fit_t                 bank_wait_fit;
   fit_t                 bank_rcd_fit;
   span_t                bank_rcd_limit;
