@@ -818,6 +818,22 @@ groups and slot competition in the placement cycle can make a pick early.
        slot 0.
      - None yet. A scheduler bench case with a RD stream at slot 6 and an
        RFMSB on a bank whose wait ends at slot 6 would show it
+   * - 2
+     - Uniformly random reads on the server build fell from 72.6% to 69.2% of
+       peak. The bank wait gates both ACT and PRE and is compared once, meant
+       at the earlier of their last start slots (6 and 7 with the default
+       occupancies), but the function that chose the slot returned the later
+       one. With the look-ahead, an ACT whose tRP ends in slot 7 of the
+       placement cycle is picked, cannot fit its two slots, and is withheld,
+       so that cycle places no ACT. Found by the trace below, after the
+       review.
+     - medium
+     - Fixed. The function returns the earlier slot, so a PRE whose wait ends
+       in slot 7 is now judged ready a cycle late, which costs random reads
+       about 0.3 points (see the trace). A compare per command, at slot 6 for
+       ACT and 7 for PRE, would save that and was not built.
+     - ``top:perf_random`` (72.3% on the server build), ``top:perf_mix``
+       and ``top:perf_stream``
 
 Cases worked through and found sound: a CAS pick withheld at most twice in a
 row, which costs nothing because no CAS is placed meanwhile; a WR followed by
@@ -826,3 +842,95 @@ the cycle before; tRCD judged one cycle ahead with the ACT late in its cycle;
 the idle summaries that REF, RFM, PREA, PRESB and SRE wait for, which stay
 exact; the maintenance PRE priority; every assertion in the checkers; and the
 new close rule against the hit cap, batching and watermark bounds.
+
+Trace of the random-read drop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We traced the drop on a throwaway copy of the present RTL, not in the
+product. The copy had a run-time switch for each part of the look-ahead, for
+the close rule and for the maintenance PRE priority of this release, and a
+monitor in each subchannel that counted the picks that the packer placed or
+withheld, and for each withheld pick whether the engine gave it any legal
+slot. Every run was ``perf_random`` of the ``make test-top`` testbench, server
+build, seed 1. The counts are those of subchannel 0 over the whole run (about
+53,000 cycles with reads queued), and subchannel 1 gave the same picture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 16 16 16
+
+   * - Variant of the present RTL
+     - Random reads, % of peak
+     - ACTs placed
+     - ACTs withheld, no legal slot
+     - ACTs withheld, legal slot 7 only
+   * - Present RTL
+     - 69.2
+     - 37,248
+     - 3,378
+     - 3,106
+   * - Close rule of the last release
+     - 69.2
+     - 37,248
+     - 3,378
+     - 3,106
+   * - Bank wait for PRE without look-ahead
+     - 69.0
+     - 36,905
+     - 3,146
+     - 3,143
+   * - Bank wait for ACT without look-ahead
+     - 72.7
+     - 38,831
+     - 3,700
+     - 0
+   * - No look-ahead at all
+     - 72.2
+     - 38,536
+     - 3,476
+     - 0
+   * - No look-ahead, close rule of the last release, no maintenance PRE
+       priority
+     - 72.2
+     - 38,753
+     - 3,493
+     - 0
+   * - Present RTL with the slot fixed
+     - 72.3
+     - 38,571
+     - 3,427
+     - 837
+   * - Slot fixed, bank wait for ACT without look-ahead
+     - 72.4
+     - 38,679
+     - 3,509
+     - 0
+
+Only the look-ahead of the bank wait for ACT moves the figure. The close rule
+never chose a different bank in this test, since reads alone leave no miss of
+the other direction, and the runs with and without it give the same counts.
+Every ACT that was withheld although the engine gave it a legal slot had slot
+7 as its only one, where a two-slot ACT cannot start, and every CAS of the
+test was placed at slot 0, so no slot was lost to a CAS placed first (the open
+finding 1 needs a RD late in its cycle). Random reads are bound by the ACT
+rate, because tFAW (36 slots) allows eight ACTs in nine cycles, so each lost
+ACT pick is a lost read. Without the look-ahead the wrong slot cost nothing,
+because a pick was placed two cycles after the compare and its tRP had long
+ended.
+
+The monitor also counted the cycles that placed no RD while a read was ready
+(16,177 in the present RTL, 14,573 with the bank wait for ACT exact). No CAS
+pick was ever withheld in them, and in about nine of ten a ready read already
+hit an open row but had no CAS pick yet, most likely in the tRCD (43 slots)
+after its ACT, which the monitor did not split out. The 837 ACTs that the
+fixed RTL still withholds at slot 7 are not held by their bank wait, which is
+now compared at slot 6. They are most likely held by tFAW, which stays exact
+to stage one's own cycle, and reach slot 7 because ACTs now also start at odd
+slots after a tRP of 43 slots. Comparing the PRE's bank wait at slot 6 rather
+than 7 costs about 0.3 points, as the two runs with the bank wait for ACT
+exact show (72.7% and 72.4%).
+
+With the slot fixed, the product measures 72.3% (``make test-top``,
+``perf_random``, server), 0.3 points below the last release's 72.6%, which is
+about what the PRE's earlier compare costs. The open-row register file and the
+kept RFMSB index also changed since then, and the gap was not traced further.

@@ -148,15 +148,17 @@ changes speed only.
 | measure | target (server) | server | edge (of its two-port ceiling) |
 |---|---|---|---|
 | streaming reads, all ports | 90% of peak | 90.5% | 48.4% (96.8%) |
-| uniformly random 64-byte reads | 65% | 69.2% | 48.1% (96.1%) |
-| random 2:1 read-write mix | 55% | 57.4% (branch run, see below) | 45.2% (90.4%) |
+| uniformly random 64-byte reads | 65% | 72.3% | 48.3% (96.6%) |
+| random 2:1 read-write mix | 55% | 57.4% | 45.5% (90.9%) |
 | idle page-hit read, AR to first R beat minus RD_LAT | at most 10 cycles | 10 | 10 |
-| reads under a write stream (`watermark_qos`), read and write bursts per 1,000 cycles | none stated | 173.0 and 385.0 | not finished |
+| reads under a write stream (`watermark_qos`), read and write bursts per 1,000 cycles | none stated | 173.8 and 374.5 | 155.0 and 303.8 |
 
-The server's `perf_mix` had not finished in `.ci/run` when this was written.
-Its figure was measured with `make test-top` on the branch that made the two
-scheduler changes below, on the RTL of the start of this release with a
-testbench built without coverage.
+These figures are of the RTL with the bank-wait slot of the readiness
+look-ahead fixed (see Known issues), from one `make test-top` run of the
+`perf_*`, `watermark_qos` and scheduler tests on both builds. The fix moved
+the server's `watermark_qos` from 173.0 read and 385.0 write bursts to 173.8
+and 374.5, and its `sched_watermark_share` read share from 46.7% to 46.1% of
+CAS commands, neither with a target, and why was not traced.
 
 The 2:1 mix gained from two scheduler changes of this release. Stage one now
 judges the CAS counters and bank waits at the cycle its picks are placed in,
@@ -251,7 +253,15 @@ Misses against the requirements and the unit lines.
   by the flat netlists. After more than two attempts each, these lines are
   listed here.
 - The idle page-hit latency is 10 cycles, exactly the limit.
-- Uniformly random reads fell from 72.6% to 69.2% of peak with the readiness look-ahead (target 65%, met). The cause was not found, and the look-ahead of the bank waits for ACT is the suspect.
+- Uniformly random reads fell from 72.6% to 69.2% of peak with the readiness
+  look-ahead. The cause was traced to the bank wait, which the engine compared
+  at the PRE's last start slot (7) instead of the ACT's (6), so the look-ahead
+  picked ACTs whose tRP ended in slot 7 and the packer withheld them, about 7%
+  of each subchannel's ACT picks. With the earlier slot they are back at 72.3%
+  (`make test-top`, `perf_random`, server). The PRE now shares the ACT's
+  earlier compare slot, which costs about the 0.3 points still missing against
+  the last release, and a compare per command was not built (design review,
+  Review of the readiness look-ahead).
 - Static timing of the release RTL's flat netlists has not been run (see above), so 333 MHz is shown only for the previous release's hierarchical netlists.
 - `.ci/run` aims at about half an hour and is estimated at 40 to 50 minutes on an idle 8-core machine.
 
@@ -283,7 +293,7 @@ Row hammer.
 Open checks and weaknesses.
 
 - The readiness look-ahead and the new close rule of this release were
-  reviewed after they were built, not before. The review found one low finding, which is open: a PRE or ACT judged ready two cycles ahead can lose its slots to the CAS and ACT placed before it in the placement cycle, which costs it one cycle (design review, Review of the readiness look-ahead).
+  reviewed after they were built, not before. The review found one low finding, which is open: a PRE or ACT judged ready two cycles ahead can lose its slots to the CAS and ACT placed before it in the placement cycle, which costs it one cycle (design review, Review of the readiness look-ahead). The trace of the random-read drop found a second fault there, the bank-wait slot, which is fixed.
 - `make test-seeds` (20 seeds of the random tests on both builds, about
   42,000 processor-seconds) was not run in this release either, so only seed 1
   of each top-level test has run.
