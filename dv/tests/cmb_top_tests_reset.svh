@@ -31,7 +31,6 @@ always @(negedge clk) begin
 end
 
 function void rh_thresholds_written();
-  rfm_bound_rh_written();
   if (!rh_clamp_pending || rh_block_thresh == 0) return;
   for (int s = 0; s < NumSc; s++)
   for (int b = 0; b < NumBanks; b++)

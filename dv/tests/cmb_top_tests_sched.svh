@@ -56,15 +56,17 @@ longint      wr_log[NumSc][$];
 longint      act_time[NumSc][NumBanks];
 int unsigned act_row [NumSc][NumBanks];
 
-// RFM service bound: stretches from a request cycle R of a bank to the next REF or RFM
-localparam int unsigned RfmQuiet = 40;
-longint      rfm_quiet_until[NumSc];
+// RFM service bound: stretches from a request cycle R of a bank to the next REF or RFM. An
+// urgent refresh moves R, while the index counts as requested from the first cycle of its
+// earliest running stretch, which does not move.
 int unsigned rfm_walk_owed[NumSc];
 bit          rfm_cond_pre[NumSc][NumBanks];
 bit          rfm_cond_prev[NumSc][NumBanks];
+longint      rfm_first[NumSc][NumBanks];
 longint      rfm_start[NumSc][NumBanks];
 longint      rfm_deadline[NumSc][NumBanks];
 bit          rfm_exempt[NumSc][NumBanks];
+longint      rfm_requested[NumSc][4];
 bit          rfm_index_at_thresh[NumSc][4];
 bit          rfm_urgent_ref[NumSc];
 bit          rfm_urgent_plain[NumSc];
@@ -76,6 +78,30 @@ bit          rfm_last_all[NumSc];
 bit          rfm_last_index[NumSc][4];
 int unsigned rfm_bound_judged = 0;
 longint      rfm_bound_worst = 0;
+
+// Threshold writes seen on the APB port, list runs and power-sequencer holds
+int unsigned rfm_thresh_fields = 0;
+bit          rfm_thresh_written = 1'b0;
+bit          rfm_list_prev = 1'b0;
+bit          rfm_restart = 1'b0;
+bit          rfm_power_held = 1'b0;
+bit          rfm_power_asleep = 1'b0;
+bit          rfm_exit_seen[NumSc];
+longint      rfm_exit_ready[NumSc];
+longint      rfm_power_resume = -1;
+
+// Every stretch that a REF or RFM ended, kept while a directed test asks for them
+bit rfm_ended_on = 1'b0;
+typedef struct {
+  int     sc;
+  int     bank;
+  longint first;
+  longint start;
+  longint deadline;
+  longint served;
+  bit     exempt;
+} rfm_stretch_t;
+rfm_stretch_t rfm_ended[$];
 
 // REF and RFM commands of the cycle, and power sequencer commands
 bit          maint_now[NumSc];
@@ -129,34 +155,22 @@ function bit covers(bit all_bank, int unsigned index, int unsigned bank);
   return all_bank || (bank % 4 == index);
 endfunction
 
-// An RFM must have a covered bank at RFM_THRESH, go to the lowest such index that an owed
-// refresh does not hold back in same-bank form, and wait behind an owed refresh that covers
-// such a bank. The lowest index is not judged while the debt has just changed.
+// An RFM must have a covered bank at RFM_THRESH and wait behind an owed refresh that covers
+// such a bank. Which index an RFMSB serves first is judged by the stretches it ends.
 function void check_rfm(int s, cmb_slot_t slot);
   bit all_bank;
   bit needed;
-  bit owed;
-  int lowest;
   all_bank = (slot.cmd == CMD_RFMAB);
-  owed = debt_owed_since[s] >= 0;
   needed = 1'b0;
-  lowest = 4;
-  for (int b = 0; b < NumBanks; b++) begin
-    if (rh_rfm_thresh == 0 || slot_count[s][b] < rh_rfm_thresh) continue;
-    if (covers(all_bank, 32'(slot.ba), b)) needed = 1'b1;
-    if (owed && covers(!ref_same_bank_mode, 32'(refsb_next[s]), b)) continue;
-    if (b % 4 < lowest) lowest = b % 4;
-  end
-  if (owed && cycle - debt_owed_since[s] <= RfmGrace) lowest = int'(slot.ba);
+  for (int b = 0; b < NumBanks; b++)
+    if (rh_rfm_thresh != 0 && slot_count[s][b] >= rh_rfm_thresh && covers(all_bank, 32'(slot.ba), b))
+      needed = 1'b1;
   if (!needed)
     slot_error($sformatf("sc%0d %s ba%0d in cycle %0d with no covered bank at RFM_THRESH %0d", s,
                          all_bank ? "RFMAB" : "RFMSB", slot.ba, cycle, rh_rfm_thresh));
   if (all_bank == rh_rfm_same_bank)
     slot_error($sformatf("sc%0d %s in cycle %0d, ROW_HAMMER0.RFM_SAME_BANK is %0d", s,
                          all_bank ? "RFMAB" : "RFMSB", cycle, rh_rfm_same_bank));
-  if (!all_bank && needed && int'(slot.ba) != lowest)
-    slot_error($sformatf("sc%0d RFMSB ba%0d in cycle %0d, lowest index at RFM_THRESH is %0d", s,
-                         slot.ba, cycle, lowest));
   if (debt_owed_since[s] >= 0 && cycle - debt_owed_since[s] > RfmGrace)
     for (int b = 0; b < NumBanks; b++) begin
       if (!covers(all_bank, 32'(slot.ba), b) || rh_rfm_thresh == 0) continue;
@@ -175,24 +189,47 @@ function void lower_counts(int s, bit all_bank, int unsigned index, int unsigned
       slot_count[s][b] = (slot_count[s][b] > amount) ? slot_count[s][b] - amount : 0;
 endfunction
 
-// A controller reset drops every open stretch, and its compare walk is not judged
+// A controller reset drops every open stretch, and its compare walk owes 32 steps from the
+// first cycle after it
 function void rfm_bound_reset(int s);
-  rfm_quiet_until[s] = cycle + 4 + RfmQuiet;
-  rfm_walk_owed[s] = 0;
+  rfm_walk_owed[s] = 32;
   rfm_last_maint[s] = -1;
   rfm_urgent_prev[s] = 1'b0;
+  rfm_exit_seen[s] = 1'b0;
   for (int b = 0; b < NumBanks; b++) begin
     rfm_cond_prev[s][b] = 1'b0;
     rfm_start[s][b] = -1;
   end
+  rfm_thresh_fields = 0;
+  rfm_thresh_written = 1'b0;
+  rfm_list_prev = 1'b0;
+  rfm_restart = 1'b0;
+  rfm_power_held = 1'b0;
+  rfm_power_asleep = 1'b0;
+  rfm_power_resume = -1;
 endfunction
 
-// A write to ROW_HAMMER0 or ROW_HAMMER1 starts a compare walk, and the stretches open across it
-// are not judged
-function void rfm_bound_rh_written();
-  for (int s = 0; s < NumSc; s++) begin
-    rfm_quiet_until[s] = cycle + RfmQuiet;
-    for (int b = 0; b < NumBanks; b++) rfm_exempt[s][b] = 1'b1;
+// Once per cycle: a write that changes RFM_THRESH or BLOCK_THRESH, with its byte strobes, in its
+// APB access cycle, and the cycles in which a list run or a power-sequencer hold has ended
+function void rfm_bound_cycle();
+  int unsigned fields;
+  rfm_restart = 1'b0;
+  if (u_apb.psel === 1'b1 && u_apb.penable === 1'b1 && u_apb.pwrite === 1'b1
+      && u_apb.pready === 1'b1 && u_apb.pslverr !== 1'b1 && u_apb.paddr == RegRowHammer0) begin
+    fields = rfm_thresh_fields;
+    for (int k = 0; k < 4; k++) if (u_apb.pstrb[k]) fields[8*k+:8] = u_apb.pwdata[8*k+:8];
+    fields &= 32'h01FF_01FF;
+    if (fields != rfm_thresh_fields) rfm_thresh_written = 1'b1;
+    rfm_thresh_fields = fields;
+  end
+  if (rfm_list_prev && !list_on()) rfm_restart = 1'b1;
+  rfm_list_prev = list_on();
+  if (rfm_power_resume >= 0 && cycle >= rfm_power_resume) begin
+    rfm_restart = 1'b1;
+    rfm_power_held = 1'b0;
+    rfm_power_asleep = 1'b0;
+    rfm_power_resume = -1;
+    for (int s = 0; s < NumSc; s++) rfm_exit_seen[s] = 1'b0;
   end
 endfunction
 
@@ -239,9 +276,37 @@ function void rfm_bound_begin(int s);
     rfm_held_index[s][i] = rfm_urgent_ref[s] && (!ref_same_bank_mode || i == refsb_next[s]);
 endfunction
 
-function void rfm_bound_command(int s, cmb_slot_t slot);
+// The power sequencer holds both schedulers from its entry until tXP or tXS after the later
+// exit. A PREA that no SRE follows ends its hold without a mark on the slots, so the hold is
+// taken as ended once the scheduler places a command again.
+function void rfm_bound_power(int s, cmb_slot_t slot);
+  if (list_on()) return;
   case (slot.cmd)
-    CMD_PREA, CMD_PDE, CMD_SRE: power_now[s] = 1'b1;
+    CMD_PREA: rfm_power_held = 1'b1;
+    CMD_PDE, CMD_SRE: begin
+      rfm_power_held = 1'b1;
+      rfm_power_asleep = 1'b1;
+    end
+    CMD_PDX, CMD_SRX: begin
+      longint ready;
+      int unsigned exit_wait;
+      exit_wait = (slot.cmd == CMD_PDX) ? cfg.tim[18] : cfg.tim[17];
+      ready = cycle + 1 + ((exit_wait + 7) / 8 > 1 ? (exit_wait + 7) / 8 : 1);
+      rfm_exit_seen[s] = 1'b1;
+      rfm_exit_ready[s] = ready;
+      if (rfm_exit_seen[0] && rfm_exit_seen[1])
+        rfm_power_resume = (rfm_exit_ready[0] > rfm_exit_ready[1]) ? rfm_exit_ready[0] : rfm_exit_ready[1];
+    end
+    CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB:
+    if (!rfm_power_asleep) rfm_power_held = 1'b0;
+    default: ;
+  endcase
+endfunction
+
+function void rfm_bound_command(int s, cmb_slot_t slot);
+  rfm_bound_power(s, slot);
+  case (slot.cmd)
+    CMD_PREA, CMD_PDE, CMD_SRE: if (!list_on()) power_now[s] = 1'b1;
     CMD_REFAB, CMD_RFMAB: begin
       maint_now[s] = 1'b1;
       maint_all[s] = 1'b1;
@@ -286,9 +351,11 @@ function longint rfm_bound_deadline(int s, int b, longint start, int unsigned ba
   return deadline;
 endfunction
 
-// A stretch ended by this cycle's REF or RFM: in time, not by a refresh that is not urgent
-// (unless it was chosen before the request), and covering the bank unless the command is one
-// that may pass it
+// A stretch ended by this cycle's REF or RFM must end in time, not by a refresh that is not
+// urgent (unless it was chosen before the request), and by a command that covers the bank
+// unless it may pass it: a REF or RFM in R + 1 or R + 2, an urgent refresh, an RFMSB while an
+// urgent refresh holds the bank's own index, or an RFMSB to an index requested before R, or to
+// a lower index requested from R itself
 function void rfm_bound_judge(int s, int b);
   int index;
   bit passed;
@@ -308,23 +375,53 @@ function void rfm_bound_judge(int s, int b);
     return;
   end
   if (maint_all[s] || maint_refsb[s][index] || maint_rfmsb[s][index]) return;
-  passed = 1'b0;
+  passed = cycle <= rfm_start[s][b] + 2;
   for (int i = 0; i < 4; i++) begin
-    if (maint_rfmsb[s][i] && (i < index || rfm_held_index[s][index])) passed = 1'b1;
-    if (maint_refsb[s][i] && (rfm_urgent_ref[s] || cycle <= rfm_start[s][b] + 2)) passed = 1'b1;
+    if (maint_refsb[s][i] && rfm_urgent_ref[s]) passed = 1'b1;
+    if (maint_rfmsb[s][i] && rfm_held_index[s][index]) passed = 1'b1;
+    if (maint_rfmsb[s][i] && rfm_requested[s][i] >= 0
+        && (rfm_requested[s][i] < rfm_start[s][b] || (i < index && rfm_requested[s][i] == rfm_start[s][b])))
+      passed = 1'b1;
   end
-  if (!passed) begin
-    slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d, but a %s of another index went first in cycle %0d",
-                         s, b / 4, index, rfm_start[s][b],
-                         refresh ? "REFSB" : "RFMSB to a higher index", cycle));
-  end
+  if (!passed)
+    for (int i = 0; i < 4; i++)
+      if (maint_refsb[s][i] || maint_rfmsb[s][i])
+        slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d, but %s %0d, requested from cycle %0d, went first in cycle %0d",
+                             s, b / 4, index, rfm_start[s][b], maint_refsb[s][i] ? "REFSB" : "RFMSB",
+                             i, rfm_requested[s][i], cycle));
 endfunction
 
+function void rfm_bound_open(int s, int b, longint first);
+  rfm_first[s][b] = first;
+  rfm_start[s][b] = (rfm_urgent_plain[s] && !rfm_urgent_prev[s]) ? first + 1 : first;
+  rfm_banks[s][b] = rfm_cover_banks(s, b);
+  rfm_deadline[s][b] = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
+  rfm_exempt[s][b] = list_on() || rfm_power_held || rfm_thresh_written;
+endfunction
+
+function void rfm_bound_close(int s, int b);
+  rfm_stretch_t ended;
+  if (!rfm_exempt[s][b]) rfm_bound_judge(s, b);
+  ended.sc = s;
+  ended.bank = b;
+  ended.first = rfm_first[s][b];
+  ended.start = rfm_start[s][b];
+  ended.deadline = rfm_deadline[s][b];
+  ended.served = cycle;
+  ended.exempt = rfm_exempt[s][b];
+  if (rfm_ended_on) rfm_ended.push_back(ended);
+  rfm_start[s][b] = -1;
+endfunction
+
+// A running stretch is not judged once the list or a power-sequencer hold has touched it, or a
+// threshold write has restarted the compare walk under it. R moves to the cycle after a refresh
+// turns urgent, and a new stretch starts where the list run or the hold has ended.
 function void rfm_bound_bank(int s, int b);
   bit cond;
   cond = rfm_cond_pre[s][b] && !maint_now[s];
   if (rfm_start[s][b] >= 0) begin
-    if (power_now[s] || list_on() || rh_rfm_thresh == 0) rfm_exempt[s][b] = 1'b1;
+    if (power_now[s] || rfm_power_held || list_on() || rh_rfm_thresh == 0 || rfm_thresh_written)
+      rfm_exempt[s][b] = 1'b1;
     if (!maint_now[s] && !rfm_exempt[s][b]) begin
       if (rfm_urgent_plain[s] && !rfm_urgent_prev[s]) begin
         rfm_start[s][b] = cycle + 1;
@@ -335,26 +432,25 @@ function void rfm_bound_bank(int s, int b);
         rfm_deadline[s][b] = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
       end
     end
-    if (maint_now[s]) begin
-      if (!rfm_exempt[s][b]) rfm_bound_judge(s, b);
-      rfm_start[s][b] = -1;
-    end else if (!rfm_exempt[s][b] && cycle > rfm_deadline[s][b]) begin
+    if (maint_now[s]) rfm_bound_close(s, b);
+    else if (!rfm_exempt[s][b] && cycle > rfm_deadline[s][b]) begin
       slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d at count %0d, and no REF or RFM came by cycle %0d",
                            s, b / 4, b % 4, rfm_start[s][b], slot_count[s][b], rfm_deadline[s][b]));
       rfm_exempt[s][b] = 1'b1;
     end
   end
-  if (rfm_start[s][b] < 0 && cond && !rfm_cond_prev[s][b]) begin
-    rfm_start[s][b] = (rfm_urgent_plain[s] && !rfm_urgent_prev[s]) ? cycle + 1 : cycle;
-    rfm_banks[s][b] = rfm_cover_banks(s, b);
-    rfm_deadline[s][b] = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
-    rfm_exempt[s][b] = cycle <= rfm_quiet_until[s] || list_on();
-  end
+  if (cond && ((rfm_start[s][b] < 0 && !rfm_cond_prev[s][b]) || (rfm_restart && rfm_exempt[s][b])))
+    rfm_bound_open(s, b, cycle);
   rfm_cond_prev[s][b] = cond;
 endfunction
 
-// Stretches after the cycle's commands, then the walk step of a cycle with no ACT
+// Requested indices as the cycle's commands find them, the stretches, then the walk step of a
+// cycle with no ACT. A threshold write owes its 32 steps from the cycle after the write.
 function void rfm_bound_end(int s, bit act_now);
+  for (int i = 0; i < 4; i++) rfm_requested[s][i] = -1;
+  for (int b = 0; b < NumBanks; b++)
+    if (rfm_start[s][b] >= 0 && (rfm_requested[s][b%4] < 0 || rfm_first[s][b] < rfm_requested[s][b%4]))
+      rfm_requested[s][b%4] = rfm_first[s][b];
   for (int b = 0; b < NumBanks; b++) rfm_bound_bank(s, b);
   if (maint_now[s]) begin
     rfm_last_maint[s] = cycle;
@@ -362,6 +458,7 @@ function void rfm_bound_end(int s, bit act_now);
     for (int i = 0; i < 4; i++) rfm_last_index[s][i] = maint_refsb[s][i] || maint_rfmsb[s][i];
   end
   if (!act_now && rfm_walk_owed[s] > 0) rfm_walk_owed[s]--;
+  if (rfm_thresh_written) rfm_walk_owed[s] += 32;
   rfm_urgent_prev[s] = rfm_urgent_plain[s];
 endfunction
 
@@ -371,6 +468,7 @@ endfunction
 always begin
   @(negedge clk);
   #0.05;
+  if (rst_n) rfm_bound_cycle();
   for (int s = 0; s < NumSc; s++) begin
     int debt;
     bit refsb_now;
@@ -459,6 +557,7 @@ always begin
     if (refsb_now && act_now) act_with_refsb[s]++;
     rfm_bound_end(s, act_now);
   end
+  rfm_thresh_written = 1'b0;
 end
 
 // ---------------------------------------------------------------------------
