@@ -1482,6 +1482,320 @@ task automatic test_ref_rh_corner();
   check(stalled < 400, $sformatf("reads stalled for %0d cycles", stalled));
 endtask
 
+// RFMSB order across two bank indices, and an urgent all-bank refresh in RFMSB mode. The watcher
+// keeps the ACT cycles of subchannel 0, for following decrement walks, and its PRE and
+// maintenance commands in slot order.
+typedef struct {
+  longint   cycle;
+  cmb_cmd_e cmd;
+  int       ba;
+} order_event_t;
+
+bit           order_watch_on = 1'b0;
+bit           order_act_cycle[longint];
+order_event_t order_events[$];
+int unsigned  order_reads[NumBanks];
+
+always begin
+  @(negedge clk);
+  #0.05;
+  if (order_watch_on && rst_n)
+    for (int k = 0; k < SlotsPerCycle; k++) begin
+      cmb_slot_t slot;
+      order_event_t event_seen;
+      slot = phy_slot[0][k];
+      if (slot.valid !== 1'b1) continue;
+      if (slot.cmd == CMD_ACT) order_act_cycle[cycle] = 1'b1;
+      if (!(slot.cmd inside {CMD_PRE, CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB})) continue;
+      event_seen.cycle = cycle;
+      event_seen.cmd = cmb_cmd_e'(slot.cmd);
+      event_seen.ba = int'(slot.ba);
+      order_events.push_back(event_seen);
+    end
+end
+
+// T_RFM of the RFM service bound for the given number of banks to close
+function longint order_t_rfm(int unsigned banks);
+  int unsigned close;
+  close = cfg.tim[2];
+  if (cfg.tim[11] > close) close = cfg.tim[11];
+  if (cfg.tim[16] + 8 + cfg.tim[12] > close) close = cfg.tim[16] + 8 + cfg.tim[12];
+  return longint'((close + 7) / 8 + (cfg.tim[1] + 7) / 8 + banks + 8);
+endfunction
+
+// First cycle that starts with no step owed, when cycle m starts with the given steps owed
+function longint order_walk_end(longint m, int unsigned steps);
+  longint c;
+  int unsigned made;
+  c = m;
+  made = 0;
+  while (made < steps) begin
+    if (!order_act_cycle.exists(c)) made++;
+    c++;
+  end
+  return c;
+endfunction
+
+// Index of the first maintenance command on subchannel 0 after the given cycle, or -1
+function int order_next_maint(longint after);
+  foreach (order_events[i])
+    if (order_events[i].cycle > after && order_events[i].cmd != CMD_PRE) return i;
+  return -1;
+endfunction
+
+function int unsigned order_pres_between(longint from, longint upto);
+  int unsigned n;
+  n = 0;
+  foreach (order_events[i])
+    if (order_events[i].cmd == CMD_PRE && order_events[i].cycle > from && order_events[i].cycle < upto) n++;
+  return n;
+endfunction
+
+// The monitor's record of the bank's stretch that a REF or RFM ended in the given cycle
+function bit order_stretch(int unsigned bank, longint served, output rfm_stretch_t found);
+  foreach (rfm_ended[i])
+    if (rfm_ended[i].sc == 0 && rfm_ended[i].bank == int'(bank) && rfm_ended[i].served == served) begin
+      found = rfm_ended[i];
+      return 1'b1;
+    end
+  return 1'b0;
+endfunction
+
+function longint unsigned order_line(int unsigned bank, int unsigned n);
+  return cfg.line_of(0, bank / 4, bank % 4, 17'h1C0 + n % 2, n % 8);
+endfunction
+
+// One read to the row that is not open, so it needs an ACT of its own
+function void order_read(int unsigned bank);
+  send(0, line_read(0, order_line(bank, order_reads[bank]), 8'(bank)));
+  order_reads[bank]++;
+endfunction
+
+// The cycle of the bank's next ACT on subchannel 0, or -1 if none comes
+task automatic order_wait_act(int unsigned bank, longint previous, output longint seen);
+  int unsigned waited;
+  waited = 0;
+  while (act_time[0][bank] == previous && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  seen = (act_time[0][bank] == previous) ? -1 : act_time[0][bank];
+endtask
+
+// Serial reads until the DIMM model's count of the bank is the target. A count above it waits
+// for the RFM it has requested.
+task automatic order_hammer_to(int unsigned bank, int unsigned target);
+  int unsigned waited;
+  waited = 0;
+  while (u_dimm0.act_count(bank) > target && waited < 4000) begin
+    @(posedge clk);
+    waited++;
+  end
+  for (int i = 0; i < 40 && u_dimm0.act_count(bank) < target; i++) begin
+    order_read(bank);
+    drain(20_000);
+  end
+  check(u_dimm0.act_count(bank) == target, $sformatf("bank %0d count %0d, wanted %0d", bank,
+                                                      u_dimm0.act_count(bank), target));
+endtask
+
+// Bank 31 (index 3) reaches RFM_THRESH, and bank 5 (index 1) follows while RFMSB 3 is still
+// pending. RFMSB 3 must go first within the bound from R3, and RFMSB 1 must follow within the
+// bound of the stretch that bank 5 starts once the decrement of RFMSB 3 is done.
+task automatic order_index_trial(int unsigned thresh, ref int unsigned reached);
+  longint act_high;
+  longint act_low;
+  longint r_high;
+  longint r_low;
+  longint m_high;
+  longint m_low;
+  longint deadline;
+  int first;
+  int second;
+  rfm_stretch_t record;
+  order_hammer_to(5, thresh - 1);
+  order_hammer_to(31, thresh - 1);
+  wait_cycles(60);
+
+  // The crossing ACTs
+  order_read(31);
+  order_wait_act(31, act_time[0][31], act_high);
+  order_read(5);
+  order_wait_act(5, act_time[0][5], act_low);
+  drain();
+  wait_cycles(300);
+  check(act_high >= 0 && act_low >= 0, "no ACT for a read to a bank below RFM_THRESH");
+  if (act_high < 0 || act_low < 0) return;
+
+  r_high = act_high + 1;
+  first = order_next_maint(act_high);
+  check(first >= 0, "no REF or RFM after bank 31 reached RFM_THRESH");
+  if (first < 0) return;
+  m_high = order_events[first].cycle;
+  if (!(act_low > act_high && act_low + 1 < m_high)) begin
+    $display("order trial: ACT of bank 31 in cycle %0d, of bank 5 in cycle %0d, first REF or RFM in cycle %0d, not the case",
+             act_high, act_low, m_high);
+    return;
+  end
+  reached++;
+  r_low = act_low + 1;
+  deadline = r_high + order_t_rfm(8);
+  check(order_events[first].cmd == CMD_RFMSB && order_events[first].ba == 3, $sformatf(
+        "first REF or RFM after R3 = %0d and R1 = %0d is command %0d ba%0d in cycle %0d, expected RFMSB 3",
+        r_high, r_low, order_events[first].cmd, order_events[first].ba, m_high));
+  check(m_high <= deadline, $sformatf("RFMSB 3 in cycle %0d, R3 %0d, bound %0d", m_high, r_high, deadline));
+
+  // Bank 5 starts again once the 8 steps of RFMSB 3 are done
+  r_low = order_walk_end(m_high, 8);
+  second = order_next_maint(m_high);
+  check(second >= 0, "no REF or RFM after RFMSB 3");
+  if (second < 0) return;
+  m_low = order_events[second].cycle;
+  deadline = r_low + order_t_rfm(8);
+  if (m_high + (cfg.tim[19] + 7) / 8 + 4 > deadline) deadline = m_high + (cfg.tim[19] + 7) / 8 + 4;
+  check(order_events[second].cmd == CMD_RFMSB && order_events[second].ba == 1, $sformatf(
+        "REF or RFM after RFMSB 3 is command %0d ba%0d in cycle %0d, expected RFMSB 1",
+        order_events[second].cmd, order_events[second].ba, m_low));
+  check(m_low <= deadline, $sformatf("RFMSB 1 in cycle %0d, its stretch from %0d, bound %0d", m_low,
+                                     r_low, deadline));
+  $display("order trial: R3 %0d, R1 %0d, RFMSB 3 in cycle %0d (bound %0d), bank 5 again from %0d, RFMSB 1 in cycle %0d (bound %0d)",
+           r_high, act_low + 1, m_high, r_high + order_t_rfm(8), r_low, m_low, deadline);
+
+  // The slot monitor found the same stretches and judged them
+  check(order_stretch(31, m_high, record) && record.first == r_high && !record.exempt,
+        "the slot monitor has no judged stretch of bank 31 from R3 ended by RFMSB 3");
+  check(order_stretch(5, m_high, record) && record.first == act_low + 1 && !record.exempt,
+        "the slot monitor has no judged stretch of bank 5 from R1 passed by RFMSB 3");
+  check(order_stretch(5, m_low, record) && record.first == r_low && !record.exempt,
+        "the slot monitor has no judged stretch of bank 5 after the decrement of RFMSB 3");
+endtask
+
+// Row-hit reads that keep banks 0 to 30 of subchannel 0 open and every queue busy
+bit order_stream_stop = 1'b0;
+
+task automatic order_stream();
+  while (!order_stream_stop) begin
+    for (int p = 0; p < int'(NumPorts); p++)
+      if (master[p].ar_q.size() < 4) begin
+        int unsigned bank;
+        bank = $urandom_range(30);
+        send(p, line_read(p, cfg.line_of(0, bank / 4, bank % 4, 17'h240, $urandom_range(7)), 8'(p)));
+      end
+    @(posedge clk);
+  end
+endtask
+
+// One refresh owed below its limit, every bank open, then the ACT that takes bank 31 to
+// RFM_THRESH makes the REFAB urgent at once. The REFAB goes first, closes every bank and must
+// be on the slots by R + T_RFM with N = 32, where R has moved to the cycle after the urgency.
+task automatic order_urgent_trial(int unsigned thresh, ref int unsigned reached);
+  longint act_high;
+  longint refab_before;
+  longint rfm_before;
+  longint deadline;
+  int first;
+  int unsigned closed;
+  int debt;
+  rfm_stretch_t record;
+  bit refab_early;
+
+  // Bank 31 to one below RFM_THRESH right after a refresh, then every bank opened and kept busy
+  // until the next interval leaves one refresh owed
+  refab_before = refab_seen[0];
+  while (refab_seen[0] == refab_before) @(posedge clk);
+  order_hammer_to(31, thresh - 1);
+  order_stream_stop = 1'b0;
+  fork
+    order_stream();
+  join_none
+  while (dimm_debt(0) < 1) @(posedge clk);
+  wait_cycles(40);
+  debt = dimm_debt(0);
+
+  // The crossing ACT
+  refab_before = refab_seen[0];
+  order_read(31);
+  order_wait_act(31, act_time[0][31], act_high);
+  refab_early = refab_seen[0] != refab_before;
+  rfm_before = rfm_seen[0];
+  wait_cycles(200);
+  order_stream_stop = 1'b1;
+  drain();
+  wait_cycles(300);
+
+  first = (act_high < 0) ? -1 : order_next_maint(act_high);
+  if (debt != 1 || act_high < 0 || refab_early || first < 0) begin
+    $display("urgent trial: debt %0d, ACT of bank 31 in cycle %0d, REFAB before it %0d, not the case",
+             debt, act_high, refab_early);
+    return;
+  end
+  closed = order_pres_between(act_high, order_events[first].cycle);
+  if (closed < 24) begin
+    $display("urgent trial: only %0d banks closed for the refresh, not the case", closed);
+    return;
+  end
+  reached++;
+  deadline = act_high + 2 + order_t_rfm(32);
+  check(order_events[first].cmd == CMD_REFAB, $sformatf(
+        "first REF or RFM after the urgency is command %0d in cycle %0d, expected the urgent REFAB",
+        order_events[first].cmd, order_events[first].cycle));
+  check(order_events[first].cycle <= deadline, $sformatf(
+        "REFAB in cycle %0d after closing %0d banks, R moved to %0d, bound %0d",
+        order_events[first].cycle, closed, act_high + 2, deadline));
+  check(rfm_seen[0] == rfm_before, $sformatf(
+        "%0d RFM after the REFAB took bank 31 below RFM_THRESH", rfm_seen[0] - rfm_before));
+  check(order_stretch(31, order_events[first].cycle, record) && record.first == act_high + 1
+        && record.start == act_high + 2 && !record.exempt,
+        "the slot monitor has no judged stretch of bank 31 moved to the cycle after the urgency");
+  $display("urgent trial: ACT of bank 31 in cycle %0d, %0d banks closed, REFAB in cycle %0d (bound %0d)",
+           act_high, closed, order_events[first].cycle, deadline);
+endtask
+
+task automatic test_rh_rfm_order();
+  localparam int unsigned RfmThresh = 12;
+  localparam int unsigned BlockThresh = 16;
+  localparam int unsigned RefDec = 2;
+  localparam int unsigned RfmDec = 8;
+  int unsigned reached;
+  mirror_row_hammer_reset();
+  cfg.ref_enable = 1'b0;
+  bring_up();
+  program_page(0, 8);
+  for (int b = 0; b < NumBanks; b++) order_reads[b] = 0;
+
+  // Known data in the lines the hammer reads, one row at a time to keep the counts low
+  for (int row = 0; row < 2; row++) begin
+    for (int n = row; n < 16; n += 2) begin
+      send(n % NumPorts, line_write(n % NumPorts, order_line(31, n), 8'(n)));
+      send(n % NumPorts, line_write(n % NumPorts, order_line(5, n), 8'(n)));
+    end
+    drain();
+  end
+  program_row_hammer(RfmThresh, BlockThresh, RefDec, RfmDec, 1'b1);
+  rfm_ended_on = 1'b1;
+  order_watch_on = 1'b1;
+
+  // A lower index reaches RFM_THRESH while the RFMSB of a higher one is pending
+  reached = 0;
+  for (int trial = 0; trial < 6 && reached < 3; trial++) order_index_trial(RfmThresh, reached);
+  $display("index phase: %0d of the trials reached the case", reached);
+  check(reached >= 2, "scenario not reached: bank 5 never reached RFM_THRESH while RFMSB 3 was pending");
+
+  // An owed REFAB made urgent by the RFM request, with every bank open
+  program_refresh_mode(1'b0, 1300, 2, 0);
+  reached = 0;
+  for (int trial = 0; trial < 4 && reached < 2; trial++) order_urgent_trial(RfmThresh, reached);
+  $display("urgent phase: %0d of the trials reached the case", reached);
+  check(reached >= 1, "scenario not reached: no urgent REFAB with every bank open");
+
+  check(u_dimm0.violations_of("RH_BLOCK") == 0, "ACT to a bank at BLOCK_THRESH");
+  check(u_dimm0.max_act_count(31) <= RfmThresh && u_dimm0.max_act_count(5) <= RfmThresh, $sformatf(
+        "highest counts %0d and %0d, RFM_THRESH %0d", u_dimm0.max_act_count(31),
+        u_dimm0.max_act_count(5), RfmThresh));
+  order_watch_on = 1'b0;
+  rfm_ended_on = 1'b0;
+endtask
+
 // An urgent refresh meets ACTs to the banks it covers in the same cycle: every expiry is urgent
 // (POSTPONE 1) while random misses keep ACTs coming to every bank. The DIMM model flags an ACT
 // or CAS inside the refresh's banks.
@@ -1776,6 +2090,7 @@ endtask
 `CMB_SCHED_TEST("rh_rfm_hammer", test_rh_rfm_hammer())
 `CMB_SCHED_TEST("rh_refsb_decrement", test_rh_refsb_decrement())
 `CMB_SCHED_TEST("ref_rh_corner", test_ref_rh_corner())
+`CMB_SCHED_TEST("rh_rfm_order", test_rh_rfm_order())
 `CMB_SCHED_TEST("ref_act_same_cycle", test_ref_act_same_cycle())
 `CMB_SCHED_TEST("arb_qos", test_arb_qos())
 `CMB_SCHED_TEST("arb_aging", test_arb_aging())
