@@ -77,7 +77,9 @@ longint      rfm_last_maint[NumSc];
 bit          rfm_last_all[NumSc];
 bit          rfm_last_index[NumSc][4];
 int unsigned rfm_bound_judged = 0;
+int unsigned rfm_bound_restarted = 0;
 longint      rfm_bound_worst = 0;
+bit          rfm_from_restart[NumSc][NumBanks];
 
 // Threshold writes seen on the APB port, list runs and power-sequencer holds
 int unsigned rfm_thresh_fields = 0;
@@ -364,6 +366,7 @@ function void rfm_bound_judge(int s, int b);
   refresh = maint_refab[s] || maint_refsb[s][0] || maint_refsb[s][1] || maint_refsb[s][2]
       || maint_refsb[s][3];
   rfm_bound_judged++;
+  if (rfm_from_restart[s][b]) rfm_bound_restarted++;
   if (cycle - rfm_start[s][b] > rfm_bound_worst) rfm_bound_worst = cycle - rfm_start[s][b];
   if (cycle > rfm_deadline[s][b]) begin
     slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d, the first REF or RFM came in cycle %0d, bound %0d",
@@ -397,6 +400,7 @@ function void rfm_bound_open(int s, int b, longint first);
   rfm_banks[s][b] = rfm_cover_banks(s, b);
   rfm_deadline[s][b] = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
   rfm_exempt[s][b] = list_on() || rfm_power_held || rfm_thresh_written;
+  rfm_from_restart[s][b] = rfm_restart;
 endfunction
 
 function void rfm_bound_close(int s, int b);
@@ -461,6 +465,11 @@ function void rfm_bound_end(int s, bit act_now);
   if (rfm_thresh_written) rfm_walk_owed[s] += 32;
   rfm_urgent_prev[s] = rfm_urgent_plain[s];
 endfunction
+
+final
+  if (rfm_bound_judged > 0)
+    $display("RFM bound: %0d stretches judged, %0d of them begun at the end of a list run or power-state exit, slowest served in %0d cycles",
+             rfm_bound_judged, rfm_bound_restarted, rfm_bound_worst);
 
 // The monitor's loops stay unrolled. Kept rolled with unroll_disable, Verilator 5.052 gave
 // wrong results in them (an RFM was flagged behind a refresh the monitor recorded as not owed).
@@ -1641,25 +1650,27 @@ task automatic order_index_trial(int unsigned thresh, ref int unsigned reached);
   r_low = act_low + 1;
   deadline = r_high + order_t_rfm(8);
   check(order_events[first].cmd == CMD_RFMSB && order_events[first].ba == 3, $sformatf(
-        "first REF or RFM after R3 = %0d and R1 = %0d is command %0d ba%0d in cycle %0d, expected RFMSB 3",
-        r_high, r_low, order_events[first].cmd, order_events[first].ba, m_high));
-  check(m_high <= deadline, $sformatf("RFMSB 3 in cycle %0d, R3 %0d, bound %0d", m_high, r_high, deadline));
+        "first REF or RFM after R3 = %0d and R1 = %0d is %s %0d in cycle %0d, expected RFMSB 3",
+        r_high, r_low, order_events[first].cmd.name(), order_events[first].ba, m_high));
+  check(m_high <= deadline, $sformatf("first RFMSB in cycle %0d, R3 %0d, bound %0d", m_high, r_high, deadline));
 
-  // Bank 5 starts again once the 8 steps of RFMSB 3 are done
+  // Bank 5 starts again once the 8 steps of the first RFMSB are done
   r_low = order_walk_end(m_high, 8);
   second = order_next_maint(m_high);
-  check(second >= 0, "no REF or RFM after RFMSB 3");
+  check(second >= 0, "no REF or RFM after the first RFMSB");
   if (second < 0) return;
   m_low = order_events[second].cycle;
   deadline = r_low + order_t_rfm(8);
   if (m_high + (cfg.tim[19] + 7) / 8 + 4 > deadline) deadline = m_high + (cfg.tim[19] + 7) / 8 + 4;
   check(order_events[second].cmd == CMD_RFMSB && order_events[second].ba == 1, $sformatf(
-        "REF or RFM after RFMSB 3 is command %0d ba%0d in cycle %0d, expected RFMSB 1",
-        order_events[second].cmd, order_events[second].ba, m_low));
-  check(m_low <= deadline, $sformatf("RFMSB 1 in cycle %0d, its stretch from %0d, bound %0d", m_low,
-                                     r_low, deadline));
-  $display("order trial: R3 %0d, R1 %0d, RFMSB 3 in cycle %0d (bound %0d), bank 5 again from %0d, RFMSB 1 in cycle %0d (bound %0d)",
-           r_high, act_low + 1, m_high, r_high + order_t_rfm(8), r_low, m_low, deadline);
+        "REF or RFM after the first RFMSB is %s %0d in cycle %0d, expected RFMSB 1",
+        order_events[second].cmd.name(), order_events[second].ba, m_low));
+  check(m_low <= deadline, $sformatf("second RFMSB in cycle %0d, bank 5 again from %0d, bound %0d",
+                                     m_low, r_low, deadline));
+  $display("order trial: R3 %0d, R1 %0d, %s %0d in cycle %0d (bound %0d), bank 5 again from %0d, %s %0d in cycle %0d (bound %0d)",
+           r_high, act_low + 1, order_events[first].cmd.name(), order_events[first].ba, m_high,
+           r_high + order_t_rfm(8), r_low, order_events[second].cmd.name(), order_events[second].ba,
+           m_low, deadline);
 
   // The slot monitor found the same stretches and judged them
   check(order_stretch(31, m_high, record) && record.first == r_high && !record.exempt,
@@ -1737,8 +1748,8 @@ task automatic order_urgent_trial(int unsigned thresh, ref int unsigned reached)
   reached++;
   deadline = act_high + 2 + order_t_rfm(32);
   check(order_events[first].cmd == CMD_REFAB, $sformatf(
-        "first REF or RFM after the urgency is command %0d in cycle %0d, expected the urgent REFAB",
-        order_events[first].cmd, order_events[first].cycle));
+        "first REF or RFM after the urgency is %s in cycle %0d, expected the urgent REFAB",
+        order_events[first].cmd.name(), order_events[first].cycle));
   check(order_events[first].cycle <= deadline, $sformatf(
         "REFAB in cycle %0d after closing %0d banks, R moved to %0d, bound %0d",
         order_events[first].cycle, closed, act_high + 2, deadline));
