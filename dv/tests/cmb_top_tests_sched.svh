@@ -1491,9 +1491,9 @@ task automatic test_ref_rh_corner();
   check(stalled < 400, $sformatf("reads stalled for %0d cycles", stalled));
 endtask
 
-// RFMSB order across two bank indices, and an urgent all-bank refresh in RFMSB mode. The watcher
-// keeps the ACT cycles of subchannel 0, for following decrement walks, and its PRE and
-// maintenance commands in slot order.
+// RFMSB order across two bank indices, an RFM request held across a list run, and an urgent
+// all-bank refresh in RFMSB mode. The watcher keeps the ACT cycles of subchannel 0, for
+// following decrement walks, and its PRE and maintenance commands in slot order.
 typedef struct {
   longint   cycle;
   cmb_cmd_e cmd;
@@ -1681,6 +1681,55 @@ task automatic order_index_trial(int unsigned thresh, ref int unsigned reached);
         "the slot monitor has no judged stretch of bank 5 after the decrement of RFMSB 3");
 endtask
 
+// Bank 31 reaches RFM_THRESH and a command list that only waits starts before its RFMSB is
+// placed. The stretch the list run overlaps is not judged, and the bank starts a new one where
+// the run ends, which the monitor judges in full.
+task automatic order_list_trial(int unsigned thresh, ref int unsigned reached);
+  cmb_list_op_t list[$];
+  longint act_high;
+  longint list_end;
+  longint deadline;
+  int unsigned restarted;
+  int first;
+  rfm_stretch_t record;
+  list.push_back(cmb_apb_driver::op(0, 0, 60));
+  list.push_back(cmb_apb_driver::op(ListOpEnd, 0, 0));
+  apb.load_list(list);
+  order_hammer_to(31, thresh - 1);
+  wait_cycles(60);
+  restarted = rfm_bound_restarted;
+  order_read(31);
+  order_wait_act(31, act_time[0][31], act_high);
+  apb.start_list(1'b0);
+  apb.wait_list_done();
+  list_end = cycle;
+  drain();
+  wait_cycles(200);
+  check(act_high >= 0, "no ACT for a read to bank 31 below RFM_THRESH");
+  if (act_high < 0) return;
+  first = order_next_maint(act_high);
+  check(first >= 0, "no REF or RFM after bank 31 reached RFM_THRESH");
+  if (first < 0) return;
+  if (rfm_bound_restarted == restarted
+      || !order_stretch(31, order_events[first].cycle, record) || record.first <= act_high + 1) begin
+    $display("list trial: ACT of bank 31 in cycle %0d, %s %0d in cycle %0d, list done by %0d, not the case",
+             act_high, order_events[first].cmd.name(), order_events[first].ba,
+             order_events[first].cycle, list_end);
+    return;
+  end
+  reached++;
+  deadline = record.first + order_t_rfm(8);
+  check(order_events[first].cmd == CMD_RFMSB && order_events[first].ba == 3, $sformatf(
+        "first REF or RFM after the list run is %s %0d, expected RFMSB 3",
+        order_events[first].cmd.name(), order_events[first].ba));
+  check(!record.exempt && order_events[first].cycle <= deadline, $sformatf(
+        "RFMSB 3 in cycle %0d, the stretch after the list run from %0d, bound %0d, judged %0d",
+        order_events[first].cycle, record.first, deadline, !record.exempt));
+  $display("list trial: ACT of bank 31 in cycle %0d, list done by %0d, new stretch from %0d, %s %0d in cycle %0d (bound %0d)",
+           act_high, list_end, record.first, order_events[first].cmd.name(), order_events[first].ba,
+           order_events[first].cycle, deadline);
+endtask
+
 // Row-hit reads that keep banks 0 to 30 of subchannel 0 open and every queue busy
 bit order_stream_stop = 1'b0;
 
@@ -1791,6 +1840,12 @@ task automatic test_rh_rfm_order();
   for (int trial = 0; trial < 6 && reached < 3; trial++) order_index_trial(RfmThresh, reached);
   $display("index phase: %0d of the trials reached the case", reached);
   check(reached >= 2, "scenario not reached: bank 5 never reached RFM_THRESH while RFMSB 3 was pending");
+
+  // An RFM request held across a list run
+  reached = 0;
+  for (int trial = 0; trial < 3 && reached < 1; trial++) order_list_trial(RfmThresh, reached);
+  $display("list phase: %0d of the trials reached the case", reached);
+  check(reached >= 1, "scenario not reached: no RFM stretch begun at the end of a list run");
 
   // An owed REFAB made urgent by the RFM request, with every bank open
   program_refresh_mode(1'b0, 1300, 2, 0);
