@@ -640,28 +640,27 @@ same way before it went into the RTL.
      - N counts the banks of the RFM and of every refresh that is urgent in
        the stretch, 32 when either is all-bank, in the specification and in
        the checker's ``a_rfm_wait``.
-     - The refresh checker's ``a_rfm_wait`` in every top-level run. A
-       directed test of this case (an owed REFAB with every bank open in RFMSB
-       mode) is written but not yet run, so it is not in the suite.
+     - ``top:rh_rfm_order`` (an owed REFAB made urgent by the ACT that takes
+       bank 31 to ``RFM_THRESH``, with all 32 banks open, served within the
+       bound with N = 32), the slot monitor's RFM bound check and the refresh
+       checker's ``a_rfm_wait`` in every top-level run
    * - 4
      - A lower bank index that reached ``RFM_THRESH`` later took the RFMSB
        request over from a higher index that was already being served. Its
        banks' stop was released and their RFMSB was put off past the bound,
        by up to about four times T_RFM when indices 2, 1 and 0 follow in turn.
      - medium
-     - Open in the RTL. The specification now has the refresh manager keep
-       the index named when the request rises until the request drops or an
-       urgent refresh holds that index, and the exception in the bound is an
-       RFMSB to an index requested before R, or to a lower index whose stretch
-       began in cycle R. The RTL, its checks and the proof contract that do
-       this passed lint, ``make test-sched`` and the ``refresh_rh`` and
-       ``sched_rfm`` proofs but were taken back out, because the top-level
-       runs could not be completed in time. The slot monitor of the top-level
-       tests still checks the bound as first written, which lets a lower index
-       go first.
-     - None yet. A directed test with staggered thresholds on indices 3 and 1
-       and the slot monitor aligned with this row are written but not yet
-       run, so they are not in the suite
+     - The refresh manager keeps the index named when the request rises
+       until the RFMSB is placed or an urgent refresh holds that index, and
+       the exception in the bound is an RFMSB to an index requested before R,
+       or to a lower index whose stretch began in cycle R.
+     - ``top:rh_rfm_order`` (bank 5 of index 1 reaches ``RFM_THRESH`` while
+       the RFMSB of bank 31, index 3, is pending, and the two RFMSBs must go
+       in that order, each within its own bound), the slot monitor's RFM
+       bound check in every top-level run, the refresh checker's
+       ``a_rfm_index_kept`` and ``a_rfm_wait_ahead``, ``a_rfm_index_kept`` in
+       the ``refresh_rh_count`` and ``refresh_rh_reset`` proofs, and the
+       ``sched_rfm`` proof with the index change on a hold in its contract
    * - 5
      - The PREs of the banks an RFM waits for competed with other closes, so
        24 PREs to other banks on a turn to reads could come first and push the
