@@ -56,15 +56,17 @@ longint      wr_log[NumSc][$];
 longint      act_time[NumSc][NumBanks];
 int unsigned act_row [NumSc][NumBanks];
 
-// RFM service bound: stretches from a request cycle R of a bank to the next REF or RFM
-localparam int unsigned RfmQuiet = 40;
-longint      rfm_quiet_until[NumSc];
+// RFM service bound: stretches from a request cycle R of a bank to the next REF or RFM. An
+// urgent refresh moves R, while the index counts as requested from the first cycle of its
+// earliest running stretch, which does not move.
 int unsigned rfm_walk_owed[NumSc];
 bit          rfm_cond_pre[NumSc][NumBanks];
 bit          rfm_cond_prev[NumSc][NumBanks];
+longint      rfm_first[NumSc][NumBanks];
 longint      rfm_start[NumSc][NumBanks];
 longint      rfm_deadline[NumSc][NumBanks];
 bit          rfm_exempt[NumSc][NumBanks];
+longint      rfm_requested[NumSc][4];
 bit          rfm_index_at_thresh[NumSc][4];
 bit          rfm_urgent_ref[NumSc];
 bit          rfm_urgent_plain[NumSc];
@@ -75,7 +77,33 @@ longint      rfm_last_maint[NumSc];
 bit          rfm_last_all[NumSc];
 bit          rfm_last_index[NumSc][4];
 int unsigned rfm_bound_judged = 0;
+int unsigned rfm_bound_restarted = 0;
 longint      rfm_bound_worst = 0;
+bit          rfm_from_restart[NumSc][NumBanks];
+
+// Threshold writes seen on the APB port, list runs and power-sequencer holds
+int unsigned rfm_thresh_fields = 0;
+bit          rfm_thresh_written = 1'b0;
+bit          rfm_list_prev = 1'b0;
+bit          rfm_restart = 1'b0;
+bit          rfm_power_held = 1'b0;
+bit          rfm_power_asleep = 1'b0;
+bit          rfm_exit_seen[NumSc];
+longint      rfm_exit_ready[NumSc];
+longint      rfm_power_resume = -1;
+
+// Every stretch that a REF or RFM ended, kept while a directed test asks for them
+bit rfm_ended_on = 1'b0;
+typedef struct {
+  int     sc;
+  int     bank;
+  longint first;
+  longint start;
+  longint deadline;
+  longint served;
+  bit     exempt;
+} rfm_stretch_t;
+rfm_stretch_t rfm_ended[$];
 
 // REF and RFM commands of the cycle, and power sequencer commands
 bit          maint_now[NumSc];
@@ -129,34 +157,22 @@ function bit covers(bit all_bank, int unsigned index, int unsigned bank);
   return all_bank || (bank % 4 == index);
 endfunction
 
-// An RFM must have a covered bank at RFM_THRESH, go to the lowest such index that an owed
-// refresh does not hold back in same-bank form, and wait behind an owed refresh that covers
-// such a bank. The lowest index is not judged while the debt has just changed.
+// An RFM must have a covered bank at RFM_THRESH and wait behind an owed refresh that covers
+// such a bank. Which index an RFMSB serves first is judged by the stretches it ends.
 function void check_rfm(int s, cmb_slot_t slot);
   bit all_bank;
   bit needed;
-  bit owed;
-  int lowest;
   all_bank = (slot.cmd == CMD_RFMAB);
-  owed = debt_owed_since[s] >= 0;
   needed = 1'b0;
-  lowest = 4;
-  for (int b = 0; b < NumBanks; b++) begin
-    if (rh_rfm_thresh == 0 || slot_count[s][b] < rh_rfm_thresh) continue;
-    if (covers(all_bank, 32'(slot.ba), b)) needed = 1'b1;
-    if (owed && covers(!ref_same_bank_mode, 32'(refsb_next[s]), b)) continue;
-    if (b % 4 < lowest) lowest = b % 4;
-  end
-  if (owed && cycle - debt_owed_since[s] <= RfmGrace) lowest = int'(slot.ba);
+  for (int b = 0; b < NumBanks; b++)
+    if (rh_rfm_thresh != 0 && slot_count[s][b] >= rh_rfm_thresh && covers(all_bank, 32'(slot.ba), b))
+      needed = 1'b1;
   if (!needed)
     slot_error($sformatf("sc%0d %s ba%0d in cycle %0d with no covered bank at RFM_THRESH %0d", s,
                          all_bank ? "RFMAB" : "RFMSB", slot.ba, cycle, rh_rfm_thresh));
   if (all_bank == rh_rfm_same_bank)
     slot_error($sformatf("sc%0d %s in cycle %0d, ROW_HAMMER0.RFM_SAME_BANK is %0d", s,
                          all_bank ? "RFMAB" : "RFMSB", cycle, rh_rfm_same_bank));
-  if (!all_bank && needed && int'(slot.ba) != lowest)
-    slot_error($sformatf("sc%0d RFMSB ba%0d in cycle %0d, lowest index at RFM_THRESH is %0d", s,
-                         slot.ba, cycle, lowest));
   if (debt_owed_since[s] >= 0 && cycle - debt_owed_since[s] > RfmGrace)
     for (int b = 0; b < NumBanks; b++) begin
       if (!covers(all_bank, 32'(slot.ba), b) || rh_rfm_thresh == 0) continue;
@@ -175,24 +191,47 @@ function void lower_counts(int s, bit all_bank, int unsigned index, int unsigned
       slot_count[s][b] = (slot_count[s][b] > amount) ? slot_count[s][b] - amount : 0;
 endfunction
 
-// A controller reset drops every open stretch, and its compare walk is not judged
+// A controller reset drops every open stretch, and its compare walk owes 32 steps from the
+// first cycle after it
 function void rfm_bound_reset(int s);
-  rfm_quiet_until[s] = cycle + 4 + RfmQuiet;
-  rfm_walk_owed[s] = 0;
+  rfm_walk_owed[s] = 32;
   rfm_last_maint[s] = -1;
   rfm_urgent_prev[s] = 1'b0;
+  rfm_exit_seen[s] = 1'b0;
   for (int b = 0; b < NumBanks; b++) begin
     rfm_cond_prev[s][b] = 1'b0;
     rfm_start[s][b] = -1;
   end
+  rfm_thresh_fields = 0;
+  rfm_thresh_written = 1'b0;
+  rfm_list_prev = 1'b0;
+  rfm_restart = 1'b0;
+  rfm_power_held = 1'b0;
+  rfm_power_asleep = 1'b0;
+  rfm_power_resume = -1;
 endfunction
 
-// A write to ROW_HAMMER0 or ROW_HAMMER1 starts a compare walk, and the stretches open across it
-// are not judged
-function void rfm_bound_rh_written();
-  for (int s = 0; s < NumSc; s++) begin
-    rfm_quiet_until[s] = cycle + RfmQuiet;
-    for (int b = 0; b < NumBanks; b++) rfm_exempt[s][b] = 1'b1;
+// Once per cycle: a write that changes RFM_THRESH or BLOCK_THRESH, with its byte strobes, in its
+// APB access cycle, and the cycles in which a list run or a power-sequencer hold has ended
+function void rfm_bound_cycle();
+  int unsigned fields;
+  rfm_restart = 1'b0;
+  if (u_apb.psel === 1'b1 && u_apb.penable === 1'b1 && u_apb.pwrite === 1'b1
+      && u_apb.pready === 1'b1 && u_apb.pslverr !== 1'b1 && u_apb.paddr == RegRowHammer0) begin
+    fields = rfm_thresh_fields;
+    for (int k = 0; k < 4; k++) if (u_apb.pstrb[k]) fields[8*k+:8] = u_apb.pwdata[8*k+:8];
+    fields &= 32'h01FF_01FF;
+    if (fields != rfm_thresh_fields) rfm_thresh_written = 1'b1;
+    rfm_thresh_fields = fields;
+  end
+  if (rfm_list_prev && !list_on()) rfm_restart = 1'b1;
+  rfm_list_prev = list_on();
+  if (rfm_power_resume >= 0 && cycle >= rfm_power_resume) begin
+    rfm_restart = 1'b1;
+    rfm_power_held = 1'b0;
+    rfm_power_asleep = 1'b0;
+    rfm_power_resume = -1;
+    for (int s = 0; s < NumSc; s++) rfm_exit_seen[s] = 1'b0;
   end
 endfunction
 
@@ -239,9 +278,37 @@ function void rfm_bound_begin(int s);
     rfm_held_index[s][i] = rfm_urgent_ref[s] && (!ref_same_bank_mode || i == refsb_next[s]);
 endfunction
 
-function void rfm_bound_command(int s, cmb_slot_t slot);
+// The power sequencer holds both schedulers from its entry until tXP or tXS after the later
+// exit. A PREA that no SRE follows ends its hold without a mark on the slots, so the hold is
+// taken as ended once the scheduler places a command again.
+function void rfm_bound_power(int s, cmb_slot_t slot);
+  if (list_on()) return;
   case (slot.cmd)
-    CMD_PREA, CMD_PDE, CMD_SRE: power_now[s] = 1'b1;
+    CMD_PREA: rfm_power_held = 1'b1;
+    CMD_PDE, CMD_SRE: begin
+      rfm_power_held = 1'b1;
+      rfm_power_asleep = 1'b1;
+    end
+    CMD_PDX, CMD_SRX: begin
+      longint ready;
+      int unsigned exit_wait;
+      exit_wait = (slot.cmd == CMD_PDX) ? cfg.tim[18] : cfg.tim[17];
+      ready = cycle + 1 + ((exit_wait + 7) / 8 > 1 ? (exit_wait + 7) / 8 : 1);
+      rfm_exit_seen[s] = 1'b1;
+      rfm_exit_ready[s] = ready;
+      if (rfm_exit_seen[0] && rfm_exit_seen[1])
+        rfm_power_resume = (rfm_exit_ready[0] > rfm_exit_ready[1]) ? rfm_exit_ready[0] : rfm_exit_ready[1];
+    end
+    CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB:
+    if (!rfm_power_asleep) rfm_power_held = 1'b0;
+    default: ;
+  endcase
+endfunction
+
+function void rfm_bound_command(int s, cmb_slot_t slot);
+  rfm_bound_power(s, slot);
+  case (slot.cmd)
+    CMD_PREA, CMD_PDE, CMD_SRE: if (!list_on()) power_now[s] = 1'b1;
     CMD_REFAB, CMD_RFMAB: begin
       maint_now[s] = 1'b1;
       maint_all[s] = 1'b1;
@@ -286,9 +353,11 @@ function longint rfm_bound_deadline(int s, int b, longint start, int unsigned ba
   return deadline;
 endfunction
 
-// A stretch ended by this cycle's REF or RFM: in time, not by a refresh that is not urgent
-// (unless it was chosen before the request), and covering the bank unless the command is one
-// that may pass it
+// A stretch ended by this cycle's REF or RFM must end in time, not by a refresh that is not
+// urgent (unless it was chosen before the request), and by a command that covers the bank
+// unless it may pass it: a REF or RFM in R + 1 or R + 2, an urgent refresh, an RFMSB while an
+// urgent refresh holds the bank's own index, or an RFMSB to an index requested before R, or to
+// a lower index requested from R itself
 function void rfm_bound_judge(int s, int b);
   int index;
   bit passed;
@@ -297,6 +366,7 @@ function void rfm_bound_judge(int s, int b);
   refresh = maint_refab[s] || maint_refsb[s][0] || maint_refsb[s][1] || maint_refsb[s][2]
       || maint_refsb[s][3];
   rfm_bound_judged++;
+  if (rfm_from_restart[s][b]) rfm_bound_restarted++;
   if (cycle - rfm_start[s][b] > rfm_bound_worst) rfm_bound_worst = cycle - rfm_start[s][b];
   if (cycle > rfm_deadline[s][b]) begin
     slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d, the first REF or RFM came in cycle %0d, bound %0d",
@@ -308,23 +378,54 @@ function void rfm_bound_judge(int s, int b);
     return;
   end
   if (maint_all[s] || maint_refsb[s][index] || maint_rfmsb[s][index]) return;
-  passed = 1'b0;
+  passed = cycle <= rfm_start[s][b] + 2;
   for (int i = 0; i < 4; i++) begin
-    if (maint_rfmsb[s][i] && (i < index || rfm_held_index[s][index])) passed = 1'b1;
-    if (maint_refsb[s][i] && (rfm_urgent_ref[s] || cycle <= rfm_start[s][b] + 2)) passed = 1'b1;
+    if (maint_refsb[s][i] && rfm_urgent_ref[s]) passed = 1'b1;
+    if (maint_rfmsb[s][i] && rfm_held_index[s][index]) passed = 1'b1;
+    if (maint_rfmsb[s][i] && rfm_requested[s][i] >= 0
+        && (rfm_requested[s][i] < rfm_start[s][b] || (i < index && rfm_requested[s][i] == rfm_start[s][b])))
+      passed = 1'b1;
   end
-  if (!passed) begin
-    slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d, but a %s of another index went first in cycle %0d",
-                         s, b / 4, index, rfm_start[s][b],
-                         refresh ? "REFSB" : "RFMSB to a higher index", cycle));
-  end
+  if (!passed)
+    for (int i = 0; i < 4; i++)
+      if (maint_refsb[s][i] || maint_rfmsb[s][i])
+        slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d, but %s %0d, requested from cycle %0d, went first in cycle %0d",
+                             s, b / 4, index, rfm_start[s][b], maint_refsb[s][i] ? "REFSB" : "RFMSB",
+                             i, rfm_requested[s][i], cycle));
 endfunction
 
+function void rfm_bound_open(int s, int b, longint first);
+  rfm_first[s][b] = first;
+  rfm_start[s][b] = (rfm_urgent_plain[s] && !rfm_urgent_prev[s]) ? first + 1 : first;
+  rfm_banks[s][b] = rfm_cover_banks(s, b);
+  rfm_deadline[s][b] = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
+  rfm_exempt[s][b] = list_on() || rfm_power_held || rfm_thresh_written;
+  rfm_from_restart[s][b] = rfm_restart;
+endfunction
+
+function void rfm_bound_close(int s, int b);
+  rfm_stretch_t ended;
+  if (!rfm_exempt[s][b]) rfm_bound_judge(s, b);
+  ended.sc = s;
+  ended.bank = b;
+  ended.first = rfm_first[s][b];
+  ended.start = rfm_start[s][b];
+  ended.deadline = rfm_deadline[s][b];
+  ended.served = cycle;
+  ended.exempt = rfm_exempt[s][b];
+  if (rfm_ended_on) rfm_ended.push_back(ended);
+  rfm_start[s][b] = -1;
+endfunction
+
+// A running stretch is not judged once the list or a power-sequencer hold has touched it, or a
+// threshold write has restarted the compare walk under it. R moves to the cycle after a refresh
+// turns urgent, and a new stretch starts where the list run or the hold has ended.
 function void rfm_bound_bank(int s, int b);
   bit cond;
   cond = rfm_cond_pre[s][b] && !maint_now[s];
   if (rfm_start[s][b] >= 0) begin
-    if (power_now[s] || list_on() || rh_rfm_thresh == 0) rfm_exempt[s][b] = 1'b1;
+    if (power_now[s] || rfm_power_held || list_on() || rh_rfm_thresh == 0 || rfm_thresh_written)
+      rfm_exempt[s][b] = 1'b1;
     if (!maint_now[s] && !rfm_exempt[s][b]) begin
       if (rfm_urgent_plain[s] && !rfm_urgent_prev[s]) begin
         rfm_start[s][b] = cycle + 1;
@@ -335,26 +436,25 @@ function void rfm_bound_bank(int s, int b);
         rfm_deadline[s][b] = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
       end
     end
-    if (maint_now[s]) begin
-      if (!rfm_exempt[s][b]) rfm_bound_judge(s, b);
-      rfm_start[s][b] = -1;
-    end else if (!rfm_exempt[s][b] && cycle > rfm_deadline[s][b]) begin
+    if (maint_now[s]) rfm_bound_close(s, b);
+    else if (!rfm_exempt[s][b] && cycle > rfm_deadline[s][b]) begin
       slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d at count %0d, and no REF or RFM came by cycle %0d",
                            s, b / 4, b % 4, rfm_start[s][b], slot_count[s][b], rfm_deadline[s][b]));
       rfm_exempt[s][b] = 1'b1;
     end
   end
-  if (rfm_start[s][b] < 0 && cond && !rfm_cond_prev[s][b]) begin
-    rfm_start[s][b] = (rfm_urgent_plain[s] && !rfm_urgent_prev[s]) ? cycle + 1 : cycle;
-    rfm_banks[s][b] = rfm_cover_banks(s, b);
-    rfm_deadline[s][b] = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
-    rfm_exempt[s][b] = cycle <= rfm_quiet_until[s] || list_on();
-  end
+  if (cond && ((rfm_start[s][b] < 0 && !rfm_cond_prev[s][b]) || (rfm_restart && rfm_exempt[s][b])))
+    rfm_bound_open(s, b, cycle);
   rfm_cond_prev[s][b] = cond;
 endfunction
 
-// Stretches after the cycle's commands, then the walk step of a cycle with no ACT
+// Requested indices as the cycle's commands find them, the stretches, then the walk step of a
+// cycle with no ACT. A threshold write owes its 32 steps from the cycle after the write.
 function void rfm_bound_end(int s, bit act_now);
+  for (int i = 0; i < 4; i++) rfm_requested[s][i] = -1;
+  for (int b = 0; b < NumBanks; b++)
+    if (rfm_start[s][b] >= 0 && (rfm_requested[s][b%4] < 0 || rfm_first[s][b] < rfm_requested[s][b%4]))
+      rfm_requested[s][b%4] = rfm_first[s][b];
   for (int b = 0; b < NumBanks; b++) rfm_bound_bank(s, b);
   if (maint_now[s]) begin
     rfm_last_maint[s] = cycle;
@@ -362,8 +462,14 @@ function void rfm_bound_end(int s, bit act_now);
     for (int i = 0; i < 4; i++) rfm_last_index[s][i] = maint_refsb[s][i] || maint_rfmsb[s][i];
   end
   if (!act_now && rfm_walk_owed[s] > 0) rfm_walk_owed[s]--;
+  if (rfm_thresh_written) rfm_walk_owed[s] += 32;
   rfm_urgent_prev[s] = rfm_urgent_plain[s];
 endfunction
+
+final
+  if (rfm_bound_judged > 0)
+    $display("RFM bound: %0d stretches judged, %0d of them begun at the end of a list run or power-state exit, slowest served in %0d cycles",
+             rfm_bound_judged, rfm_bound_restarted, rfm_bound_worst);
 
 // The monitor's loops stay unrolled. Kept rolled with unroll_disable, Verilator 5.052 gave
 // wrong results in them (an RFM was flagged behind a refresh the monitor recorded as not owed).
@@ -371,6 +477,7 @@ endfunction
 always begin
   @(negedge clk);
   #0.05;
+  if (rst_n) rfm_bound_cycle();
   for (int s = 0; s < NumSc; s++) begin
     int debt;
     bit refsb_now;
@@ -459,6 +566,7 @@ always begin
     if (refsb_now && act_now) act_with_refsb[s]++;
     rfm_bound_end(s, act_now);
   end
+  rfm_thresh_written = 1'b0;
 end
 
 // ---------------------------------------------------------------------------
@@ -1383,6 +1491,377 @@ task automatic test_ref_rh_corner();
   check(stalled < 400, $sformatf("reads stalled for %0d cycles", stalled));
 endtask
 
+// RFMSB order across two bank indices, an RFM request held across a list run, and an urgent
+// all-bank refresh in RFMSB mode. The watcher keeps the ACT cycles of subchannel 0, for
+// following decrement walks, and its PRE and maintenance commands in slot order.
+typedef struct {
+  longint   cycle;
+  cmb_cmd_e cmd;
+  int       ba;
+} order_event_t;
+
+bit           order_watch_on = 1'b0;
+bit           order_act_cycle[longint];
+order_event_t order_events[$];
+int unsigned  order_reads[NumBanks];
+
+always begin
+  @(negedge clk);
+  #0.05;
+  if (order_watch_on && rst_n)
+    for (int k = 0; k < SlotsPerCycle; k++) begin
+      cmb_slot_t slot;
+      order_event_t event_seen;
+      slot = phy_slot[0][k];
+      if (slot.valid !== 1'b1) continue;
+      if (slot.cmd == CMD_ACT) order_act_cycle[cycle] = 1'b1;
+      if (!(slot.cmd inside {CMD_PRE, CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB})) continue;
+      event_seen.cycle = cycle;
+      event_seen.cmd = cmb_cmd_e'(slot.cmd);
+      event_seen.ba = int'(slot.ba);
+      order_events.push_back(event_seen);
+    end
+end
+
+// T_RFM of the RFM service bound for the given number of banks to close
+function longint order_t_rfm(int unsigned banks);
+  int unsigned close;
+  close = cfg.tim[2];
+  if (cfg.tim[11] > close) close = cfg.tim[11];
+  if (cfg.tim[16] + 8 + cfg.tim[12] > close) close = cfg.tim[16] + 8 + cfg.tim[12];
+  return longint'((close + 7) / 8 + (cfg.tim[1] + 7) / 8 + banks + 8);
+endfunction
+
+// First cycle that starts with no step owed, when cycle m starts with the given steps owed
+function longint order_walk_end(longint m, int unsigned steps);
+  longint c;
+  int unsigned made;
+  c = m;
+  made = 0;
+  while (made < steps) begin
+    if (!order_act_cycle.exists(c)) made++;
+    c++;
+  end
+  return c;
+endfunction
+
+// Index of the first maintenance command on subchannel 0 after the given cycle, or -1
+function int order_next_maint(longint after);
+  foreach (order_events[i])
+    if (order_events[i].cycle > after && order_events[i].cmd != CMD_PRE) return i;
+  return -1;
+endfunction
+
+function int unsigned order_pres_between(longint from, longint upto);
+  int unsigned n;
+  n = 0;
+  foreach (order_events[i])
+    if (order_events[i].cmd == CMD_PRE && order_events[i].cycle > from && order_events[i].cycle < upto) n++;
+  return n;
+endfunction
+
+// The monitor's record of the bank's stretch that a REF or RFM ended in the given cycle
+function bit order_stretch(int unsigned bank, longint served, output rfm_stretch_t found);
+  foreach (rfm_ended[i])
+    if (rfm_ended[i].sc == 0 && rfm_ended[i].bank == int'(bank) && rfm_ended[i].served == served) begin
+      found = rfm_ended[i];
+      return 1'b1;
+    end
+  return 1'b0;
+endfunction
+
+function longint unsigned order_line(int unsigned bank, int unsigned n);
+  return cfg.line_of(0, bank / 4, bank % 4, 17'h1C0 + n % 2, n % 8);
+endfunction
+
+// One read to the row that is not open, so it needs an ACT of its own
+function void order_read(int unsigned bank);
+  send(0, line_read(0, order_line(bank, order_reads[bank]), 8'(bank)));
+  order_reads[bank]++;
+endfunction
+
+// The cycle of the bank's next ACT on subchannel 0, or -1 if none comes
+task automatic order_wait_act(int unsigned bank, longint previous, output longint seen);
+  int unsigned waited;
+  waited = 0;
+  while (act_time[0][bank] == previous && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  seen = (act_time[0][bank] == previous) ? -1 : act_time[0][bank];
+endtask
+
+// Serial reads until the DIMM model's count of the bank is the target. A count above it waits
+// for the RFM it has requested.
+task automatic order_hammer_to(int unsigned bank, int unsigned target);
+  int unsigned waited;
+  waited = 0;
+  while (u_dimm0.act_count(bank) > target && waited < 4000) begin
+    @(posedge clk);
+    waited++;
+  end
+  for (int i = 0; i < 40 && u_dimm0.act_count(bank) < target; i++) begin
+    order_read(bank);
+    drain(20_000);
+  end
+  check(u_dimm0.act_count(bank) == target, $sformatf("bank %0d count %0d, wanted %0d", bank,
+                                                      u_dimm0.act_count(bank), target));
+endtask
+
+// Bank 31 (index 3) reaches RFM_THRESH, and bank 5 (index 1) follows while RFMSB 3 is still
+// pending. RFMSB 3 must go first within the bound from R3, and RFMSB 1 must follow within the
+// bound of the stretch that bank 5 starts once the decrement of RFMSB 3 is done.
+task automatic order_index_trial(int unsigned thresh, ref int unsigned reached);
+  longint act_high;
+  longint act_low;
+  longint r_high;
+  longint r_low;
+  longint m_high;
+  longint m_low;
+  longint deadline;
+  int first;
+  int second;
+  rfm_stretch_t record;
+  order_hammer_to(5, thresh - 1);
+  order_hammer_to(31, thresh - 1);
+  wait_cycles(60);
+
+  // The crossing ACTs
+  order_read(31);
+  order_wait_act(31, act_time[0][31], act_high);
+  order_read(5);
+  order_wait_act(5, act_time[0][5], act_low);
+  drain();
+  wait_cycles(300);
+  check(act_high >= 0 && act_low >= 0, "no ACT for a read to a bank below RFM_THRESH");
+  if (act_high < 0 || act_low < 0) return;
+
+  r_high = act_high + 1;
+  first = order_next_maint(act_high);
+  check(first >= 0, "no REF or RFM after bank 31 reached RFM_THRESH");
+  if (first < 0) return;
+  m_high = order_events[first].cycle;
+  if (!(act_low > act_high && act_low + 1 < m_high)) begin
+    $display("order trial: ACT of bank 31 in cycle %0d, of bank 5 in cycle %0d, first REF or RFM in cycle %0d, not the case",
+             act_high, act_low, m_high);
+    return;
+  end
+  reached++;
+  r_low = act_low + 1;
+  deadline = r_high + order_t_rfm(8);
+  check(order_events[first].cmd == CMD_RFMSB && order_events[first].ba == 3, $sformatf(
+        "first REF or RFM after R3 = %0d and R1 = %0d is %s %0d in cycle %0d, expected RFMSB 3",
+        r_high, r_low, order_events[first].cmd.name(), order_events[first].ba, m_high));
+  check(m_high <= deadline, $sformatf("first RFMSB in cycle %0d, R3 %0d, bound %0d", m_high, r_high, deadline));
+
+  // Bank 5 starts again once the 8 steps of the first RFMSB are done
+  r_low = order_walk_end(m_high, 8);
+  second = order_next_maint(m_high);
+  check(second >= 0, "no REF or RFM after the first RFMSB");
+  if (second < 0) return;
+  m_low = order_events[second].cycle;
+  deadline = r_low + order_t_rfm(8);
+  if (m_high + (cfg.tim[19] + 7) / 8 + 4 > deadline) deadline = m_high + (cfg.tim[19] + 7) / 8 + 4;
+  check(order_events[second].cmd == CMD_RFMSB && order_events[second].ba == 1, $sformatf(
+        "REF or RFM after the first RFMSB is %s %0d in cycle %0d, expected RFMSB 1",
+        order_events[second].cmd.name(), order_events[second].ba, m_low));
+  check(m_low <= deadline, $sformatf("second RFMSB in cycle %0d, bank 5 again from %0d, bound %0d",
+                                     m_low, r_low, deadline));
+  $display("order trial: R3 %0d, R1 %0d, %s %0d in cycle %0d (bound %0d), bank 5 again from %0d, %s %0d in cycle %0d (bound %0d)",
+           r_high, act_low + 1, order_events[first].cmd.name(), order_events[first].ba, m_high,
+           r_high + order_t_rfm(8), r_low, order_events[second].cmd.name(), order_events[second].ba,
+           m_low, deadline);
+
+  // The slot monitor found the same stretches and judged them
+  check(order_stretch(31, m_high, record) && record.first == r_high && !record.exempt,
+        "the slot monitor has no judged stretch of bank 31 from R3 ended by RFMSB 3");
+  check(order_stretch(5, m_high, record) && record.first == act_low + 1 && !record.exempt,
+        "the slot monitor has no judged stretch of bank 5 from R1 passed by RFMSB 3");
+  check(order_stretch(5, m_low, record) && record.first == r_low && !record.exempt,
+        "the slot monitor has no judged stretch of bank 5 after the decrement of RFMSB 3");
+endtask
+
+// Bank 31 reaches RFM_THRESH and a command list that only waits starts before its RFMSB is
+// placed. The stretch the list run overlaps is not judged, and the bank starts a new one where
+// the run ends, which the monitor judges in full.
+task automatic order_list_trial(int unsigned thresh, ref int unsigned reached);
+  cmb_list_op_t list[$];
+  longint act_high;
+  longint list_end;
+  longint deadline;
+  int unsigned restarted;
+  int first;
+  rfm_stretch_t record;
+  list.push_back(cmb_apb_driver::op(0, 0, 60));
+  list.push_back(cmb_apb_driver::op(ListOpEnd, 0, 0));
+  apb.load_list(list);
+  order_hammer_to(31, thresh - 1);
+  wait_cycles(60);
+  restarted = rfm_bound_restarted;
+  order_read(31);
+  order_wait_act(31, act_time[0][31], act_high);
+  apb.start_list(1'b0);
+  apb.wait_list_done();
+  list_end = cycle;
+  drain();
+  wait_cycles(200);
+  check(act_high >= 0, "no ACT for a read to bank 31 below RFM_THRESH");
+  if (act_high < 0) return;
+  first = order_next_maint(act_high);
+  check(first >= 0, "no REF or RFM after bank 31 reached RFM_THRESH");
+  if (first < 0) return;
+  if (rfm_bound_restarted == restarted
+      || !order_stretch(31, order_events[first].cycle, record) || record.first <= act_high + 1) begin
+    $display("list trial: ACT of bank 31 in cycle %0d, %s %0d in cycle %0d, list done by %0d, not the case",
+             act_high, order_events[first].cmd.name(), order_events[first].ba,
+             order_events[first].cycle, list_end);
+    return;
+  end
+  reached++;
+  deadline = record.first + order_t_rfm(8);
+  check(order_events[first].cmd == CMD_RFMSB && order_events[first].ba == 3, $sformatf(
+        "first REF or RFM after the list run is %s %0d, expected RFMSB 3",
+        order_events[first].cmd.name(), order_events[first].ba));
+  check(!record.exempt && order_events[first].cycle <= deadline, $sformatf(
+        "RFMSB 3 in cycle %0d, the stretch after the list run from %0d, bound %0d, judged %0d",
+        order_events[first].cycle, record.first, deadline, !record.exempt));
+  $display("list trial: ACT of bank 31 in cycle %0d, list done by %0d, new stretch from %0d, %s %0d in cycle %0d (bound %0d)",
+           act_high, list_end, record.first, order_events[first].cmd.name(), order_events[first].ba,
+           order_events[first].cycle, deadline);
+endtask
+
+// Row-hit reads that keep banks 0 to 30 of subchannel 0 open and every queue busy
+bit order_stream_stop = 1'b0;
+
+task automatic order_stream();
+  while (!order_stream_stop) begin
+    for (int p = 0; p < int'(NumPorts); p++)
+      if (master[p].ar_q.size() < 4) begin
+        int unsigned bank;
+        bank = $urandom_range(30);
+        send(p, line_read(p, cfg.line_of(0, bank / 4, bank % 4, 17'h240, $urandom_range(7)), 8'(p)));
+      end
+    @(posedge clk);
+  end
+endtask
+
+// One refresh owed below its limit, every bank open, then the ACT that takes bank 31 to
+// RFM_THRESH makes the REFAB urgent at once. The REFAB goes first, closes every bank and must
+// be on the slots by R + T_RFM with N = 32, where R has moved to the cycle after the urgency.
+task automatic order_urgent_trial(int unsigned thresh, ref int unsigned reached);
+  longint act_high;
+  longint refab_before;
+  longint rfm_before;
+  longint deadline;
+  int first;
+  int unsigned closed;
+  int debt;
+  rfm_stretch_t record;
+  bit refab_early;
+
+  // Bank 31 to one below RFM_THRESH right after a refresh, then every bank opened and kept busy
+  // until the next interval leaves one refresh owed
+  refab_before = refab_seen[0];
+  while (refab_seen[0] == refab_before) @(posedge clk);
+  order_hammer_to(31, thresh - 1);
+  order_stream_stop = 1'b0;
+  fork
+    order_stream();
+  join_none
+  while (dimm_debt(0) < 1) @(posedge clk);
+  wait_cycles(40);
+  debt = dimm_debt(0);
+
+  // The crossing ACT
+  refab_before = refab_seen[0];
+  order_read(31);
+  order_wait_act(31, act_time[0][31], act_high);
+  refab_early = refab_seen[0] != refab_before;
+  rfm_before = rfm_seen[0];
+  wait_cycles(200);
+  order_stream_stop = 1'b1;
+  drain();
+  wait_cycles(300);
+
+  first = (act_high < 0) ? -1 : order_next_maint(act_high);
+  if (debt != 1 || act_high < 0 || refab_early || first < 0) begin
+    $display("urgent trial: debt %0d, ACT of bank 31 in cycle %0d, REFAB before it %0d, not the case",
+             debt, act_high, refab_early);
+    return;
+  end
+  closed = order_pres_between(act_high, order_events[first].cycle);
+  if (closed < 24) begin
+    $display("urgent trial: only %0d banks closed for the refresh, not the case", closed);
+    return;
+  end
+  reached++;
+  deadline = act_high + 2 + order_t_rfm(32);
+  check(order_events[first].cmd == CMD_REFAB, $sformatf(
+        "first REF or RFM after the urgency is %s in cycle %0d, expected the urgent REFAB",
+        order_events[first].cmd.name(), order_events[first].cycle));
+  check(order_events[first].cycle <= deadline, $sformatf(
+        "REFAB in cycle %0d after closing %0d banks, R moved to %0d, bound %0d",
+        order_events[first].cycle, closed, act_high + 2, deadline));
+  check(rfm_seen[0] == rfm_before, $sformatf(
+        "%0d RFM after the REFAB took bank 31 below RFM_THRESH", rfm_seen[0] - rfm_before));
+  check(order_stretch(31, order_events[first].cycle, record) && record.first == act_high + 1
+        && record.start == act_high + 2 && !record.exempt,
+        "the slot monitor has no judged stretch of bank 31 moved to the cycle after the urgency");
+  $display("urgent trial: ACT of bank 31 in cycle %0d, %0d banks closed, REFAB in cycle %0d (bound %0d)",
+           act_high, closed, order_events[first].cycle, deadline);
+endtask
+
+task automatic test_rh_rfm_order();
+  localparam int unsigned RfmThresh = 12;
+  localparam int unsigned BlockThresh = 16;
+  localparam int unsigned RefDec = 2;
+  localparam int unsigned RfmDec = 8;
+  int unsigned reached;
+  mirror_row_hammer_reset();
+  cfg.ref_enable = 1'b0;
+  bring_up();
+  program_page(0, 8);
+  for (int b = 0; b < NumBanks; b++) order_reads[b] = 0;
+
+  // Known data in the lines the hammer reads, one row at a time to keep the counts low
+  for (int row = 0; row < 2; row++) begin
+    for (int n = row; n < 16; n += 2) begin
+      send(n % NumPorts, line_write(n % NumPorts, order_line(31, n), 8'(n)));
+      send(n % NumPorts, line_write(n % NumPorts, order_line(5, n), 8'(n)));
+    end
+    drain();
+  end
+  program_row_hammer(RfmThresh, BlockThresh, RefDec, RfmDec, 1'b1);
+  rfm_ended_on = 1'b1;
+  order_watch_on = 1'b1;
+
+  // A lower index reaches RFM_THRESH while the RFMSB of a higher one is pending
+  reached = 0;
+  for (int trial = 0; trial < 6 && reached < 3; trial++) order_index_trial(RfmThresh, reached);
+  $display("index phase: %0d of the trials reached the case", reached);
+  check(reached >= 2, "scenario not reached: bank 5 never reached RFM_THRESH while RFMSB 3 was pending");
+
+  // An RFM request held across a list run
+  reached = 0;
+  for (int trial = 0; trial < 3 && reached < 1; trial++) order_list_trial(RfmThresh, reached);
+  $display("list phase: %0d of the trials reached the case", reached);
+  check(reached >= 1, "scenario not reached: no RFM stretch begun at the end of a list run");
+
+  // An owed REFAB made urgent by the RFM request, with every bank open
+  program_refresh_mode(1'b0, 1300, 2, 0);
+  reached = 0;
+  for (int trial = 0; trial < 4 && reached < 2; trial++) order_urgent_trial(RfmThresh, reached);
+  $display("urgent phase: %0d of the trials reached the case", reached);
+  check(reached >= 1, "scenario not reached: no urgent REFAB with every bank open");
+
+  check(u_dimm0.violations_of("RH_BLOCK") == 0, "ACT to a bank at BLOCK_THRESH");
+  check(u_dimm0.max_act_count(31) <= RfmThresh && u_dimm0.max_act_count(5) <= RfmThresh, $sformatf(
+        "highest counts %0d and %0d, RFM_THRESH %0d", u_dimm0.max_act_count(31),
+        u_dimm0.max_act_count(5), RfmThresh));
+  order_watch_on = 1'b0;
+  rfm_ended_on = 1'b0;
+endtask
+
 // An urgent refresh meets ACTs to the banks it covers in the same cycle: every expiry is urgent
 // (POSTPONE 1) while random misses keep ACTs coming to every bank. The DIMM model flags an ACT
 // or CAS inside the refresh's banks.
@@ -1677,6 +2156,7 @@ endtask
 `CMB_SCHED_TEST("rh_rfm_hammer", test_rh_rfm_hammer())
 `CMB_SCHED_TEST("rh_refsb_decrement", test_rh_refsb_decrement())
 `CMB_SCHED_TEST("ref_rh_corner", test_ref_rh_corner())
+`CMB_SCHED_TEST("rh_rfm_order", test_rh_rfm_order())
 `CMB_SCHED_TEST("ref_act_same_cycle", test_ref_act_same_cycle())
 `CMB_SCHED_TEST("arb_qos", test_arb_qos())
 `CMB_SCHED_TEST("arb_aging", test_arb_aging())
