@@ -677,10 +677,11 @@ scheduler's first stage cycle by cycle. Rows 18, 19 and 21 are fixed, and row
        the slots in R + 1 or R + 2, was not an exception of the bound, since
        only a refresh was allowed there.
      - low
-     - The exception covers a REF or RFM on the slots in R + 1 or R + 2. The
-       refresh checker's ``a_rfm_wait_ahead`` still allows only a refresh
-       there, and is aligned together with row 4.
-     - ``a_rfm_wait_ahead`` once aligned
+     - The exception covers a REF or RFM on the slots in R + 1 or R + 2, in
+       the specification, the slot monitor and the refresh checker's
+       ``a_rfm_wait_ahead``.
+     - ``a_rfm_wait_ahead`` and the slot monitor's RFM bound check in every
+       top-level run
    * - 7
      - An RFM chosen just before a refresh turned urgent goes out ahead of that
        refresh, against the letter of the order rule. The outcome is safe.
@@ -703,9 +704,10 @@ scheduler's first stage cycle by cycle. Rows 18, 19 and 21 are fixed, and row
        never checked after the exit.
      - low
      - A new stretch starts in the first cycle after the list run, or after
-       tXP or tXS following the exit. The refresh checker still drops such a
-       stretch, and is aligned together with row 4.
-     - ``a_rfm_wait`` once aligned
+       tXP or tXS following the exit. The refresh checker starts its wait
+       count again in the first cycle after a hold.
+     - ``a_rfm_wait``, and the slot monitor's RFM bound check, which judges
+       the stretch after a list run in ``top:rh_rfm_order``
    * - 10
      - ``RFM_DEC`` = 0 with RFM on repeats the RFM after every decrement walk,
        which stalls the traffic of its banks and the refreshes below their
