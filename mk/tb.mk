@@ -15,12 +15,13 @@ TB_FIRST  := random_mix random_hot backpressure reset_traffic perf_stream perf_r
 TB_ORDER  := $(filter $(TB_FIRST),$(TB_TESTS)) $(filter-out $(TB_FIRST),$(TB_TESTS))
 TB_SEED   ?= 1
 TB_JOBS   ?= 2
-# The 140 MB of C++ of a build compiles much faster at -O0, which changes speed only
-TB_OPT    ?= -O0
+# At -O1 the generated C++ takes twice as long to compile as at -O0, but the runs take
+# under a quarter of the processor time, and the coverage data are the same
+TB_OPT    ?= -O1
 TB_KNOWN  := dv/tests/known_failures.txt
-# Wall-clock limit of one run. The unoptimized build with coverage runs the longest tests
-# (perf_random and perf_stream on the server build) in about 440 s of processor time, and
-# CI runs the mutant and unit lanes beside the tests, so a run can get well under one core.
+# Wall-clock limit of one run. The longest tests (perf_random and perf_stream on the server
+# build) took about 440 s of processor time at -O0, and CI runs the mutant and unit lanes
+# beside the tests, so a run can get well under one core.
 # The testbench's own cycle watchdog still ends a run that hangs.
 TB_LIMIT  ?= 2400
 

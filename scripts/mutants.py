@@ -828,7 +828,8 @@ def make_command(copy, target, row, jobs, build=None, tests=None, limit=None):
         # than make test-top's limit of one run on a busy machine
         if limit:
             command.append(f"TB_LIMIT={limit}")
-        # MUTANT_TB_OPT=-O0 trades simulation speed for a build several times shorter
+        # MUTANT_TB_OPT=-O0 halves a full rebuild, but the copy then misses the object cache
+        # that the main build filled at its own level, and its runs are slower
         if os.environ.get("MUTANT_TB_OPT"):
             command.append(f"TB_OPT={os.environ['MUTANT_TB_OPT']}")
     # MUTANT_UNIT_OPT=-O0 does the same for the unit benches through Verilator's own make
