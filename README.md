@@ -85,7 +85,7 @@ folder, so it recompiles only the C++ files its fault changed. Top-level tests
 listed in `dv/tests/known_failures.txt` are reported as known failures and do
 not fail `make test`. At the end `.ci/run` prints the time of each part.
 
-The top-level testbench is built at `-O0` (`TB_OPT`), and every generated C++
+The top-level testbench is built at `-O1` (`TB_OPT`), and every generated C++
 file is compiled on its own (`--output-groups 0`). Each test runs in an
 initial block of its own, which keeps the generated function of a test below
 about 13,000 lines. The slot monitor of the scheduler tests is the exception
@@ -94,11 +94,29 @@ kept rolled. A top-level run has a wall-clock limit of 2,400 s (`TB_LIMIT`)
 and a proof one of 1,800 s (`FORMAL_LIMIT`), because the lanes share the
 machine. A time-out fails.
 
-The last full `.ci/run` on record took 46 minutes (the previous release,
-without coverage and the top-level mutants). A run of the new `.ci/run` on a
-clean clone of this release's RTL was started on the 8-core machine while a
-layout and a synthesis run shared it, and had not finished when this README
-was written. The parts it had finished took:
+We chose `-O1` over `-O0` by building the edge testbench with coverage once at
+each level, with the object cache bypassed (`CCACHE_DISABLE=1`) so that both
+builds compiled every file, on the shared 8-core machine. The runs are seed 1
+with the options that `make test-top TB_BUILDS=edge` gives them, three at a
+time, and their times are processor seconds. The coverage data files of the
+three runs were the same byte for byte at both levels, and so were their logs
+apart from the times.
+
+| `TB_OPT` | build, `make build/tb/edge/Vcmb_tb_top TB_JOBS=3` | load | `random_mix` | `perf_random` | `watermark_qos` |
+|---|---|---|---|---|---|
+| `-O0` | 251 s (433 processor-s) | 14.7 | 54.6 s | 147.4 s | 24.2 s |
+| `-O1` | 501 s (1,043 processor-s) | 14.0 | 12.0 s | 31.3 s | 5.3 s |
+
+A build at `-O1` costs about 600 processor-seconds more, and its runs take 4.7
+times less. Over the 100 top-level runs of `make test` (about 7,000
+processor-seconds at `-O0`) that saves about 5,500 processor-seconds against
+about 1,200 more for the two builds, if the server build compiles about as long
+as the edge build. The top-level mutant copies compile at the
+same level, so that they hit the cache the main builds filled.
+
+A full `.ci/run` of this release with the testbench at `-O0` took 4,156 s on a
+clean clone on the shared 8-core machine. Its parts at `-O0`, timed while a
+layout and a synthesis run shared the machine, took:
 
 | part | make target | time | load |
 |---|---|---|---|
@@ -109,13 +127,19 @@ was written. The parts it had finished took:
 | unit benches with coverage (ECC, register, scheduler) | `make -j2 coverage-units` | 2,096 s | 15 to 20 |
 | longest top-level runs, eight at a time beside the other lanes | `make -j8 test` | 1,197 s (`server.random_mix`), 497 s (`server.random_hot`), 406 s (`server.backpressure`) | about 17 |
 
-Measured by parts earlier in this release at a load of 20 to 37, the coverage
-instrumentation adds about 12% to the processor time of a top-level run, the
-100 top-level runs take about 7,000 processor-seconds and the 14 top-level
-mutant rows about 6,400, of which the five rows whose fault changes the
-generated root header rebuild the whole testbench. The estimate for an
-otherwise idle 8-core machine is 40 to 50 minutes, so the aim of half an hour
-is not reached.
+Measured by parts earlier in this release at `-O0` and a load of 20 to 37,
+the coverage instrumentation adds about 12% to the processor time of a
+top-level run, the 100 top-level runs take about 7,000 processor-seconds and
+the 14 top-level mutant rows about 6,400, of which the five rows whose fault
+changes the generated root header rebuild the whole testbench. At `-O1` the
+two builds and the runs of `make test` need about 3,700 processor-seconds
+instead of 8,000, so they should end well before the unit benches with
+coverage, which in the run above ended about 2,770 s into the run, after lint
+and elaboration. `make coverage` waits for those data, so the lane of the unit
+benches, the proofs and the ECC and register mutants, or that of the top-level
+mutants, is expected to set the time of `.ci/run`, and the aim of half an hour
+is not reached. A full
+`.ci/run` at `-O1` has not been timed.
 
 ## Measured results
 
@@ -253,7 +277,7 @@ Misses against the requirements and the unit lines.
 - The idle page-hit latency is 10 cycles, exactly the limit.
 - Uniformly random reads fell from 72.6% to 69.2% of peak with the readiness look-ahead (target 65%, met). The cause was not found, and the look-ahead of the bank waits for ACT is the suspect.
 - Static timing of the release RTL's flat netlists has not been run (see above), so 333 MHz is shown only for the previous release's hierarchical netlists.
-- `.ci/run` aims at about half an hour and is estimated at 40 to 50 minutes on an idle 8-core machine.
+- `.ci/run` aims at about half an hour and took 69 minutes with the testbench at `-O0`. At `-O1` it has not been timed, and the lane of the unit benches with coverage and the proofs is expected to set its time.
 
 Row hammer.
 
