@@ -94,25 +94,28 @@ kept rolled. A top-level run has a wall-clock limit of 2,400 s (`TB_LIMIT`)
 and a proof one of 1,800 s (`FORMAL_LIMIT`), because the lanes share the
 machine. A time-out fails.
 
-We chose `-O1` over `-O0` by building the edge testbench with coverage once at
-each level, with the object cache bypassed (`CCACHE_DISABLE=1`) so that both
-builds compiled every file, on the shared 8-core machine. The runs are seed 1
-with the options that `make test-top TB_BUILDS=edge` gives them, three at a
-time, and their times are processor seconds. The coverage data files of the
-three runs were the same byte for byte at both levels, and so were their logs
-apart from the times.
+We chose `-O1` over `-O0` and `-O2` by building the edge testbench with
+coverage once at each level, with the object cache bypassed
+(`CCACHE_DISABLE=1`) so that every build compiled every file, on the shared
+8-core machine. The runs are seed 1 with the options that
+`make test-top TB_BUILDS=edge` gives them, three at a time, and their times are
+processor seconds. The coverage data files of the three runs were the same
+byte for byte at every level, and so were their logs apart from the times.
 
 | `TB_OPT` | build, `make build/tb/edge/Vcmb_tb_top TB_JOBS=3` | load | `random_mix` | `perf_random` | `watermark_qos` |
 |---|---|---|---|---|---|
 | `-O0` | 251 s (433 processor-s) | 14.7 | 54.6 s | 147.4 s | 24.2 s |
 | `-O1` | 501 s (1,043 processor-s) | 14.0 | 12.0 s | 31.3 s | 5.3 s |
+| `-O2` | 857 s (2,244 processor-s) | 8.0 | 9.8 s | 24.4 s | 4.0 s |
 
-A build at `-O1` costs about 600 processor-seconds more, and its runs take 4.7
-times less. Over the 100 top-level runs of `make test` (about 7,000
+A build at `-O1` costs about 600 processor-seconds more, and its runs are 4.7
+times as fast. Over the 100 top-level runs of `make test` (about 7,000
 processor-seconds at `-O0`) that saves about 5,500 processor-seconds against
 about 1,200 more for the two builds, if the server build compiles about as long
-as the edge build. The top-level mutant copies compile at the
-same level, so that they hit the cache the main builds filled.
+as the edge build. The top-level mutant copies compile at the same level, so
+that they hit the cache the main builds filled. `-O2` runs only about a fifth
+faster than `-O1` and more than doubles the processor time of a build, although
+it was built at a lower load than the other two.
 
 A full `.ci/run` of this release with the testbench at `-O0` took 4,156 s on a
 clean clone on the shared 8-core machine. Its parts at `-O0`, timed while a
