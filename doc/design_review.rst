@@ -588,7 +588,8 @@ closure work. Each fix was worked through against the specification in the
 same way before it went into the RTL. Rows 18 to 21 came from a review of the
 kept RFMSB index, which worked its cases through the refresh manager and the
 scheduler's first stage cycle by cycle. Rows 18, 19 and 21 are fixed, and row
-20 is open.
+20 is open. Row 22 came from aligning the top-level slot monitor with the RFM
+bound.
 
 .. list-table::
    :header-rows: 1
@@ -881,6 +882,27 @@ scheduler's first stage cycle by cycle. Rows 18, 19 and 21 are fixed, and row
      - ``a_rfm_wait_ahead`` in every top-level run. On the manager alone it
        fails on this case and passes when the urgent refresh is a REFAB,
        which covers bank 1.
+   * - 22
+     - The RFM bound left five cases open, and the slot monitor had to choose
+       for each. It did not say whether a move of R also moves the cycle from
+       which the bank's index counts as requested, when a list run ends,
+       whether the hold after PDX or SRX ends after tXP or tXS or at the
+       release under Power states, what follows a self-refresh entry
+       abandoned after its PREA, or what a threshold write does to a running
+       stretch and to steps still owed.
+     - low
+     - The specification now says that the requested cycle does not move and
+       is compared with the bank's R after any move, that a new stretch starts
+       in the first cycle without the hold (the first cycle with
+       ``STATUS.LIST_DONE`` set, or the cycle in which ``POWER`` returns to 0,
+       which is q + 1 after the later PREA of an abandoned entry), and that a
+       threshold write in cycle w owes 32 compare steps from w + 1 after those
+       still owed, taking over compare steps not yet begun. Stretches running
+       at a threshold write, after an abandoned entry, and the first one after
+       a write during a compare walk are not checked, and the stretch after a
+       list run is checked from the first ``STATUS`` read showing
+       ``LIST_DONE``.
+     - The slot monitor's RFM bound check in every top-level run.
 
 Review of the readiness look-ahead
 ----------------------------------

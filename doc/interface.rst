@@ -358,8 +358,11 @@ the cycle before at least one does not:
   all-bank one), and from cycle m on one owed step is made in each cycle with
   no ACT on the slots. A decrement is outstanding in every cycle that starts
   with a step owed, which includes cycle m itself. The compare walk owes 32
-  steps in the same way, from the first cycle after reset and from the cycle
-  after a register write that changes ``RFM_THRESH`` or ``BLOCK_THRESH``.
+  steps in the same way, from the first cycle after reset and from cycle
+  w + 1 after a write in APB access cycle w that changes ``RFM_THRESH`` or
+  ``BLOCK_THRESH``. These follow the steps still owed, except that compare
+  steps still owed for a bank index the earlier walk has not reached are not
+  owed twice.
 
 R is therefore at the earliest the cycle after the ACT that takes the count to
 ``RFM_THRESH``. Every REF or RFM on the slots, including one from the command
@@ -392,17 +395,18 @@ With the reference timing set T_RFM is 17 + 6 + 32 + 8 = 63 cycles for RFMAB
 and 39 cycles for an RFMSB alone. The command that ends a stretch covers the
 bank unless it is one of these:
 
-* an RFMSB to an index that was requested before R, or to a lower index whose
-  own stretch began in cycle R,
+* an RFMSB to an index that was requested before R, or to a lower index
+  requested from cycle R,
 * an urgent refresh (see Refresh and RFM order), or an RFMSB to another index
   while an urgent refresh holds back the bank's own RFM,
 * a REF or RFM on the slots in cycle R + 1 or R + 2, which was chosen before
   the request.
 
 An index counts as requested from the first cycle of the earliest stretch
-among its banks that is still running. The index that the RFMSB request names
-(see Activation counters) also counts as requested from the cycle it was named
-until its name ends. Take RFMSB mode with the ACT in R3 - 1 taking bank 31
+among its banks that is still running, before any move of R, and that cycle
+is compared with the bank's R after any move. The index that the RFMSB
+request names (see Activation counters) also counts as requested from the
+cycle it was named until its name ends. Take RFMSB mode with the ACT in R3 - 1 taking bank 31
 (index 3) to ``RFM_THRESH`` and a later ACT taking bank 5 (index 1) there, so
 that bank 5's stretch begins at R1 > R3. The request names index 3 from R3.
 RFMSB 3 still goes out by R3 + T_RFM and ends bank 5's stretch without
@@ -419,13 +423,25 @@ after the hold (see below), unless the list places a REF that covers index 3.
 
 The bound does not apply while ``RFM_THRESH`` is 0 or while the command list
 or the power sequencer holds the scheduler. A stretch that overlaps a run of
-the command list, or in which a PREA, PDE or SRE from the power sequencer goes
-out before the bank's REF or RFM, is not checked. The power sequencer holds the
-scheduler from its entry decision, which can come some cycles before the first
-of those commands, and no RFM is requested in self-refresh. A bank that still
-wants an RFM starts a new stretch in the first cycle after the list run ends,
-or after tXP or tXS has passed following PDX or SRX, and that stretch is
-checked in full.
+the command list, that is running when a write changes ``RFM_THRESH`` or
+``BLOCK_THRESH``, or in which a PREA, PDE or SRE from the power sequencer goes
+out before the bank's REF or RFM, is not checked. Nor is the first stretch
+after a threshold write made while compare steps were still owed. The power
+sequencer holds the scheduler from its entry decision, which can come some
+cycles before the first of those commands, and no RFM is requested in
+self-refresh.
+
+A bank for which both conditions hold when the hold is released starts a new
+stretch in the first cycle without the hold. After a list run that is the
+first cycle in which ``STATUS.LIST_DONE`` is set, a cycle before the list-end
+interrupt source. After PDX or SRX, or a self-refresh entry abandoned after
+its PREA, it is the cycle in which ``POWER`` returns to 0 (see Power states).
+The stretch after PDX or SRX is checked in full. The end of a list run cannot
+be seen on the slots, so the stretch after it is checked from the first
+``STATUS`` read that shows ``LIST_DONE``, and not at all if its REF or RFM
+comes before that read. An abandoned entry leaves no mark on the slots, so no
+stretch running when its hold is released, or beginning before the scheduler
+places its next command, is checked.
 
 An ACT, RD, WR or PRE is never placed in the cycle right after a command that
 covers its bank (ACT, RD, WR, PRE, PREA or PRESB), even where the timings would
@@ -1209,8 +1225,9 @@ takes effect when it ends. Both fields reset to 0, which keeps no minimum.
 A self-refresh entry is checked once more in the cycle after its PREA has been
 placed on both subchannels, with the same conditions as the entry itself. If the
 block is no longer idle, a subchannel's debt has reached ``POSTPONE``, or a
-same-bank round has been opened in the meantime, no SRE is sent, the hold is
-released and ``POWER`` returns to 0. The second check catches a refresh picked
+same-bank round has been opened in the meantime, no SRE is sent, and the hold
+is released and ``POWER`` returns to 0 in cycle q + 1, q being the cycle of the
+later PREA on ``phy_slot``. The second check catches a refresh picked
 just before the hold. A refresh already in the scheduler pipeline when the hold
 starts is dropped there, so the last one that can go out is placed in the
 decision cycle, and the refresh state shows it two cycles before the PREA can
