@@ -857,13 +857,14 @@ bound.
        ``check_rfm`` reports that the lowest index at ``RFM_THRESH`` is 1, and
        its stretch judge reports an RFMSB to a higher index ahead of bank 5.
      - low
-     - Align ``check_rfm`` and the stretch judge with the kept index, and run
-       the directed test of row 4 with two more variants, one with an urgent
-       REFSB of another index between the two requests (row 18) and one with
-       a power-down between them (row 19). A cover point on
-       ``a_rfm_index_kept`` with a lower index ready shows that the check is
-       reached.
-     - Open
+     - ``check_rfm`` and the stretch judge now let the index requested
+       before R go first, and ``top:rh_rfm_order`` places RFMSB 3 with bank 5
+       waiting. Still open: the monitor counts an index as requested only
+       from its stretch, not from the cycle it was named, so it would fail a
+       kept name that outlives an urgent REFSB of another index (row 18) or
+       a power-down (row 19). No test has those two variants, and no cover
+       point shows ``a_rfm_index_kept`` reached with a lower index ready.
+     - ``top:rh_rfm_order`` for the order of row 4. The two variants are open
    * - 21
      - ``a_rfm_wait_ahead`` lets any REF or RFM pass a waiting bank once a
        refresh has been urgent for two cycles, although its comment and the
