@@ -1206,8 +1206,10 @@ the earliest.
 
 The block is idle, and the count has reached its timer, before any entry is
 decided, so PDE reaches ``phy_slot`` no earlier than ``PD_IDLE`` cycles after
-the last AXI handshake and no later than ``PD_IDLE`` + 8 cycles after
-``STATUS.IDLE`` was last set. An exit command reaches ``phy_slot`` within 8
+the last R beat or B response and no later than ``PD_IDLE`` + 8 cycles after
+``STATUS.IDLE`` was last set. An AR or AW accepted after the decision, while
+the PDE is on its way to the slots, does not stop it. It wakes the block as
+given above, so that PDE can follow that handshake by as little as one cycle. An exit command reaches ``phy_slot`` within 8
 cycles of the AR or AW handshake that woke the block, or within ceil(t / 8) +
 8 cycles of the entry command, whichever is later, where t is
 ``POWER_TIM.PD`` after PDE and ``POWER_TIM.CSSR`` after SRE. The timing

@@ -28,6 +28,7 @@ class cmb_scoreboard;
   int unsigned  n_decerr_b = 0;
   longint       last_r_time[MaxPorts];
   longint       last_handshake = -1;  // any AW, W, B, AR or R handshake
+  longint       last_response  = -1;  // any B or R handshake
   int unsigned  b_count[MaxPorts];
   int unsigned  rd_done[MaxPorts];
   longint       lat_first_r[$];
@@ -92,6 +93,7 @@ class cmb_scoreboard;
     cmb_write_rec w;
     bit [1:0] expect_resp;
     last_handshake = now;
+    last_response  = now;
     if (wr_open[p].size() == 0) begin
       error($sformatf("p%0d B id %0d with no open write", p, id));
       return;
@@ -124,6 +126,7 @@ class cmb_scoreboard;
     int key;
     key = p * 256 + id;
     last_handshake = now;
+    last_response  = now;
     if (!rd_open.exists(key) || rd_open[key].size() == 0) begin
       error($sformatf("p%0d R id %0d with no open read", p, id));
       return;

@@ -15,7 +15,7 @@ int unsigned     pwr_round_pos[NumSc];
 logic [RowW-1:0] pwr_row[NumSc][NumBanks];
 int unsigned     pwr_wr_count[longint unsigned];
 int unsigned     pwr_rd_count[longint unsigned];
-longint          pwr_pde_after_handshake = -1;  // shortest PDE distance from the last handshake
+longint          pwr_pde_after_handshake = -1;  // shortest PDE distance from the last R or B
 longint          pwr_first_arready[MaxPorts];
 longint          pwr_first_awready[MaxPorts];
 bit              pwr_watch_ready = 1'b0;
@@ -74,9 +74,11 @@ always @(negedge clk) begin
           if (slot.cmd == CMD_SRE)
             check(pwr_round_pos[s] == 0, $sformatf(
                   "sc%0d SRE with a same-bank round at index %0d", s, pwr_round_pos[s]));
-          if (slot.cmd == CMD_PDE && sb.last_handshake >= 0
-              && (pwr_pde_after_handshake < 0 || pwr_now - sb.last_handshake < pwr_pde_after_handshake))
-            pwr_pde_after_handshake = pwr_now - sb.last_handshake;
+          // Work ends with its last R beat or B response. An AR or AW accepted after
+          // the entry decision does not stop the PDE, it wakes the block.
+          if (slot.cmd == CMD_PDE && sb.last_response >= 0
+              && (pwr_pde_after_handshake < 0 || pwr_now - sb.last_response < pwr_pde_after_handshake))
+            pwr_pde_after_handshake = pwr_now - sb.last_response;
           if (!pwr_asleep[s]) pwr_sleep_times[s].push_back(pwr_now);
           pwr_asleep[s] = 1'b1;
         end
@@ -259,10 +261,10 @@ task automatic test_power_idle();
         "sc%0d saw %0d PDE, %0d PDX, %0d SRE, %0d SRX", s, pwr_count[s][CMD_PDE],
         pwr_count[s][CMD_PDX], pwr_count[s][CMD_SRE], pwr_count[s][CMD_SRX]));
   check(pwr_pde_after_handshake >= pd_idle, $sformatf(
-        "PDE %0d cycles after the last AXI handshake, PD_IDLE %0d", pwr_pde_after_handshake,
+        "PDE %0d cycles after the last R or B handshake, PD_IDLE %0d", pwr_pde_after_handshake,
         pd_idle));
   check(sr_seen > 0, "no gap long enough for self-refresh");
-  $display("power_idle: PDE %0d, SRE %0d on sc0, shortest PDE after a handshake %0d cycles",
+  $display("power_idle: PDE %0d, SRE %0d on sc0, shortest PDE after an R or B handshake %0d cycles",
            pwr_count[0][CMD_PDE], pwr_count[0][CMD_SRE], pwr_pde_after_handshake);
 endtask
 
