@@ -108,84 +108,72 @@ byte for byte at every level, and so were their logs apart from the times.
 | `-O1` | 501 s (1,043 processor-s) | 14.0 | 12.0 s | 31.3 s | 5.3 s |
 | `-O2` | 857 s (2,244 processor-s) | 8.0 | 9.8 s | 24.4 s | 4.0 s |
 
-A build at `-O1` costs about 600 processor-seconds more, and its runs are 4.7
-times as fast. Over the 100 top-level runs of `make test` (about 7,000
-processor-seconds at `-O0`) that saves about 5,500 processor-seconds against
-about 1,200 more for the two builds, if the server build compiles about as long
-as the edge build. The top-level mutant copies compile at the same level, so
-that they hit the cache the main builds filled. `-O2` runs only about a fifth
-faster than `-O1` and more than doubles the processor time of a build, although
-it was built at a lower load than the other two.
+The last `.ci/run` of this release took 2,984 s (50 minutes) on a clean clone
+with an empty HOME, on the 8-core machine while a layout and a synthesis run
+shared it. The previous release's took 4,156 s with the testbench at `-O0`.
+Its parts, from the table that `.ci/run` prints (load is the mean load average
+while the part ran, start is seconds from the start of the run):
 
-A full `.ci/run` of this release with the testbench at `-O0` took 4,156 s on a
-clean clone on the shared 8-core machine. Its parts at `-O0`, timed while a
-layout and a synthesis run shared the machine, took:
+| part | make target | time | load | start |
+|---|---|---|---|---|
+| top-level testbench builds with coverage, cold object cache | `make -j2 tb-build TB_JOBS=4` | 1,396 s | 9.0 | 0 s |
+| top-level and unit tests | `make -j8 test` | 1,385 s | 18.8 | 1,396 s |
+| unit benches with coverage | `make -j2 coverage-units` | 887 s | 9.6 | 0 s |
+| coverage merge and thresholds | `make -j8 coverage` | 5 s | 14.0 | 2,781 s |
+| lint, both builds | `make -j2 lint` | 43 s | 8.3 | 887 s |
+| elaboration, both builds | `make -j2 elab` | 26 s | 8.7 | 930 s |
+| proofs | `make formal` | 321 s | 7.1 | 956 s |
+| ECC mutants | `make mutants-unit UNIT=ecc JOBS=2` | 91 s | 9.7 | 1,277 s |
+| register mutants | `make mutants-unit UNIT=regs JOBS=2` | 464 s | 18.7 | 1,368 s |
+| scheduler mutants | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` | 780 s | 9.6 | 0 s |
+| top-level mutants | `make mutants-unit UNIT=top JOBS=3 MUTANT_JOBS=2 MUTANT_TIMEOUT=3600` | 1,587 s | 17.7 | 1,397 s |
 
-| part | make target | time | load |
-|---|---|---|---|
-| lint, both builds | `make -j2 lint` | 377 s | 20 to 30 |
-| elaboration, both builds | `make -j2 elab` | 294 s | 20 to 30 |
-| scheduler mutants, 6 rows | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` | 1,309 s | 15 to 30 |
-| top-level testbench builds with coverage, cold object cache | `make -j2 tb-build TB_JOBS=4` | 1,813 s | 15 to 30 |
-| unit benches with coverage (ECC, register, scheduler) | `make -j2 coverage-units` | 2,096 s | 15 to 20 |
-| longest top-level runs, eight at a time beside the other lanes | `make -j8 test` | 1,197 s (`server.random_mix`), 497 s (`server.random_hot`), 406 s (`server.backpressure`) | about 17 |
-
-Measured by parts earlier in this release at `-O0` and a load of 20 to 37,
-the coverage instrumentation adds about 12% to the processor time of a
-top-level run, the 100 top-level runs take about 7,000 processor-seconds and
-the 14 top-level mutant rows about 6,400, of which the five rows whose fault
-changes the generated root header rebuild the whole testbench. At `-O1` the
-two builds and the runs of `make test` need about 3,700 processor-seconds
-instead of 8,000, so they should end well before the unit benches with
-coverage, which in the run above ended about 2,770 s into the run, after lint
-and elaboration. `make coverage` waits for those data, so the lane of the unit
-benches, the proofs and the ECC and register mutants, or that of the top-level
-mutants, is expected to set the time of `.ci/run`, and the aim of half an hour
-is not reached. A full
-`.ci/run` at `-O1` has not been timed.
+The lane of the testbench builds, `make test` and `make coverage` sets the
+time, and the half hour that the project aims at is not reached (see Known
+issues).
 
 ## Measured results
 
 Unless a row says otherwise, these figures come from one run of `.ci/run` on a
-clean clone of the release RTL with an empty HOME, on an 8-core machine that
-other work (a layout and a synthesis run) shared at the same time.
+clean clone of the release RTL with an empty HOME, on the 8-core machine while
+a layout and a synthesis run shared it (mean load 7 to 19 per part, in the
+table above).
 
 | measurement | figure | make target |
 |---|---|---|
 | Lint, both builds | clean | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| ECC vectors regenerated with galois and compared, poison proof | vectors identical to the generator, poison proof passed | `make ecc-vectors-check` |
-| Scheduler testbench (14 server and 12 edge runs) | 26 passed, 0 failed (on the integrated RTL, outside `.ci/run`) | `make test-sched` |
-| Register test through the C header (DPI-C), both builds | 1,601 passed, 0 failed each (on the area branch before integration) | `make test-regs` |
-| DIMM model self-test (with tREFSBRD on the refreshed index, tPD, tCSSR and its own `dram_reset_n` pin) | 139 passed, 0 failed (run on the test branch before integration) | `make test-dimm` |
-| Top-level tests, 51 per build | 58 of the 102 runs had finished in `.ci/run` when this was written, and all passed, among them `random_mix`, `random_hot`, `backpressure`, `reset_traffic` and the `perf_*` tests but `perf_mix` on both builds. The tests changed or fixed in this release passed on their branches: `rh_rfm_order`, `rh_rfm_block`, `rh_rfm_hammer`, `ref_rh_corner`, `rh_refsb_decrement`, `ref_same_bank`, `rh_reset`, `sched_watermark_share`, `sr_entry_open_page`, `reset_ctrl_alone`, `reset_traffic`, `watermark_qos` and `power_sr_debt` on both builds. No test is listed as a known failure | `make test-top` |
-| SymbiYosys proofs, 9 (queues, scheduler, per-bank and group timing, port same-ID order bounded at 12 cycles, refresh debt, activation counts, counts across a controller reset bounded at 24 cycles, RFM service bound at 24 cycles) | not finished in `.ci/run`. In separate runs `timing_bank` passed on the integrated RTL (469 s), `timing_group`, `sched` and `sched_rfm` passed on their branches (166 to 690 s) and again in the review of the look-ahead, and `timing_group` once reached the old 900-second limit at a load of about 30, which is why the limit is now 1,800 s | `make formal` |
-| Coverage of lines and of if, case and `?:` arms on both builds, and the 32 cover points | not finished in `.ci/run`. A partial measure on the RTL before integration gave 97.5% of lines and 93.1% of arms on the edge build with all its top-level runs, and 95.4% and 88.3% on the server build with 7 of its 50 | `make coverage` |
+| ECC codeword and line tests against the galois vectors, poison proof | 2,242 passed, 0 failed | `make test-ecc`, `make ecc-vectors-check` |
+| Scheduler testbench (14 server and 12 edge runs) | 26 passed, 0 failed | `make test-sched` |
+| Register test through the C header (DPI-C), both builds | 1,601 passed, 0 failed each | `make test-regs` |
+| DIMM model self-test | 139 passed, 0 failed | `make test-dimm` |
+| Top-level tests, 52 per build | 101 passed, 1 failed: `server.power_idle` checked its PDE against the last AXI handshake of any kind, and an AR accepted after the entry decision came 2 cycles before the PDE. The specification now measures from the last R beat or B response and says that a request after the decision wakes the block. With that change the same run passed on both builds (below). | `make test-top` |
+| SymbiYosys proofs, 9 | 9 passed: `txn_queue` 2 s, `sched` 20 s, `timing_bank` 59 s, `timing_group` 40 s, `axi_port_rd` (same-ID order, bounded at 12 cycles) 41 s, `refresh_rh_debt` 3 s, `refresh_rh_count` 31 s, `refresh_rh_reset` (bounded at 24 cycles) 81 s, `sched_rfm` (RFM service bound, 24 cycles) 44 s | `make formal` |
+| Coverage of lines and of if, case and `?:` arms, both builds, and the 32 cover points, from the 101 passing top-level runs and the unit benches | lines 97.6% of 2,164 and arms 93.4% of 1,006 on each build (need 90%), 32 of 32 cover points, 3 excluded ranges with reasons | `make coverage` |
+| Mutants of the ECC testbench's units (7 rows) | 7 killed | `make mutants-unit UNIT=ecc` |
+| Mutants of the register testbench's units (3 rows) | 2 killed, m39 proven equivalent by a sequential miter | `make mutants-unit UNIT=regs` |
 | Mutants of the scheduler testbench's units (6 rows) | 5 killed, m19 proven equivalent by eqy | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` |
-| Mutants checked by top-level tests (14 rows, one build and one test each) | in `.ci/run` when this was written: m12, m16, m18, m21, m22, m29, m35 and m36 killed, m30 proven equivalent by eqy, m06 and m38 survived as waived, m02, m15 and m33 still running. Before integration m15 and m33 were killed and m02 had no verdict | `make mutants-unit UNIT=top` |
-| Mutants of the ECC (7 rows) and register (3 rows) testbenches' units | not rerun. Last result all killed, with m39 proven equivalent by a sequential miter | `make mutants-unit UNIT=ecc`, `UNIT=regs` |
+| Mutants checked by top-level tests (14 rows, one build and one test each) | 11 killed, m30 proven equivalent by eqy, m06 and m38 survived as waived | `make mutants-unit UNIT=top` |
+| Random top-level tests on 20 seeds, both builds (outside CI) | 200 passed, 0 failed (see Known issues for the build and the RTL it ran on) | `make test-seeds` |
+
+`server.power_idle` and `edge.power_idle` were run again with the changed
+check on the same testbench build and seed (`make test-top TB_BUILDS=<build>
+TB_TESTS=power_idle`), and both passed.
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
 same-bank refresh at the fine-granularity interval (650 cycles), patrol scrub
 on at one pass a day over a 32 GiB channel (interval 53,600 cycles) and the
 same AxQOS on every port, from `make test-top` (tests `perf_*` and
-`watermark_qos`) in the same run. The testbench is built with coverage, which
-changes speed only.
+`watermark_qos`) in the same `.ci/run`. The testbench is built with coverage,
+which changes speed only.
 
 | measure | target (server) | server | edge (of its two-port ceiling) |
 |---|---|---|---|
 | streaming reads, all ports | 90% of peak | 90.5% | 48.4% (96.8%) |
-| uniformly random 64-byte reads | 65% | 72.3% | 48.3% (96.6%) |
-| random 2:1 read-write mix | 55% | 57.4% | 45.5% (90.9%) |
+| uniformly random 64-byte reads | 65% | 72.5% | 48.3% (96.6%) |
+| random 2:1 read-write mix | 55% | 57.3% | 45.4% (90.7%) |
 | idle page-hit read, AR to first R beat minus RD_LAT | at most 10 cycles | 10 | 10 |
-| reads under a write stream (`watermark_qos`), read and write bursts per 1,000 cycles | none stated | 173.8 and 374.5 | 155.0 and 303.8 |
-
-These figures are of the RTL with the bank-wait slot of the readiness
-look-ahead fixed (see Known issues), from one `make test-top` run of the
-`perf_*`, `watermark_qos` and scheduler tests on both builds. The fix moved
-the server's `watermark_qos` from 173.0 read and 385.0 write bursts to 173.8
-and 374.5, and its `sched_watermark_share` read share from 46.7% to 46.1% of
-CAS commands, neither with a target, and why was not traced.
+| reads under a write stream (`watermark_qos`), read and write bursts per 1,000 cycles | none stated | 172.0 and 394.5 | 155.8 and 302.5 |
 
 The 2:1 mix gained from two scheduler changes of this release. Stage one now
 judges the CAS counters and bank waits at the cycle its picks are placed in,
@@ -196,50 +184,51 @@ ACTs wasted on rows reopened within a batch from 19% to 11%. An accounting of
 every data-bus cycle of the mix (a throwaway monitor, not in the repository)
 put the largest remaining losses in the stage-two bank and group masks (about
 16%, where the only candidate was the CAS just picked), the write-data fetch
-parity (7%), write-to-read turns (6%) and refresh (3%).
+parity (7%), write-to-read turns (6%) and refresh (3%). Random reads first
+fell to 69.2% with the look-ahead, and the cause was traced and fixed (design
+review, Review of the readiness look-ahead).
 
 Cells, SRAM and register-file macros excluded. The whole-build figure comes
 from the flat netlist that a whole-block layout starts from (`make
-synth-<build>`). Synthesis maps ASAP7's reset flops with the inversion on D
-(`syn/dff_map.v`), so the register block keeps its flops in plain polarity.
+synth-<build>`), of the release RTL. Synthesis maps ASAP7's reset flops with
+the inversion on D (`syn/dff_map.v`), so the register block keeps its flops in
+plain polarity.
 
 | build | cells | macros | limit | make target |
 |---|---|---|---|---|
-| edge | 127,385 | 71 | below 130,000 | `make synth-edge` |
-| server | 194,090 | 113 | below 250,000 | `make synth-server` |
+| edge | 122,295 | 73 | below 130,000 | `make synth-edge` |
+| server | 189,603 | 115 | below 250,000 | `make synth-server` |
 
-These flat figures are of the RTL at the start of this release. Since then the
-timing engine lost its 32 open-row flops (about 2,000 cells per subchannel),
-the register block went back to plain polarity and the readiness look-ahead
-added one compare per counter, and a flat synthesis of the release RTL had not
-finished when this was written. Per unit, one instance, with `make synth-unit`
-after the open-row change:
+The two extra macros per build are the open-row register files, which
+synthesis used to remove while nothing read them. Per unit, one instance,
+with `make synth-unit` in this release:
 
 | unit | line server / edge | server | edge |
 |---|---|---|---|
-| timing engine (`cmb_bank_timing`) | 9,000 | 11,408 (was 13,311) | 11,287 (was 13,269) |
-| queues and scheduler (`cmb_sched`) | 40,000 / 20,000 | 52,180 before the change | 26,324 (was 27,484) |
+| timing engine (`cmb_bank_timing`) | 9,000 | 11,408 (was 13,311) | 11,275 (was 13,269) |
+| queues and scheduler (`cmb_sched`) | 40,000 / 20,000 | 52,180, measured before the open-row change | 26,660 (was 27,484) |
+| refresh and row hammer (`cmb_refresh_rh`) | 3,200 | not measured | 3,432 |
 
 The other units were last measured in the previous release by a hierarchical
 synthesis (now `make synth-<build>-units`), server and edge: slot packer 2,403
-and 2,328, refresh and row hammer 3,296 and 3,242, port arbiter with its
-address mapper 3,940 and 3,012, data path 11,146 and 9,264, patrol scrub 1,328
-and 1,329, registers 5,397 and 5,475, init and power 1,033 and 1,036. All are
-within their lines except refresh and row hammer on the edge build (3,242
-against 3,200).
+and 2,328, port arbiter with its address mapper 3,940 and 3,012, data path
+11,146 and 9,264, patrol scrub 1,328 and 1,329, registers 5,397 and 5,475,
+init and power 1,033 and 1,036, all within their lines.
 
-Static timing at 333 MHz (3,000 ps), data pins only, of the flat netlist.
-Before layout the clock is ideal, so `make sta-<build>` fails on setup at the
-slow corner only and reports hold at the fast corner, which is signed off
-after clock tree synthesis in `make pnr`.
+Static timing at 333 MHz (3,000 ps), data pins only, of the flat netlists of
+the release RTL. Before layout the clock is ideal, so `make sta-<build>` fails
+on setup at the slow corner only and reports hold at the fast corner, which is
+signed off after clock tree synthesis in `make pnr`.
 
-`make sta-edge` and `make sta-server` were not run on the flat netlists in
-this release. The last figures, from the hierarchical netlists of the previous
-release, were +254.7 ps (edge) and +329.8 ps (server) of setup slack at the
-slow corner and +1.9 ps of hold slack at the fast corner. The open-row file's
-read address now comes from the arbiter's grant through the address mapper,
-a path that synthesis used to remove because nothing read the file, and it
-has not been timed.
+| build | setup, slow corner | worst setup path | hold, fast corner, ideal clock | make target |
+|---|---|---|---|---|
+| edge | +642.0 ps | `paddr[2]` to `pslverr` | -1.9 ps, a read splitter flop into its metadata macro | `make sta-edge` |
+| server | +559.1 ps | `paddr[0]` to `pslverr` | -1.9 ps, the same path | `make sta-server` |
+
+The worst internal paths end in the timing engine's counters, with +889.3 ps
+(server, `rfc_q`) and +946.7 ps (edge, `group_rd_q`). The hold path of
+about 2 ps into the macros is the one that layout repairs after clock tree
+synthesis, as it did in the data path's layout below.
 
 Layout (`make pnr-unit`, stock OpenROAD flow, ASAP7, one config and SDC; a
 unit's die is sized for its pins as well as its cells, with pins on all four
@@ -272,7 +261,11 @@ Misses against the requirements and the unit lines.
   its second attempt, the queues with scheduler, the timing engine and the
   small units have not run. This is the second attempt at the layout.
 - The unit lines of the queues with scheduler (40,000 server and 20,000 edge
-  per subchannel) and the timing engine (9,000) are missed: the scheduler is 52,180 (server, before the open-row change) and 26,324 (edge) per subchannel, and the timing engine 11,408 and 11,287 (`make synth-unit`). Refresh and row hammer on the edge build is 3,242 against 3,200.
+  per subchannel) and the timing engine (9,000) are missed: the scheduler is
+  52,180 (server, before the open-row change) and 26,660 (edge) per
+  subchannel, and the timing engine 11,408 (server) and 11,275 (edge)
+  (`make synth-unit`). Refresh and row hammer on the edge build is 3,432
+  against 3,200, after the kept RFMSB name added about 190 cells.
   A restructure of the scheduler's stage one (per-bank flags kept up to date
   by events, one lookup per entry) was built to 23,469 edge cells per
   subchannel in the last release but did not land, its sources did not
@@ -280,20 +273,33 @@ Misses against the requirements and the unit lines.
   by the flat netlists. After more than two attempts each, these lines are
   listed here.
 - The idle page-hit latency is 10 cycles, exactly the limit.
-- Uniformly random reads fell from 72.6% to 69.2% of peak with the readiness
-  look-ahead. The cause was traced to the bank wait, which the engine compared
-  at the PRE's last start slot (7) instead of the ACT's (6), so the look-ahead
-  picked ACTs whose tRP ended in slot 7 and the packer withheld them, about 7%
-  of each subchannel's ACT picks. With the earlier slot they are back at 72.3%
-  (`make test-top`, `perf_random`, server). The PRE now shares the ACT's
-  earlier compare slot, which costs about the 0.3 points still missing against
-  the last release, and a compare per command was not built (design review,
-  Review of the readiness look-ahead).
-- Static timing of the release RTL's flat netlists has not been run (see above), so 333 MHz is shown only for the previous release's hierarchical netlists.
-- `.ci/run` aims at about half an hour and took 69 minutes with the testbench at `-O0`. At `-O1` it has not been timed, and the lane of the unit benches with coverage and the proofs is expected to set its time.
+- Uniformly random reads are at 72.5% against 72.6% in the last release. The
+  readiness look-ahead first took them to 69.2%, which was traced to the bank
+  wait being compared at the PRE's last start slot instead of the ACT's, and
+  fixed. The PRE now shares the ACT's earlier compare slot, which costs about
+  0.3 points, and a compare per command was not built (design review, Review
+  of the readiness look-ahead). The same fix moved `watermark_qos` and
+  `sched_watermark_share` slightly (neither has a target), and why was not
+  traced.
+- `.ci/run` aims at about half an hour and took 50 minutes in its last run
+  on the shared 8-core machine (timing table above). The testbench at `-O1`
+  cut the runs to about a fifth of their processor time, and the builds
+  now set the time. After three attempts (130 minutes, then 42 without
+  coverage and the top-level mutants, then 69 and 50 with them) this is
+  listed.
 
 Row hammer.
 
+- The slot monitor counts an index as requested only from the first cycle of
+  its banks' stretch, not from the cycle the RFMSB request named it. A kept
+  name that outlives an urgent REFSB of another index or a power-down would
+  therefore be failed by the monitor although the RTL follows the
+  specification. No test reaches those two cases, and no cover point shows
+  the kept-name check reached with a lower index ready (design review,
+  Findings from top-level runs, row 20). Some stretches are not judged at the
+  slots at all: the first after a list run until `STATUS` shows `LIST_DONE`,
+  those around an abandoned self-refresh entry, and those running when a
+  threshold is written (row 22).
 - The RFM service bound is proven for 24 cycles only, against a contract of
   the refresh manager and four banks (`sched_rfm`).
 - Power-down can be entered with an RFM requested, because the power
@@ -310,16 +316,21 @@ Open checks and weaknesses.
 
 - The readiness look-ahead and the new close rule of this release were
   reviewed after they were built, not before. The review found one low finding, which is open: a PRE or ACT judged ready two cycles ahead can lose its slots to the CAS and ACT placed before it in the placement cycle, which costs it one cycle (design review, Review of the readiness look-ahead). The trace of the random-read drop found a second fault there, the bank-wait slot, which is fixed.
-- `make test-seeds` ran once on this release's RTL with the RFMSB request's
-  index kept until it is placed, and all 200 runs passed (20 seeds each of
+- `make test-seeds` ran once, and all 200 runs passed (20 seeds each of
   `random_mix`, `random_hot`, `backpressure`, `reset_traffic` and `perf_mix` on
-  both builds, 0 failed). The testbench was built without coverage and at `-O1`
-  (`make tb-build TB_COVERAGE= TB_OPT=-O1`, then
+  both builds, 0 failed). It ran on the RTL with the RFMSB name kept until
+  its RFMSB is placed, but before the name was kept across another index's
+  refresh (design review rows 18, 19 and 21) and before the bank-wait slot
+  fix, so the release RTL has not had the sweep. The testbench was built
+  without coverage and at `-O1` (`make tb-build TB_COVERAGE= TB_OPT=-O1`, then
   `make test-seeds TB_COVERAGE= TB_OPT=-O1 -j3`). The sweep took 25 minutes of
-  wall time and 2,732 processor-seconds on the 8-core machine at a load of
-  about 15. The other top-level tests have run on seed 1 only, and the sweep's
-  seed 1 is not the seed 1 of `make test`, because the build flags change the
-  random traffic (next item).
+  wall time and 2,732 processor-seconds at a load of about 15. The other
+  top-level tests have run on seed 1 only, and the sweep's seed 1 is not the
+  seed 1 of `make test`, because the build flags change the random traffic
+  (next item).
+- The statistics line of a top-level run gives the DIMM model's count of
+  all-bank refreshes only, so the `perf_*` runs, which use same-bank refresh,
+  report 0 refreshes there.
 - The testbench built with coverage sees different random traffic from one
   built without it on the same seed (`random_mix` on the server build ran
   32,286 cycles against 39,235), so a seed's traffic is tied to the build
