@@ -11,8 +11,9 @@ register-file macros (fakeram7_64x256, fakeregfile_32x46 and
 fakeregfile_64x64) are given to the flow as extra LEF and Liberty files.
 
 Both builds are far past the 40,000 cells or so that the flow routes in
-reasonable time and memory (the server build is about 220,000 cells and the
-edge build 127,385 in ``make synth-edge``), so we lay the design out unit by
+reasonable time and memory (the server build is 189,672 cells in ``make
+synth-server`` and the edge build 122,842 in ``make synth-edge``), so we lay
+the design out unit by
 unit. ``make pnr-unit UNIT=<module>`` takes one unit from its instance in the
 elaborated build, with the parameters of that instance, and runs it through
 synthesis, floorplan, placement, clock tree, routing and the final report.
@@ -153,18 +154,26 @@ cycle after the release, on these outputs:
 Results
 -------
 
-No unit has yet run through detailed routing, so ``make pnr`` has no passing
-unit. The table gives how far each run of ``make pnr-unit`` got and its
-figures there. Slack comes from ``make pnr-stage`` on the database after clock
-tree synthesis, with placement parasitics. Cells exclude tap and filler cells.
-Run time and memory are the sum of the finished steps and the largest of them,
-from ``make pnr-check``, on a machine shared with other jobs (a load of about
-30 on 8 cores during these runs).
+The data path and the timing engine are the first units through the whole
+flow. Each has every net routed, no violation left by the detailed router and
+positive slack at both corners, so each passes ``make pnr-check``. The queues
+and scheduler of the edge build were in detailed routing when this was
+written. ``make pnr`` itself, which runs the whole list, has not been run.
+
+The table gives every run of ``make pnr-unit`` so far, the stage it reached
+and its figures from ``make pnr-check``. For a run that reached the final
+report, slack is taken from ``6_corners.rpt`` with parasitics extracted from
+the routed wires. For a run that stopped earlier, it comes from ``make
+pnr-stage`` on the database after clock tree synthesis, with placement
+parasitics. Cells exclude tap and filler cells. Run time and memory are the
+sum of the finished steps and the largest of them, on a machine shared with
+other jobs (a load of about 30 on 8 cores during the earlier runs, and 9 to 20
+during the third run of the data path and the runs after it).
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit (build)
+   * - Unit (build), run
      - Reached
      - Routed nets
      - DRC
@@ -175,7 +184,7 @@ from ``make pnr-check``, on a machine shared with other jobs (a load of about
      - Utilization
      - Run time
      - Peak memory
-   * - ``cmb_axi_port`` (server), first run
+   * - ``cmb_axi_port`` (server), first
      - clock tree
      - 0 of 17,284
      - not run
@@ -186,7 +195,7 @@ from ``make pnr-check``, on a machine shared with other jobs (a load of about
      - 25.9%
      - 20 min
      - 0.7 GB
-   * - ``cmb_datapath`` (server)
+   * - ``cmb_datapath`` (server), second
      - global route
      - 0 of 19,601
      - not run
@@ -197,38 +206,106 @@ from ``make pnr-check``, on a machine shared with other jobs (a load of about
      - 9.9%
      - 50 min
      - 1.3 GB
+   * - ``cmb_datapath`` (server), third
+     - final report
+     - 19,399 of 19,399
+     - 0
+     - +654.6 ps
+     - +6.9 ps
+     - 15,900
+     - 10
+     - 9.9%
+     - 83 min
+     - 11.5 GB
+   * - ``cmb_bank_timing`` (server), first
+     - final report
+     - 12,379 of 12,379
+     - 0
+     - +71.1 ps
+     - +37.3 ps
+     - 12,152
+     - 1
+     - 25.9%
+     - 29 min
+     - 6.0 GB
+   * - ``cmb_sched`` (edge), first
+     - global route, detailed route running
+     - 0 of 29,275
+     - not finished
+     - +414.5 ps
+     - +35.8 ps
+     - 28,827
+     - 4
+     - 25.9%
+     - 22 min
+     - 1.1 GB
+
+The third run of the data path was made on commit 8122060 and every later run
+on 9b516dd. The two commits differ only in the refresh manager, so the data
+path, the timing engine, the queues and the AXI port are the same RTL in both.
 
 The first run of the AXI port had its die from its cells (188 um, its 3,325
 pins need 137 um) and its pins on two layer pairs. Its global routing still
 overflowed in about 3,000 places after five extra iterations, nearly all
 horizontal and all beside the two write-buffer macros, whose pin edges the
-placer had put 4 um apart. It was stopped there, and its second run has the
-8 um macro halo. The data path has its die from its 5,000 pins (209 um) and
-the 8 um halo. Its global routing converged with no overflow after 12 extra
-iterations, which the last layout of this unit did not reach at 25%
-utilization.
-Its detailed routing was killed by the out-of-memory killer after 54 minutes
-at 9.9 GB, while other jobs used the rest of the machine's memory, so it did
-not finish. The second run of the AXI port was stopped during clock tree
-synthesis to free the machine.
+placer had put 4 um apart. It was stopped there. Its second run, the first
+with the 8 um macro halo, was stopped during clock tree synthesis to free the
+machine and left no figures. Its third run, the second with the halo, has not
+been made.
 
-Neither unit needed an RTL change. The queues, the timing engine and the
-smaller units have not been laid out.
+The second run of the data path had its die from its 5,000 pins (209 um) and
+the 8 um halo. Its global routing converged with no overflow after 12 extra
+iterations, which the first layout of this unit did not reach at 25%
+utilization. Its detailed routing was killed by the out-of-memory killer after
+54 minutes at 9.9 GB, while other jobs used the rest of the machine's memory.
+The third run had the same settings and the memory to itself during detailed
+routing. Its router went from 3,245 violations to none in seven iterations, 43
+minutes and 11.5 GB. Its worst setup path at WC runs from the line decoder's
+word register to the return port (``dp_port_ret``). Its worst hold path at BC
+goes from the read pointer of the tag FIFO into that FIFO's register-file
+macro.
+
+The timing engine's die is set by its cells (78 um, where its 1,229 pins need
+51 um). Its worst setup path at WC goes straight through the unit, from the
+packer's query (``pack_timing_query_s3``) to the legality answer
+(``timing_pack_legal_s3``), with the port budget at both ends, and has 71.1 ps
+to spare. Its router went from 3,614 violations to none in seven iterations
+and 18 minutes.
+
+The queues and scheduler of one edge subchannel have their die from their
+cells (124 um, where the 1,388 pins need 57 um). Global routing converged with
+no overflow in 8 minutes. Their row gives the slack after clock tree synthesis
+(``make pnr-stage``), taken while the detailed route was running.
+
+No unit has needed an RTL change so far. The AXI port's third run, the refresh
+manager, the slot packer, the port arbiter, the registers and the
+initialization and power sequencer have not been laid out.
 
 .. list-table::
    :header-rows: 1
 
    * - Check (make target)
+     - Netlist
      - Server
      - Edge
    * - ``make gate-xcheck-<build>``
+     - start of this release
      - pass, 200 cycles after reset, in 2.1 min and 2.6 GB
      - pass, 200 cycles after reset, in 56 s and 1.7 GB
+   * - ``make gate-xcheck-<build>``
+     - release RTL (9b516dd)
+     - pass, 200 cycles after reset, in 92 s and 2.4 GB
+     - pass, 200 cycles after reset, in 44 s and 1.6 GB
    * - ``make gate-smoke-<build>``
+     - start of this release
      - pass (the Verilator build of the netlist took over 30 min)
      - pass, 689 cycles in 4.9 s of simulation after a 15 min build (2.7 GB)
+   * - ``make gate-smoke-<build>``
+     - release RTL (9b516dd)
+     - pass, 708 cycles in 14 s of simulation, 22 min with the build (3.9 GB)
+     - pass, 684 cycles in 1.5 s of simulation, 9.0 min with the build (2.5 GB)
 
-Both checks ran on the flat netlists of the RTL at the start of this release
-(``make synth-edge`` and ``make synth-server``, 127,385 cells in 28 min and
-194,090 cells in 58 min on the loaded machine). The edge
-netlist simulates at about 140 cycles a second in Verilator.
+The netlists of the start of this release were 127,385 cells (edge, ``make
+synth-edge``, 28 min) and 194,090 cells (server, ``make synth-server``, 58
+min). Those of the release RTL are 122,842 cells and 73 macros (edge, 32 min)
+and 189,672 cells and 115 macros (server, 72 min), on the loaded machine.

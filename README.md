@@ -212,36 +212,50 @@ read address now comes from the arbiter's grant through the address mapper,
 a path that synthesis used to remove because nothing read the file, and it
 has not been timed.
 
-Layout (`make pnr-unit`, stock OpenROAD flow, ASAP7, one config and SDC; a
-unit's die is sized for its pins as well as its cells, with pins on all four
-sides and two layer pairs; see `doc/physical.rst`). Slacks are after clock tree
-synthesis with placement parasitics.
+Layout (`make pnr-unit`, stock OpenROAD flow, ASAP7, one config and SDC, see
+`doc/physical.rst`). A unit's die is sized for its pins as well as its cells,
+with pins on all four sides and two layer pairs. The figures come from `make
+pnr-check`. A run that reached the final report gives its slack with
+parasitics extracted from the routed wires, and a stopped run its slack after
+clock tree synthesis with placement parasitics (`make pnr-stage`). Run time
+and peak memory are the sum and the largest of the finished steps, on the
+shared machine. The third run of the data path was made on commit 8122060,
+and the runs after it on 9b516dd, which differs from it only in the refresh
+manager.
 
-| unit (build) | reached | setup WC | hold BC | cells | macros | utilization |
-|---|---|---|---|---|---|---|
-| AXI port (server), first attempt | clock tree; global route left about 3,000 overflowing places beside the two write-buffer macros | +233.6 ps | +0.1 ps | 14,104 | 21 | 25.9% |
-| AXI port (server), second attempt with a wider macro halo | stopped during clock tree synthesis to free the machine | | | | | |
-| data path (server) | global route with no overflow; detailed route killed by the out-of-memory killer after 54 minutes (9.9 GB) while other work ran | +618.8 ps | +0.2 ps | 16,101 | 10 | 9.9% |
-| queues and scheduler (edge), timing engine (server), small units | not run | | | | | |
+| unit (build), run | reached | routed nets | DRC | setup WC | hold BC | cells | macros | utilization | run time | peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|
+| AXI port (server), first | clock tree; global route left about 3,000 overflowing places beside the two write-buffer macros | 0 of 17,284 | not run | +233.6 ps | +0.1 ps | 14,104 | 21 | 25.9% | 20 min | 0.7 GB |
+| AXI port (server), second, with a wider macro halo | stopped during clock tree synthesis to free the machine | | | | | | | | | |
+| data path (server), second | global route with no overflow; detailed route killed by the out-of-memory killer after 54 minutes (9.9 GB) while other work ran | 0 of 19,601 | not run | +618.8 ps | +0.2 ps | 16,101 | 10 | 9.9% | 50 min | 1.3 GB |
+| data path (server), third | final report, pass | 19,399 of 19,399 | 0 | +654.6 ps | +6.9 ps | 15,900 | 10 | 9.9% | 83 min | 11.5 GB |
+| timing engine (server), first | final report, pass | 12,379 of 12,379 | 0 | +71.1 ps | +37.3 ps | 12,152 | 1 | 25.9% | 29 min | 6.0 GB |
+| queues and scheduler (edge), first | global route with no overflow; detailed route running when this was written | 0 of 29,275 | not finished | +414.5 ps | +35.8 ps | 28,827 | 4 | 25.9% | 22 min | 1.1 GB |
+| AXI port (server), third; refresh and row hammer, slot packer, port arbiter, registers, init and power (server) | not run | | | | | | | | | |
 
-| gate-level check (flat netlists of the RTL at the start of this release) | server | edge |
-|---|---|---|
-| `make gate-xcheck-<build>`: netlist from X in Icarus, control outputs known after reset | pass | pass |
-| `make gate-smoke-<build>`: netlist against the ASAP7 cell models, `smoke` with the same testbench and reference model | pass | pass (689 cycles) |
+| gate-level check | netlist | server | edge |
+|---|---|---|---|
+| `make gate-xcheck-<build>`: netlist from X in Icarus, control outputs known after reset | release RTL (9b516dd, 189,672 and 122,842 cells) | pass | pass |
+| `make gate-smoke-<build>`: netlist against the ASAP7 cell models, `smoke` with the same testbench and reference model | release RTL (9b516dd) | pass (708 cycles) | pass (684 cycles) |
+| `make gate-xcheck-<build>` | start of this release (194,090 and 127,385 cells) | pass | pass |
+| `make gate-smoke-<build>` | start of this release | pass | pass (689 cycles) |
 
 ## Known issues
 
-This is not release 1.0. A release passes `make pnr`, and no unit has been
-routed yet.
+This is not release 1.0. A release passes `make pnr`, and two of its nine
+units have been routed so far.
 
 Misses against the requirements and the unit lines.
 
-- `make pnr` has no unit through detailed routing (see the layout table). The
-  data path passed global routing once its die was sized for its pins, and its
-  detailed route was then killed for memory by the other work on the machine.
-  The AXI port's first attempt overflowed beside its write-buffer macros, and
-  its second attempt, the queues with scheduler, the timing engine and the
-  small units have not run. This is the second attempt at the layout.
+- `make pnr` has two of its nine units through (see the layout table). The
+  data path, on its third attempt, and the timing engine, on its first, have
+  every net routed, no router violation and positive slack at WC and BC. The
+  queues and scheduler (edge) were in detailed routing when this was written.
+  The AXI port's first attempt overflowed beside its write-buffer macros, its
+  second, with a wider macro halo, was stopped during clock tree synthesis,
+  and its third has not run. Refresh and row hammer, the slot packer, the port
+  arbiter, the registers and the init and power sequencer have not run, and
+  neither has `make pnr` as a whole.
 - The unit lines of the queues with scheduler (40,000 server and 20,000 edge
   per subchannel) and the timing engine (9,000) are missed: the scheduler is 52,180 (server, before the open-row change) and 26,324 (edge) per subchannel, and the timing engine 11,408 and 11,287 (`make synth-unit`). Refresh and row hammer on the edge build is 3,242 against 3,200.
   A restructure of the scheduler's stage one (per-bank flags kept up to date
