@@ -231,7 +231,7 @@ during the third run of the data path and the runs after it).
    * - ``cmb_sched`` (edge), first
      - global route, detailed route running
      - 0 of 29,275
-     - not finished
+     - 13,008 after the first pass
      - +414.5 ps
      - +35.8 ps
      - 28,827
@@ -274,8 +274,11 @@ and 18 minutes.
 
 The queues and scheduler of one edge subchannel have their die from their
 cells (124 um, where the 1,388 pins need 57 um). Global routing converged with
-no overflow in 8 minutes. Their row gives the slack after clock tree synthesis
-(``make pnr-stage``), taken while the detailed route was running.
+no overflow in 8 minutes. The detailed router's first pass left 13,008
+violations, mostly end-of-line keep-out on M2, four times those of the data
+path, and its second pass was still running after 35 minutes at 11.3 GB when
+this was written. Their row gives the slack after clock tree synthesis (``make
+pnr-stage``), taken while the detailed route was running.
 
 No unit has needed an RTL change so far. The AXI port's third run, the refresh
 manager, the slot packer, the port arbiter, the registers and the

@@ -230,7 +230,7 @@ manager.
 | data path (server), second | global route with no overflow; detailed route killed by the out-of-memory killer after 54 minutes (9.9 GB) while other work ran | 0 of 19,601 | not run | +618.8 ps | +0.2 ps | 16,101 | 10 | 9.9% | 50 min | 1.3 GB |
 | data path (server), third | final report, pass | 19,399 of 19,399 | 0 | +654.6 ps | +6.9 ps | 15,900 | 10 | 9.9% | 83 min | 11.5 GB |
 | timing engine (server), first | final report, pass | 12,379 of 12,379 | 0 | +71.1 ps | +37.3 ps | 12,152 | 1 | 25.9% | 29 min | 6.0 GB |
-| queues and scheduler (edge), first | global route with no overflow; detailed route running when this was written | 0 of 29,275 | not finished | +414.5 ps | +35.8 ps | 28,827 | 4 | 25.9% | 22 min | 1.1 GB |
+| queues and scheduler (edge), first | global route with no overflow; detailed route still in its second pass after 35 minutes (11.3 GB) when this was written | 0 of 29,275 | 13,008 after the first pass | +414.5 ps | +35.8 ps | 28,827 | 4 | 25.9% | 22 min | 1.1 GB |
 | AXI port (server), third; refresh and row hammer, slot packer, port arbiter, registers, init and power (server) | not run | | | | | | | | | |
 
 | gate-level check | netlist | server | edge |
