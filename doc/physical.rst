@@ -11,10 +11,9 @@ register-file macros (fakeram7_64x256, fakeregfile_32x46 and
 fakeregfile_64x64) are given to the flow as extra LEF and Liberty files.
 
 Both builds are far past the 40,000 cells or so that the flow routes in
-reasonable time and memory (the server build is 189,672 cells in ``make
-synth-server`` and the edge build 122,842 in ``make synth-edge``), so we lay
-the design out unit by
-unit. ``make pnr-unit UNIT=<module>`` takes one unit from its instance in the
+reasonable time and memory (the server build is 189,603 cells in ``make
+synth-server`` and the edge build 122,295 in ``make synth-edge``), so we lay
+the design out unit by unit. ``make pnr-unit UNIT=<module>`` takes one unit from its instance in the
 elaborated build, with the parameters of that instance, and runs it through
 synthesis, floorplan, placement, clock tree, routing and the final report.
 ``make pnr`` runs the list of units one after the other and fails if any of
@@ -229,7 +228,7 @@ during the third run of the data path and the runs after it).
      - 29 min
      - 6.0 GB
    * - ``cmb_sched`` (edge), first
-     - global route, detailed route running
+     - global route, detailed route stopped in its second pass
      - 0 of 29,275
      - 13,008 after the first pass
      - +414.5 ps
@@ -276,9 +275,9 @@ The queues and scheduler of one edge subchannel have their die from their
 cells (124 um, where the 1,388 pins need 57 um). Global routing converged with
 no overflow in 8 minutes. The detailed router's first pass left 13,008
 violations, mostly end-of-line keep-out on M2, four times those of the data
-path, and its second pass was still running after 35 minutes at 11.3 GB when
-this was written. Their row gives the slack after clock tree synthesis (``make
-pnr-stage``), taken while the detailed route was running.
+path. Its second pass had 6,106 violations at 80% of the pass, after 12
+minutes at 12.0 GB, when the run was ended for the landing. Their row gives the
+slack after clock tree synthesis (``make pnr-stage``).
 
 No unit has needed an RTL change so far. The AXI port's third run, the refresh
 manager, the slot packer, the port arbiter, the registers and the
@@ -296,7 +295,7 @@ initialization and power sequencer have not been laid out.
      - pass, 200 cycles after reset, in 2.1 min and 2.6 GB
      - pass, 200 cycles after reset, in 56 s and 1.7 GB
    * - ``make gate-xcheck-<build>``
-     - release RTL (9b516dd)
+     - 9b516dd, before the last refresh and readiness fixes
      - pass, 200 cycles after reset, in 92 s and 2.4 GB
      - pass, 200 cycles after reset, in 44 s and 1.6 GB
    * - ``make gate-smoke-<build>``
@@ -304,11 +303,13 @@ initialization and power sequencer have not been laid out.
      - pass (the Verilator build of the netlist took over 30 min)
      - pass, 689 cycles in 4.9 s of simulation after a 15 min build (2.7 GB)
    * - ``make gate-smoke-<build>``
-     - release RTL (9b516dd)
+     - 9b516dd, before the last refresh and readiness fixes
      - pass, 708 cycles in 14 s of simulation, 22 min with the build (3.9 GB)
      - pass, 684 cycles in 1.5 s of simulation, 9.0 min with the build (2.5 GB)
 
 The netlists of the start of this release were 127,385 cells (edge, ``make
 synth-edge``, 28 min) and 194,090 cells (server, ``make synth-server``, 58
-min). Those of the release RTL are 122,842 cells and 73 macros (edge, 32 min)
-and 189,672 cells and 115 macros (server, 72 min), on the loaded machine.
+min). Those of 9b516dd, on which the checks above ran, are 122,842 cells and
+73 macros (edge, 32 min) and 189,672 cells and 115 macros (server, 72 min), on
+the loaded machine. The release RTL gives 122,295 and 189,603 cells with the
+same macros, and its netlists have not had the gate-level checks.

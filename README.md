@@ -248,13 +248,13 @@ manager.
 | data path (server), second | global route with no overflow; detailed route killed by the out-of-memory killer after 54 minutes (9.9 GB) while other work ran | 0 of 19,601 | not run | +618.8 ps | +0.2 ps | 16,101 | 10 | 9.9% | 50 min | 1.3 GB |
 | data path (server), third | final report, pass | 19,399 of 19,399 | 0 | +654.6 ps | +6.9 ps | 15,900 | 10 | 9.9% | 83 min | 11.5 GB |
 | timing engine (server), first | final report, pass | 12,379 of 12,379 | 0 | +71.1 ps | +37.3 ps | 12,152 | 1 | 25.9% | 29 min | 6.0 GB |
-| queues and scheduler (edge), first | global route with no overflow; detailed route still in its second pass after 35 minutes (11.3 GB) when this was written | 0 of 29,275 | 13,008 after the first pass | +414.5 ps | +35.8 ps | 28,827 | 4 | 25.9% | 22 min | 1.1 GB |
+| queues and scheduler (edge), first | global route with no overflow; detailed route stopped in its second pass (6,106 violations at 80% of the pass, 12.0 GB), when the run was ended for the landing | 0 of 29,275 | 13,008 after the first pass | +414.5 ps | +35.8 ps | 28,827 | 4 | 25.9% | 22 min | 1.1 GB |
 | AXI port (server), third; refresh and row hammer, slot packer, port arbiter, registers, init and power (server) | not run | | | | | | | | | |
 
 | gate-level check | netlist | server | edge |
 |---|---|---|---|
-| `make gate-xcheck-<build>`: netlist from X in Icarus, control outputs known after reset | release RTL (9b516dd, 189,672 and 122,842 cells) | pass | pass |
-| `make gate-smoke-<build>`: netlist against the ASAP7 cell models, `smoke` with the same testbench and reference model | release RTL (9b516dd) | pass (708 cycles) | pass (684 cycles) |
+| `make gate-xcheck-<build>`: netlist from X in Icarus, control outputs known after reset | 9b516dd, this release's RTL before the last refresh and readiness fixes (189,672 and 122,842 cells) | pass | pass |
+| `make gate-smoke-<build>`: netlist against the ASAP7 cell models, `smoke` with the same testbench and reference model | 9b516dd | pass (708 cycles) | pass (684 cycles) |
 | `make gate-xcheck-<build>` | start of this release (194,090 and 127,385 cells) | pass | pass |
 | `make gate-smoke-<build>` | start of this release | pass | pass (689 cycles) |
 
@@ -268,7 +268,8 @@ Misses against the requirements and the unit lines.
 - `make pnr` has two of its nine units through (see the layout table). The
   data path, on its third attempt, and the timing engine, on its first, have
   every net routed, no router violation and positive slack at WC and BC. The
-  queues and scheduler (edge) were in detailed routing when this was written.
+  queues and scheduler (edge) passed global routing, and their detailed
+  route was stopped in its second pass with 6,106 violations left.
   The AXI port's first attempt overflowed beside its write-buffer macros, its
   second, with a wider macro halo, was stopped during clock tree synthesis,
   and its third has not run. Refresh and row hammer, the slot packer, the port
