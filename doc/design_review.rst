@@ -589,7 +589,7 @@ same way before it went into the RTL. Rows 18 to 21 came from a review of the
 kept RFMSB index, which worked its cases through the refresh manager and the
 scheduler's first stage cycle by cycle. Rows 18, 19 and 21 are fixed, and row
 20 is open. Row 22 came from aligning the top-level slot monitor with the RFM
-bound.
+bound, and row 23 from the release's CI run.
 
 .. list-table::
    :header-rows: 1
@@ -904,6 +904,19 @@ bound.
        list run is checked from the first ``STATUS`` read showing
        ``LIST_DONE``.
      - The slot monitor's RFM bound check in every top-level run.
+   * - 23
+     - ``top:power_idle`` on the server build, with the traffic of the build
+       with coverage, saw a PDE 2 cycles after an AR handshake with
+       ``PD_IDLE`` 40. The AR was accepted after the entry decision, which the
+       specification's own pipeline (decision in t, PDE in t + 3) allows, while
+       its text promised no PDE earlier than ``PD_IDLE`` cycles after the last
+       AXI handshake of any kind.
+     - low
+     - The specification counts ``PD_IDLE`` from the last R beat or B
+       response and says that an AR or AW accepted after the decision wakes
+       the block. The RTL is unchanged, and the test measures from the last R
+       or B handshake.
+     - ``top:power_idle`` on both builds
 
 Review of the readiness look-ahead
 ----------------------------------
