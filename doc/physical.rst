@@ -238,10 +238,60 @@ during the third run of the data path and the runs after it).
      - 25.9%
      - 22 min
      - 1.1 GB
+   * - ``cmb_refresh_rh`` (server), first
+     - final report
+     - 3,910 of 3,910
+     - 0
+     - +333.0 ps
+     - +33.6 ps
+     - 3,843
+     - 0
+     - 25.7%
+     - 14 min
+     - 3.5 GB
+   * - ``cmb_slot_packer`` (server), first
+     - final report
+     - 3,271 of 3,271
+     - 0
+     - +16.3 ps
+     - +81.2 ps
+     - 3,061
+     - 0
+     - 10.5%
+     - 13 min
+     - 2.5 GB
+   * - ``cmb_regs`` (server), first
+     - final report
+     - 6,731 of 6,731
+     - 0
+     - +388.1 ps
+     - +37.1 ps
+     - 6,554
+     - 0
+     - 27.2%
+     - 23 min
+     - 3.2 GB
+   * - ``cmb_init_power`` (server), first
+     - final report
+     - 1,614 of 1,614
+     - 0
+     - +1,057.3 ps
+     - +23.0 ps
+     - 1,443
+     - 1
+     - 25.9%
+     - 7 min
+     - 1.6 GB
 
-The third run of the data path was made on commit 8122060 and every later run
-on 9b516dd. The two commits differ only in the refresh manager, so the data
-path, the timing engine, the queues and the AXI port are the same RTL in both.
+The third run of the data path was made on commit 8122060, the timing engine
+and the queues on 9b516dd, and the refresh manager, the slot packer, the
+registers and the init and power sequencer on the release RTL. The first two
+commits differ only in the refresh manager, so the data path, the timing
+engine, the queues and the AXI port are the same RTL in both. The later fix of
+the bank-wait slot changed one function of the timing engine's readiness,
+which its layout has not seen. The slot packer has the least setup slack of
+the small units (+16.3 ps at WC), and the port arbiter was in detailed
+routing when this was written.
 
 The first run of the AXI port had its die from its cells (188 um, its 3,325
 pins need 137 um) and its pins on two layer pairs. Its global routing still
@@ -279,9 +329,8 @@ path. Its second pass had 6,106 violations at 80% of the pass, after 12
 minutes at 12.0 GB, when the run was ended for the landing. Their row gives the
 slack after clock tree synthesis (``make pnr-stage``).
 
-No unit has needed an RTL change so far. The AXI port's third run, the refresh
-manager, the slot packer, the port arbiter, the registers and the
-initialization and power sequencer have not been laid out.
+No unit has needed an RTL change so far. The AXI port's third run has not
+been made, and the port arbiter's first had not finished.
 
 .. list-table::
    :header-rows: 1

@@ -238,8 +238,8 @@ parasitics extracted from the routed wires, and a stopped run its slack after
 clock tree synthesis with placement parasitics (`make pnr-stage`). Run time
 and peak memory are the sum and the largest of the finished steps, on the
 shared machine. The third run of the data path was made on commit 8122060,
-and the runs after it on 9b516dd, which differs from it only in the refresh
-manager.
+the timing engine and the queues on 9b516dd, which differs from it only in
+the refresh manager, and the small units on the release RTL.
 
 | unit (build), run | reached | routed nets | DRC | setup WC | hold BC | cells | macros | utilization | run time | peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -249,7 +249,12 @@ manager.
 | data path (server), third | final report, pass | 19,399 of 19,399 | 0 | +654.6 ps | +6.9 ps | 15,900 | 10 | 9.9% | 83 min | 11.5 GB |
 | timing engine (server), first | final report, pass | 12,379 of 12,379 | 0 | +71.1 ps | +37.3 ps | 12,152 | 1 | 25.9% | 29 min | 6.0 GB |
 | queues and scheduler (edge), first | global route with no overflow; detailed route stopped in its second pass (6,106 violations at 80% of the pass, 12.0 GB), when the run was ended for the landing | 0 of 29,275 | 13,008 after the first pass | +414.5 ps | +35.8 ps | 28,827 | 4 | 25.9% | 22 min | 1.1 GB |
-| AXI port (server), third; refresh and row hammer, slot packer, port arbiter, registers, init and power (server) | not run | | | | | | | | | |
+| refresh and row hammer (server), first | final report, pass | 3,910 of 3,910 | 0 | +333.0 ps | +33.6 ps | 3,843 | 0 | 25.7% | 14 min | 3.5 GB |
+| slot packer (server), first | final report, pass | 3,271 of 3,271 | 0 | +16.3 ps | +81.2 ps | 3,061 | 0 | 10.5% | 13 min | 2.5 GB |
+| registers (server), first | final report, pass | 6,731 of 6,731 | 0 | +388.1 ps | +37.1 ps | 6,554 | 0 | 27.2% | 23 min | 3.2 GB |
+| init and power (server), first | final report, pass | 1,614 of 1,614 | 0 | +1,057.3 ps | +23.0 ps | 1,443 | 1 | 25.9% | 7 min | 1.6 GB |
+| port arbiter (server), first | detailed route running when this was written | | | | | | | | | |
+| AXI port (server), third | not run | | | | | | | | | |
 
 | gate-level check | netlist | server | edge |
 |---|---|---|---|
@@ -260,21 +265,22 @@ manager.
 
 ## Known issues
 
-This is not release 1.0. A release passes `make pnr`, and two of its nine
+This is not release 1.0. A release passes `make pnr`, and six of its nine
 units have been routed so far.
 
 Misses against the requirements and the unit lines.
 
-- `make pnr` has two of its nine units through (see the layout table). The
-  data path, on its third attempt, and the timing engine, on its first, have
+- `make pnr` has six of its nine units through (see the layout table): the
+  data path (on its third attempt), the timing engine, the refresh manager,
+  the slot packer, the registers and the init and power sequencer, each with
   every net routed, no router violation and positive slack at WC and BC. The
-  queues and scheduler (edge) passed global routing, and their detailed
-  route was stopped in its second pass with 6,106 violations left.
-  The AXI port's first attempt overflowed beside its write-buffer macros, its
-  second, with a wider macro halo, was stopped during clock tree synthesis,
-  and its third has not run. Refresh and row hammer, the slot packer, the port
-  arbiter, the registers and the init and power sequencer have not run, and
-  neither has `make pnr` as a whole.
+  slot packer has the least setup slack (+16.3 ps). The queues and scheduler
+  (edge) passed global routing, and their detailed route was stopped in its
+  second pass with 6,106 violations left. The port arbiter was in detailed
+  routing when this was written. The AXI port's first attempt overflowed
+  beside its write-buffer macros, its second, with a wider macro halo, was
+  stopped during clock tree synthesis, and its third has not run. `make pnr`
+  as a whole has not run.
 - The unit lines of the queues with scheduler (40,000 server and 20,000 edge
   per subchannel) and the timing engine (9,000) are missed: the scheduler is
   52,180 (server, before the open-row change) and 26,660 (edge) per
