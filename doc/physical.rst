@@ -260,6 +260,17 @@ during the third run of the data path and the runs after it).
      - 10.5%
      - 13 min
      - 2.5 GB
+   * - ``cmb_port_arb`` (server), first
+     - final report
+     - 5,688 of 5,688
+     - 0
+     - +17.6 ps
+     - +44.1 ps
+     - 4,970
+     - 0
+     - 18.1%
+     - 19 min
+     - 3.5 GB
    * - ``cmb_regs`` (server), first
      - final report
      - 6,731 of 6,731
@@ -285,13 +296,13 @@ during the third run of the data path and the runs after it).
 
 The third run of the data path was made on commit 8122060, the timing engine
 and the queues on 9b516dd, and the refresh manager, the slot packer, the
-registers and the init and power sequencer on the release RTL. The first two
+port arbiter, the registers and the init and power sequencer on the release
+RTL. The first two
 commits differ only in the refresh manager, so the data path, the timing
 engine, the queues and the AXI port are the same RTL in both. The later fix of
 the bank-wait slot changed one function of the timing engine's readiness,
-which its layout has not seen. The slot packer has the least setup slack of
-the small units (+16.3 ps at WC), and the port arbiter was in detailed
-routing when this was written.
+which its layout has not seen. The slot packer and the port arbiter have the
+least setup slack of the small units (+16.3 ps and +17.6 ps at WC).
 
 The first run of the AXI port had its die from its cells (188 um, its 3,325
 pins need 137 um) and its pins on two layer pairs. Its global routing still
@@ -330,7 +341,7 @@ minutes at 12.0 GB, when the run was ended for the landing. Their row gives the
 slack after clock tree synthesis (``make pnr-stage``).
 
 No unit has needed an RTL change so far. The AXI port's third run has not
-been made, and the port arbiter's first had not finished.
+been made.
 
 .. list-table::
    :header-rows: 1

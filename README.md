@@ -253,7 +253,7 @@ the refresh manager, and the small units on the release RTL.
 | slot packer (server), first | final report, pass | 3,271 of 3,271 | 0 | +16.3 ps | +81.2 ps | 3,061 | 0 | 10.5% | 13 min | 2.5 GB |
 | registers (server), first | final report, pass | 6,731 of 6,731 | 0 | +388.1 ps | +37.1 ps | 6,554 | 0 | 27.2% | 23 min | 3.2 GB |
 | init and power (server), first | final report, pass | 1,614 of 1,614 | 0 | +1,057.3 ps | +23.0 ps | 1,443 | 1 | 25.9% | 7 min | 1.6 GB |
-| port arbiter (server), first | detailed route running when this was written | | | | | | | | | |
+| port arbiter (server), first | final report, pass | 5,688 of 5,688 | 0 | +17.6 ps | +44.1 ps | 4,970 | 0 | 18.1% | 19 min | 3.5 GB |
 | AXI port (server), third | not run | | | | | | | | | |
 
 | gate-level check | netlist | server | edge |
@@ -265,19 +265,19 @@ the refresh manager, and the small units on the release RTL.
 
 ## Known issues
 
-This is not release 1.0. A release passes `make pnr`, and six of its nine
+This is not release 1.0. A release passes `make pnr`, and seven of its nine
 units have been routed so far.
 
 Misses against the requirements and the unit lines.
 
-- `make pnr` has six of its nine units through (see the layout table): the
+- `make pnr` has seven of its nine units through (see the layout table): the
   data path (on its third attempt), the timing engine, the refresh manager,
-  the slot packer, the registers and the init and power sequencer, each with
+  the slot packer, the port arbiter, the registers and the init and power
+  sequencer, each with
   every net routed, no router violation and positive slack at WC and BC. The
   slot packer has the least setup slack (+16.3 ps). The queues and scheduler
   (edge) passed global routing, and their detailed route was stopped in its
-  second pass with 6,106 violations left. The port arbiter was in detailed
-  routing when this was written. The AXI port's first attempt overflowed
+  second pass with 6,106 violations left. The AXI port's first attempt overflowed
   beside its write-buffer macros, its second, with a wider macro halo, was
   stopped during clock tree synthesis, and its third has not run. `make pnr`
   as a whole has not run.
