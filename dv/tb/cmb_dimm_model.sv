@@ -153,8 +153,10 @@ module cmb_dimm_model #(
   int unsigned total_violations = 0;
   int unsigned rule_hits[string];
   int unsigned cmd_counts[NumCmdCodes];
+  bit trace_commands;
 
   initial begin
+    trace_commands = $test$plusargs("CMDTRACE");
     for (int b = 0; b < NumBanks; b++) begin
       bank_open[b] = 1'b0;
       bank_row[b] = '0;
@@ -808,6 +810,9 @@ module cmb_dimm_model #(
     code = slot.cmd;
     what = cmd_name(code);
     cmd_counts[code]++;
+    if (trace_commands)
+      $display("CMD sc%0d cycle %0d slot %0d %s bg%0d ba%0d addr 0x%0h ap %0d", ScIndex, cycle,
+               slot_index, what, slot.bg, slot.ba, slot.addr, slot.ap);
 
     // Commands in reset or asleep are flagged and then carried out, to avoid a cascade of
     // follow-on faults. A DRAM reset keeps contents, bank state and timing history.
