@@ -1072,3 +1072,101 @@ With the slot fixed, the product measures 72.3% (``make test-top``,
 ``perf_random``, server), 0.3 points below the last release's 72.6%, which is
 about what the PRE's earlier compare costs. The open-row register file and the
 kept RFMSB index also changed since then, and the gap was not traced further.
+
+Trace of the watermark figures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slot fix also moved the server build's ``watermark_qos`` and
+``sched_watermark_share`` on seed 1, though neither has a target. We built the
+top-level testbench of the present sources twice, once as it is and once in a
+separate copy whose engine readiness (``cmb_timing_ready``) was taken from
+before the fix, and ran both tests on each with ``make test-top
+TB_BUILDS=server TB_TESTS="watermark_qos sched_watermark_share"`` (seed 1,
+``TB_OPT=-O1``). Seeds 1 to 10 came from ``make test-seeds TB_BUILDS=server
+SEED_TESTS="watermark_qos sched_watermark_share" SEED_COUNT=10`` on the same
+two builds. Every run passed with no DIMM violation. The counts of withheld
+ACT picks came from a throwaway print of the packer's picks, added to copies
+of both testbenches and not kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Measure, server build
+     - Before the fix
+     - Present RTL
+   * - ``watermark_qos``, seed 1, read and write bursts per 1,000 cycles
+     - 175.5 and 387.5
+     - 172.0 and 394.5
+   * - ``watermark_qos``, seed 1, RD, WR and ACT commands in the run
+     - 2,868, 3,258 and 3,508
+     - 2,880, 3,286 and 3,518
+   * - ``sched_watermark_share``, seed 1, reads' share of the CAS commands
+     - 46.7%
+     - 46.1%
+   * - ``sched_watermark_share``, seed 1, longest WR run while a read stayed
+       ready, subchannels 0 and 1 (limit ``STARVE_CAP`` + 2 = 34)
+     - 34 and 34
+     - 34 and 34
+   * - ACT picks withheld with only slot 7 left by the bank wait, seed 1,
+       ``watermark_qos`` and ``sched_watermark_share``
+     - 46 and 49
+     - 0 and 0
+   * - ``watermark_qos``, seeds 1 to 10, mean read bursts per 1,000 cycles
+       (range)
+     - 172.9 (168.8 to 177.2)
+     - 171.9 (165.5 to 177.2)
+   * - ``watermark_qos``, seeds 1 to 10, mean write bursts per 1,000 cycles
+       (range)
+     - 383.1 (359.2 to 401.0)
+     - 384.6 (343.8 to 407.2)
+   * - ``sched_watermark_share``, seeds 1 to 10, mean read share (range)
+     - 47.4% (45.8 to 49.1)
+     - 47.4% (46.0 to 49.7)
+
+The command traces of the two ``watermark_qos`` runs (``+CMDTRACE``, which
+prints every command the DIMM model takes) first differ in cycle 551 on
+subchannel 1, and on subchannel 0 in cycle 577. A PRE to bank group
+3, bank 1 in slot 4 of cycle 546 ends its tRP (43 tCK) in slot 7 of cycle 551.
+Two cycles earlier stage one saw 23 tCK of that bank wait left, which is 7 once
+looked ahead to the placement cycle. Before the fix this was compared at slot
+7, so the bank's ACT was ready. Stage two picked it as the oldest ready miss,
+and the packer withheld it because slot 7 was its only legal slot and an ACT
+takes two. Cycle 551 therefore carried no ACT, although the ACT to bank group
+6, bank 0 was legal from slot 2 (tRRD_S after the ACT of cycle 550). That ACT
+went out in cycle 552, and the withheld one in cycle 554, after stage two had
+masked its bank group for two cycles. With the fix the wait is compared at
+slot 6, the bank is ready a cycle later, and the two ACTs go out in cycles 551
+and 552, each at its first legal slot.
+
+``sched_watermark_share`` first differs in cycle 1250 on subchannel 0, in the
+same way. The top-QoS stream's RD with auto-precharge in cycle 1242 ends the
+tRP of bank group 1, bank 0 in slot 7 of cycle 1249, and the next read needs
+the same row again. Before the fix that ACT was picked and withheld for cycle
+1249 and placed in cycle 1252. Now it goes out in slot 0 of cycle 1250.
+
+From the first difference on, the two runs accept AXI requests in different
+cycles, and the write addresses, which the tests draw from ``$urandom`` as
+they refill each port, differ too. The final figures therefore come from two
+different samples of traffic. Over seeds 1 to 10 the means move by at most 1.5
+bursts per 1,000 cycles and the read share not at all, and the seed-1 changes
+lie well inside the range between seeds. The fix removes the withheld ACT
+picks with slot 7 alone left, at the price of a cycle for a PRE whose wait
+ends in slot 7, as in the random-read trace above.
+
+The specification leaves the order of commands free apart from the programmed
+timings and the bounds under Scheduling, and does not mention the readiness
+look-ahead, which is described under Timing engine in :doc:`architecture`.
+Both runs of each test follow it. The DIMM model flagged no timing
+violation, and the bound that ``sched_watermark_share`` checks, at most
+``STARVE_CAP`` + 2 WR while a read stays ready, is reached at exactly 34 on
+both subchannels in both runs. The pick withheld before the fix is a retry,
+which the packer may make, not a broken rule.
+
+Both tests still check their limits. ``sched_watermark_share`` fails when a
+subchannel places more than ``STARVE_CAP`` + 2 WR while a read stays ready,
+when no read stays ready for ``STARVE_CAP`` cycles in a row (the scenario was
+not reached), or when either direction stops, and every run above reached the
+bound. ``watermark_qos`` fails when the top-QoS reads or the writes complete
+no burst in either half of its 8,000 cycles. The specification states no rate
+for this case, so its figures are reported and not checked against a target.

@@ -300,8 +300,14 @@ Misses against the requirements and the unit lines.
   fixed. The PRE now shares the ACT's earlier compare slot, which costs about
   0.3 points, and a compare per command was not built (design review, Review
   of the readiness look-ahead). The same fix moved `watermark_qos` and
-  `sched_watermark_share` slightly (neither has a target), and why was not
-  traced.
+  `sched_watermark_share` on seed 1 (neither has a target). Their command
+  streams first differ at an ACT that the old RTL picked and withheld because
+  its tRP ended in slot 7. The fixed RTL places it two cycles earlier, and
+  from there the two runs carry different traffic. Over seeds 1 to 10 the
+  means move by at most 1.5 bursts per 1,000 cycles and the read share not at
+  all, well inside the range between seeds (design review, Trace of the
+  watermark figures, `make test-seeds TB_BUILDS=server
+  SEED_TESTS="watermark_qos sched_watermark_share" SEED_COUNT=10`).
 - `.ci/run` aims at about half an hour and took 50 minutes in its last run
   on the shared 8-core machine (timing table above). The testbench at `-O1`
   cut the runs to about a fifth of their processor time, and the builds
