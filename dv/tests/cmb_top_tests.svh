@@ -177,10 +177,13 @@ task automatic finish_test();
   wait_cycles(100);
   sb.final_check();
   total = sum_errors();
-  $display("STATS %s: %0d read bursts, %0d write bursts, %0d R beats, %0d SLVERR lines, %0d DECERR lines, %0d DECERR B, %0d cycles, %0d APB accesses, DIMM violations %0d/%0d, refreshes %0d/%0d",
+  $display("STATS %s: %0d read bursts, %0d write bursts, %0d R beats, %0d SLVERR lines, %0d DECERR lines, %0d DECERR B, %0d cycles, %0d APB accesses, DIMM violations %0d/%0d, REFab %0d/%0d, REFsb %0d/%0d, RFMab %0d/%0d, RFMsb %0d/%0d",
            test_name, sb.n_rd_bursts, sb.n_wr_bursts, sb.n_r_beats, sb.n_slverr_lines,
            sb.n_decerr_lines, sb.n_decerr_b, cycle, apb.n_access, u_dimm0.violations(),
-           u_dimm1.violations(), u_dimm0.refresh_count(), u_dimm1.refresh_count());
+           u_dimm1.violations(), u_dimm0.command_count(CMD_REFAB), u_dimm1.command_count(CMD_REFAB),
+           u_dimm0.command_count(CMD_REFSB), u_dimm1.command_count(CMD_REFSB),
+           u_dimm0.command_count(CMD_RFMAB), u_dimm1.command_count(CMD_RFMAB),
+           u_dimm0.command_count(CMD_RFMSB), u_dimm1.command_count(CMD_RFMSB));
   if (total == 0) begin
     $display("TEST PASSED %s", test_name);
     $finish;
