@@ -5,6 +5,7 @@ class cmb_axi_master;
   int                port;
   cmb_scoreboard     sb;
   cmb_tb_cfg         cfg;
+  cmb_rng            rng;
 
   // Stimulus knobs (percent)
   int unsigned       aw_gap_pct = 0;
@@ -64,6 +65,7 @@ class cmb_axi_master;
     this.port = port;
     this.sb = sb;
     this.cfg = cfg;
+    rng = new(16 + port);
     trace = $test$plusargs("AXITRACE");
     drive_idle();
   endfunction
@@ -134,35 +136,35 @@ class cmb_axi_master;
     b.size = size;
     b.burst = burst;
     b.id = id;
-    b.qos = 4'($urandom_range(15));
+    b.qos = 4'(rng.range(15));
     if (qos_fixed >= 0) b.qos = 4'(qos_fixed);
-    b.cache = 4'($urandom_range(15));
-    b.prot = 3'($urandom_range(7));
-    b.lock = ($urandom_range(99) < 3);
+    b.cache = 4'(rng.range(15));
+    b.prot = 3'(rng.range(7));
+    b.lock = (rng.range(99) < 3);
     return b;
   endfunction
 
-  // Payload from $urandom; strobes full on the beat's lanes, or a random subset of them
+  // Random payload; strobes full on the beat's lanes, or a random subset of them
   function void fill_data(cmb_axi_burst b, int unsigned partial_pct);
     b.wdata = new[b.beats];
     b.wstrb = new[b.beats];
     for (int n = 0; n < b.beats; n++) begin
       bit [31:0] lanes;
-      for (int k = 0; k < 8; k++) b.wdata[n][32*k+:32] = $urandom();
+      for (int k = 0; k < 8; k++) b.wdata[n][32*k+:32] = rng.next();
       lanes = '0;
       for (int l = b.lo_lane[n]; l <= b.hi_lane[n]; l++) lanes[l] = 1'b1;
-      if ($urandom_range(99) < partial_pct) lanes &= $urandom();
+      if (rng.range(99) < partial_pct) lanes &= rng.next();
       b.wstrb[n] = lanes;
     end
   endfunction
 
   function longint unsigned random_addr();
     longint unsigned a;
-    if (pct_hot != 0 && hot_line.size() > 0 && $urandom_range(99) < pct_hot) begin
-      a = hot_line[$urandom_range(hot_line.size()-1)] << 6;
-      return a + longint'($urandom_range(63));
+    if (pct_hot != 0 && hot_line.size() > 0 && rng.range(99) < pct_hot) begin
+      a = hot_line[rng.range(hot_line.size()-1)] << 6;
+      return a + longint'(rng.range(63));
     end
-    a = {$urandom(), $urandom()};
+    a = {rng.next(), rng.next()};
     return addr_lo + a % (addr_hi - addr_lo);
   endfunction
 
@@ -173,27 +175,27 @@ class cmb_axi_master;
     int beats;
     longint unsigned addr;
     int r;
-    r = $urandom_range(99);
+    r = rng.range(99);
     kind = (r < pct_incr) ? BURST_INCR : (r < pct_incr + pct_wrap) ? BURST_WRAP : BURST_FIXED;
-    size = ($urandom_range(99) < pct_full_size) ? 5 : $urandom_range(4);
+    size = (rng.range(99) < pct_full_size) ? 5 : rng.range(4);
     case (kind)
-      BURST_WRAP: beats = 2 << $urandom_range(3);
-      BURST_FIXED: beats = 1 + $urandom_range(15);
-      default: beats = ($urandom_range(99) < pct_long) ? 17 + $urandom_range(239) : 1 + $urandom_range(15);
+      BURST_WRAP: beats = 2 << rng.range(3);
+      BURST_FIXED: beats = 1 + rng.range(15);
+      default: beats = (rng.range(99) < pct_long) ? 17 + rng.range(239) : 1 + rng.range(15);
     endcase
     // Reserved burst type 3 behaves as INCR
-    if (kind == BURST_INCR && $urandom_range(99) < 5) kind = 3;
-    if ($urandom_range(99) < pct_oor) begin
+    if (kind == BURST_INCR && rng.range(99) < 5) kind = 3;
+    if (rng.range(99) < pct_oor) begin
       // Just below, across or above the configured capacity
       longint unsigned cap_byte;
       cap_byte = cfg.capacity << 6;
-      addr = cap_byte - 64'd512 + longint'($urandom_range(1023));
-      if ($urandom_range(3) == 0) addr = cap_byte + ({$urandom(), $urandom()} % 64'h1_0000_0000);
+      addr = cap_byte - 64'd512 + longint'(rng.range(1023));
+      if (rng.range(3) == 0) addr = cap_byte + ({rng.next(), rng.next()} % 64'h1_0000_0000);
     end else addr = random_addr();
     if (kind == BURST_WRAP) addr &= ~((64'd1 << size) - 1);
     // Keep the burst inside the 36-bit space
     if (addr + (longint'(beats) << size) + 64 >= 64'h10_0000_0000) addr = addr_lo;
-    b = make(write, addr, beats, size, kind, 8'($urandom_range(id_count - 1)));
+    b = make(write, addr, beats, size, kind, 8'(rng.range(id_count - 1)));
     b.port = port;
     b.compute();
     if (write) fill_data(b, pct_partial_strb);
@@ -287,7 +289,7 @@ class cmb_axi_master;
     if (s_rvalid && s_rready) sb.r_seen(port, s_rid, s_rdata, s_rresp, s_rlast, now);
 
     // AW
-    if (aw_cur == null && aw_q.size() > 0 && $urandom_range(99) >= aw_gap_pct) begin
+    if (aw_cur == null && aw_q.size() > 0 && rng.range(99) >= aw_gap_pct) begin
       aw_cur = aw_q.pop_front();
       vif.awid <= aw_cur.id;
       vif.awaddr <= aw_cur.addr[AxiAddrW-1:0];
@@ -302,7 +304,7 @@ class cmb_axi_master;
     vif.awvalid <= (aw_cur != null);
 
     // W beats follow AW order and may run ahead of their AW
-    if (!w_active && w_q.size() > 0 && $urandom_range(99) >= w_gap_pct) begin
+    if (!w_active && w_q.size() > 0 && rng.range(99) >= w_gap_pct) begin
       cmb_axi_burst b;
       b = w_q[0];
       w_active = 1'b1;
@@ -313,7 +315,7 @@ class cmb_axi_master;
     vif.wvalid <= w_active;
 
     // AR
-    if (ar_cur == null && ar_q.size() > 0 && $urandom_range(99) >= ar_gap_pct) begin
+    if (ar_cur == null && ar_q.size() > 0 && rng.range(99) >= ar_gap_pct) begin
       ar_cur = ar_q.pop_front();
       vif.arid <= ar_cur.id;
       vif.araddr <= ar_cur.addr[AxiAddrW-1:0];
@@ -327,7 +329,7 @@ class cmb_axi_master;
     end
     vif.arvalid <= (ar_cur != null);
 
-    vif.bready <= (bready_pct >= 100) || ($urandom_range(99) < bready_pct);
-    vif.rready <= (rready_pct >= 100) || ($urandom_range(99) < rready_pct);
+    vif.bready <= (bready_pct >= 100) || (rng.range(99) < bready_pct);
+    vif.rready <= (rready_pct >= 100) || (rng.range(99) < rready_pct);
   endfunction
 endclass

@@ -12,6 +12,7 @@ class cmb_tb_cfg;
   bit          edge_build;
   int unsigned num_ports;
   int unsigned col_bits;
+  cmb_rng      rng;
 
   // Timings in tCK, in register order
   int unsigned tim[NumTimingRegs];
@@ -49,6 +50,7 @@ class cmb_tb_cfg;
     this.edge_build = edge_build;
     num_ports = edge_build ? 2 : 4;
     col_bits = edge_build ? 6 : 7;
+    rng = new(1);
     set_reset_values();
   endfunction
 
@@ -89,15 +91,22 @@ class cmb_tb_cfg;
     set_reset_map();
     used = 1 + col_bits + BgW + BaW + 16;
     for (int i = 0; i < int'(used); i++) bits.push_back(i);
-    bits.shuffle();
+    for (int i = int'(used) - 1; i > 0; i--) begin
+      int unsigned j;
+      int unsigned held;
+      j = rng.range(i);
+      held = bits[i];
+      bits[i] = bits[j];
+      bits[j] = held;
+    end
     sc_sel = bits.pop_front();
     for (int i = 0; i < int'(col_bits); i++) col_sel[i] = bits.pop_front();
     for (int i = 0; i < BgW; i++) bg_sel[i] = bits.pop_front();
     for (int i = 0; i < BaW; i++) ba_sel[i] = bits.pop_front();
     for (int i = 0; i < 16; i++) row_sel[i] = bits.pop_front();
-    sc_xor = $urandom() & 17'h0FFFF;
-    foreach (bg_xor[i]) bg_xor[i] = $urandom() & 17'h0FFFF;
-    foreach (ba_xor[i]) ba_xor[i] = $urandom() & 17'h0FFFF;
+    sc_xor = rng.next() & 17'h0FFFF;
+    foreach (bg_xor[i]) bg_xor[i] = rng.next() & 17'h0FFFF;
+    foreach (ba_xor[i]) ba_xor[i] = rng.next() & 17'h0FFFF;
   endfunction
 
   function void set_reference_refresh();

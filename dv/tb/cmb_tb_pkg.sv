@@ -5,6 +5,10 @@ package cmb_tb_pkg;
   // Controller cycle of the current clock edge, kept by the top
   longint tb_now = 0;
 
+  // Seed of the run, set before any object is built
+  int unsigned tb_seed = 1;
+
+  `include "cmb_tb_rng.svh"
   `include "cmb_tb_cfg.svh"
   `include "cmb_axi_burst.svh"
   `include "cmb_ref_model.svh"

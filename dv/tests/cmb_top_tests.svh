@@ -11,6 +11,9 @@
 bit test_known[string];
 bit test_go = 1'b0;
 
+// The tests' own random numbers, apart from those of the masters and the APB driver
+cmb_rng test_rng;
+
 `define CMB_TOP_TEST(name, run) \
   initial begin \
     test_known[name] = 1'b1; \
@@ -356,8 +359,8 @@ task automatic test_regs();
   for (int i = 0; i < NumTimingRegs; i++) begin
     int unsigned width_mask;
     width_mask = (1 << timing_width(i)) - 1;
-    v = $urandom() & width_mask;
-    apb.write(RegTimBase + 4 * i, $urandom() & ~width_mask | v);
+    v = test_rng.next() & width_mask;
+    apb.write(RegTimBase + 4 * i, test_rng.next() & ~width_mask | v);
     apb.read_expect(RegTimBase + 4 * i, v, '1);
     apb.write(RegTimBase + 4 * i, cmb_tb_cfg::tim_reset[i]);
   end
@@ -382,7 +385,7 @@ task automatic test_random_mix();
   cfg.set_hashed_map();
   cfg.set_reference_refresh();
   bring_up();
-  for (int i = 0; i < 24; i++) hot.push_back({$urandom(), $urandom()} % 64'h4_0000);
+  for (int i = 0; i < 24; i++) hot.push_back({test_rng.next(), test_rng.next()} % 64'h4_0000);
   for (int p = 0; p < int'(NumPorts); p++) begin
     master[p].hot_line = hot;
     master[p].pct_hot = 30;
@@ -484,7 +487,7 @@ task automatic test_watermark_qos();
     for (int p = 1; p < int'(NumPorts); p++)
     if (master[p].aw_q.size() < 4) begin
       cmb_axi_burst b;
-      b = line_write(p, {$urandom(), $urandom()} % 64'h10_0000, 8'(p));
+      b = line_write(p, {test_rng.next(), test_rng.next()} % 64'h10_0000, 8'(p));
       b.qos = 4'h0;
       send(p, b);
     end
@@ -749,7 +752,7 @@ task automatic test_partial_chain();
       int p;
       bit [63:0] bytes;
       p = (round < 3) ? 0 : k % NumPorts;
-      bytes = {$urandom(), $urandom()};
+      bytes = {test_rng.next(), test_rng.next()};
       send(p, partial_write(p, line, bytes, 8'(k)));
       if (k % 3 == 2) send(p, line_read(p, line, 8'(k)));
     end
@@ -1012,7 +1015,7 @@ task automatic test_reset_traffic();
   fork
     random_traffic(100000, 50);
   join_none
-  wait_cycles(1500 + $urandom_range(200));
+  wait_cycles(1500 + test_rng.range(200));
   traffic_stop = 1'b1;
   @(posedge clk);
   traffic_stop = 1'b0;
@@ -1162,16 +1165,16 @@ task automatic perf_run(string name, int kind);
         end
         1:
         if (master[p].ar_q.size() < 2)
-          send(p, line_read(p, {$urandom(), $urandom()} % lines, 8'($urandom_range(15))));
+          send(p, line_read(p, {test_rng.next(), test_rng.next()} % lines, 8'(test_rng.range(15))));
         // Writes are issued at half the read count of the port, so the mix stays 2:1
         // although writes are answered much sooner than reads
         default: begin
           if (master[p].ar_q.size() < 2) begin
-            send(p, line_read(p, {$urandom(), $urandom()} % lines, 8'($urandom_range(15))));
+            send(p, line_read(p, {test_rng.next(), test_rng.next()} % lines, 8'(test_rng.range(15))));
             mix_reads[p]++;
           end
           if (master[p].aw_q.size() < 1 && 2 * mix_writes[p] < mix_reads[p]) begin
-            send(p, line_write(p, {$urandom(), $urandom()} % lines, 8'($urandom_range(15))));
+            send(p, line_write(p, {test_rng.next(), test_rng.next()} % lines, 8'(test_rng.range(15))));
             mix_writes[p]++;
           end
         end
@@ -1234,7 +1237,8 @@ initial begin
   if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
   if (!$value$plusargs("SEED=%d", seed)) seed = 1;
   void'($value$plusargs("PROGRESS=%d", progress));
-  void'($urandom(seed));
+  tb_seed = seed;
+  test_rng = new(3);
   vif[0] = gen_port[0].u_axi;
   vif[1] = gen_port[1].u_axi;
   vif[2] = gen_port[2].u_axi;

@@ -233,12 +233,12 @@ task automatic test_power_idle();
   sr_seen = 0;
   for (int round = 0; round < 24; round++) begin
     int unsigned gap;
-    region_traffic(base, 64, 6 + $urandom_range(10));
+    region_traffic(base, 64, 6 + test_rng.range(10));
     case (round % 4)
-      0: gap = $urandom_range(30);
-      1: gap = 60 + $urandom_range(400);
-      2: gap = 900 + $urandom_range(1500);
-      default: gap = $urandom_range(1200);
+      0: gap = test_rng.range(30);
+      1: gap = 60 + test_rng.range(400);
+      2: gap = 900 + test_rng.range(1500);
+      default: gap = test_rng.range(1200);
     endcase
 
     drain();
@@ -479,7 +479,7 @@ task automatic reset_while_asleep(bit self_refresh);
     waited++;
   end
   check(pwr_asleep[0] && pwr_asleep[1], "the DIMM never went to sleep");
-  wait_cycles(200 + $urandom_range(100));
+  wait_cycles(200 + test_rng.range(100));
 
   // The device may owe up to M = 4 refreshes across a controller reset
   dimm_param("POSTPONE", 4);
@@ -530,7 +530,7 @@ task automatic test_reset_sr_exit();
   // Self-refresh by command once the recovery is done, held over two intervals
   apb.write(RegPowerCmd, SrEnter);
   wait_power(PowerSelfRefresh);
-  wait_cycles(2 * cfg.ref_interval + $urandom_range(300));
+  wait_cycles(2 * cfg.ref_interval + test_rng.range(300));
 
   // Exit by work: the read wakes the DRAM
   wake_by_read(base + 7);

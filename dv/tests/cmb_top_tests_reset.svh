@@ -61,9 +61,9 @@ task automatic hold_banks();
   while (!hold_banks_stop) begin
     for (int p = 0; p < int'(NumPorts); p++)
     if (master[p].ar_q.size() < 3)
-      send(p, line_read(p, cfg.line_of($urandom_range(1), $urandom_range(7), $urandom_range(3),
-                                       17'h1000 + $urandom_range(15), $urandom_range(row_lines() - 1)),
-                        8'(8 + $urandom_range(3))));
+      send(p, line_read(p, cfg.line_of(test_rng.range(1), test_rng.range(7), test_rng.range(3),
+                                       17'h1000 + test_rng.range(15), test_rng.range(row_lines() - 1)),
+                        8'(8 + test_rng.range(3))));
     @(posedge clk);
   end
 endtask
@@ -97,7 +97,7 @@ task automatic test_reset_ctrl_alone();
     random_traffic(100000, 50);
     hold_banks();
   join_none
-  wait_cycles(1200 + $urandom_range(600));
+  wait_cycles(1200 + test_rng.range(600));
 
   // Land the reset while the DRAM owes a refresh on both subchannels
   for (int i = 0; i < 4000 && (u_dimm0.refresh_debt() < 1 || u_dimm1.refresh_debt() < 1); i++)
@@ -233,7 +233,7 @@ task automatic test_power_min_time();
     send(0, line_read(0, base + round, 8'h30));
     drain();
     wait_asleep(400);
-    wake_after_entry(base + 8 + round, round < 4 ? round * 3 : 20 + $urandom_range(30), MinPdTck);
+    wake_after_entry(base + 8 + round, round < 4 ? round * 3 : 20 + test_rng.range(30), MinPdTck);
   end
 
   // Self-refresh by the idle timer, woken the same way
@@ -242,7 +242,7 @@ task automatic test_power_min_time();
     send(0, line_read(0, base + round, 8'h30));
     drain();
     wait_asleep(1000);
-    wake_after_entry(base + 16 + round, round < 2 ? round * 5 : 30 + $urandom_range(30),
+    wake_after_entry(base + 16 + round, round < 2 ? round * 5 : 30 + test_rng.range(30),
                      MinCssrTck);
     wait_power(PowerActive);
   end

@@ -952,7 +952,7 @@ task automatic test_sched_watermark_share();
     for (int p = 1; p < int'(NumPorts); p++)
     if (master[p].aw_q.size() < 4) begin
       cmb_axi_burst b;
-      b = line_write(p, {$urandom(), $urandom()} % 64'h10_0000, 8'(p));
+      b = line_write(p, {test_rng.next(), test_rng.next()} % 64'h10_0000, 8'(p));
       b.qos = 4'h0;
       send(p, b);
       ready_writes_new.push_back(b);
@@ -1475,8 +1475,8 @@ task automatic test_ref_rh_corner();
   for (int c = 0; c < 5000; c++) begin
     for (int p = 0; p < int'(NumPorts); p++)
     if (master[p].ar_q.size() < 4)
-      send(p, line_read(p, cfg.line_of(0, 1, 0, 17'h300 + $urandom_range(7), $urandom_range(row_lines() - 1)),
-                        8'($urandom_range(7))));
+      send(p, line_read(p, cfg.line_of(0, 1, 0, 17'h300 + test_rng.range(7), test_rng.range(row_lines() - 1)),
+                        8'(test_rng.range(7))));
     if (sb.n_r_beats != last_beats) begin
       last_beats = sb.n_r_beats;
       last_progress = cycle;
@@ -1738,8 +1738,8 @@ task automatic order_stream();
     for (int p = 0; p < int'(NumPorts); p++)
       if (master[p].ar_q.size() < 4) begin
         int unsigned bank;
-        bank = $urandom_range(30);
-        send(p, line_read(p, cfg.line_of(0, bank / 4, bank % 4, 17'h240, $urandom_range(7)), 8'(p)));
+        bank = test_rng.range(30);
+        send(p, line_read(p, cfg.line_of(0, bank / 4, bank % 4, 17'h240, test_rng.range(7)), 8'(p)));
       end
     @(posedge clk);
   end
@@ -1896,8 +1896,8 @@ endtask
 
 // A random line of subchannel 0 in one of 64 rows from row_base
 function longint unsigned random_sc0_line(int unsigned row_base);
-  return cfg.line_of(0, $urandom_range(7), $urandom_range(3), row_base + $urandom_range(63),
-                     $urandom_range(row_lines() - 1));
+  return cfg.line_of(0, test_rng.range(7), test_rng.range(3), row_base + test_rng.range(63),
+                     test_rng.range(row_lines() - 1));
 endfunction
 
 // Every port reads subchannel 0 with the same random pattern, enough to keep its read queue
@@ -1919,7 +1919,7 @@ task automatic test_arb_qos();
     if (c == int'(Warmup)) for (int p = 0; p < MaxPorts; p++) start_count[p] = sb.rd_done[p];
     for (int p = 0; p < int'(NumPorts); p++)
     if (master[p].ar_q.size() < 4)
-      send(p, qos_read(p, random_sc0_line(17'h400), 4'(4 * p + 3), 8'($urandom_range(7))));
+      send(p, qos_read(p, random_sc0_line(17'h400), 4'(4 * p + 3), 8'(test_rng.range(7))));
     @(posedge clk);
   end
   total = 0;
@@ -1949,8 +1949,8 @@ endtask
 // The edge build's one other port cannot outrun a queue that drains over all 32 banks, so
 // there its writes go to random rows of two banks, which drain one WR per row cycle each.
 function longint unsigned slow_sc0_line(int unsigned row_base);
-  return cfg.line_of(0, $urandom_range(1) ? 1 : 6, 2, row_base + $urandom_range(63),
-                     $urandom_range(row_lines() - 1));
+  return cfg.line_of(0, test_rng.range(1) ? 1 : 6, 2, row_base + test_rng.range(63),
+                     test_rng.range(row_lines() - 1));
 endfunction
 
 localparam int unsigned AgeToHead = 8;  // AW handshake to the head of the FIFO, allowance
@@ -1971,7 +1971,7 @@ task automatic arb_age_phase(int unsigned age_limit, int unsigned cycles, output
     for (int p = 1; p < int'(NumPorts); p++)
     if (master[p].aw_q.size() < 4) begin
       cmb_axi_burst b;
-      b = line_write(p, Edge ? slow_sc0_line(17'h500) : random_sc0_line(17'h500), 8'($urandom_range(7)));
+      b = line_write(p, Edge ? slow_sc0_line(17'h500) : random_sc0_line(17'h500), 8'(test_rng.range(7)));
       b.qos = 4'hF;
       send(p, b);
     end
@@ -2050,7 +2050,7 @@ task automatic arb_cap_phase(int unsigned window, int unsigned lines0, bit port0
   for (int c = 0; c < cycles; c++) begin
     for (int p = port0_on ? 0 : 1; p < int'(NumPorts); p++)
     if (master[p].ar_q.size() < 4)
-      send(p, qos_read(p, {$urandom(), $urandom()} % 64'h100_0000, 4'h8, 8'($urandom_range(7))));
+      send(p, qos_read(p, {test_rng.next(), test_rng.next()} % 64'h100_0000, 4'h8, 8'(test_rng.range(7))));
     @(posedge clk);
   end
   for (int p = 0; p < MaxPorts; p++) done[p] = sb.rd_done[p] - start_count[p];
