@@ -1035,6 +1035,163 @@ task automatic test_sched_hit_cap();
   end
 endtask
 
+// A read stream holds one open row of a bank while a partial write to another row of that bank
+// waits for a merge buffer, because two earlier partial writes to other banks hold the buffers
+// until their WR. A merge read without a buffer is not ready, so with refresh off and no page
+// timeout nothing may close the bank for it, and the stream's row is opened once up to the
+// first WR of the subchannel. Once the merge read has a buffer, and until the partial write's
+// WR, a ready miss waits on the bank, and the stream's row may be closed and opened again.
+// After that WR no miss is left, so every new ACT of the stream's row must follow an ACT of
+// another row of the bank.
+bit merge_watch_on = 1'b0;
+int unsigned merge_acts_stream;
+int unsigned merge_acts_other;
+int unsigned merge_acts_waiting;
+int unsigned merge_reopens_waiting;
+int unsigned merge_reopens_miss;
+int unsigned merge_reopens_after;
+int unsigned merge_stream_rds_waiting;
+longint merge_first_wr;
+longint merge_rd;
+longint merge_wr;
+bit merge_p3_in;
+longint merge_p3_seen;
+
+task automatic merge_watch(int unsigned bank, int unsigned stream_row);
+  longint now;
+  logic [RowW-1:0] open_row;
+  bit stream_opened;
+  bit other_since;
+  now = 0;
+  open_row = '0;
+  stream_opened = 1'b0;
+  other_since = 1'b0;
+  while (merge_watch_on) begin
+    @(negedge clk);
+    now++;
+    if (merge_p3_in && merge_p3_seen < 0) merge_p3_seen = now;
+    for (int k = 0; k < SlotsPerCycle; k++) begin
+      cmb_slot_t slot;
+      string note;
+      slot = phy_slot[0][k];
+      if (slot.valid !== 1'b1) continue;
+      if (slot.cmd == CMD_WR && merge_first_wr < 0) merge_first_wr = now;
+      if ((slot.cmd == CMD_REFAB || slot.cmd == CMD_RFMAB)
+          || ((slot.cmd == CMD_REFSB || slot.cmd == CMD_RFMSB) && 32'(slot.ba) == bank % 4))
+        other_since = 1'b1;
+      if (32'({slot.bg, slot.ba}) != bank) continue;
+      case (slot.cmd)
+        CMD_ACT: begin
+          open_row = slot.addr;
+          note = "";
+          if (32'(slot.addr) == stream_row) begin
+            merge_acts_stream++;
+            if (merge_first_wr < 0) merge_acts_waiting++;
+            if (stream_opened && !other_since) begin
+              note = ", the stream's row again with no other row between";
+              if (merge_first_wr < 0) merge_reopens_waiting++;
+              else if (merge_wr < 0) merge_reopens_miss++;
+              else merge_reopens_after++;
+            end
+            stream_opened = 1'b1;
+            other_since = 1'b0;
+          end else begin
+            merge_acts_other++;
+            other_since = 1'b1;
+          end
+          $display("ACT bg%0d ba%0d row 0x%0h in watch cycle %0d%s", slot.bg, slot.ba, slot.addr, now, note);
+        end
+        CMD_RD: begin
+          if (32'(open_row) != stream_row && merge_rd < 0) merge_rd = now;
+          if (32'(open_row) == stream_row && merge_p3_in && merge_rd < 0) merge_stream_rds_waiting++;
+        end
+        CMD_WR: if (32'(open_row) != stream_row && merge_wr < 0) merge_wr = now;
+        default: ;
+      endcase
+    end
+  end
+endtask
+
+task automatic test_sched_merge_stream();
+  localparam int unsigned HitCap = 4;
+  localparam int unsigned StarveCap = 128;
+  localparam int unsigned StreamBg = 2;
+  localparam int unsigned StreamBa = 3;
+  localparam int unsigned StreamBank = StreamBg * 4 + StreamBa;
+  localparam int unsigned StreamRow = 17'h2A0;
+  localparam int unsigned Reads = 320;
+  longint unsigned hold_line[2];
+  longint unsigned wait_line;
+  cmb_axi_burst wait_write;
+  int unsigned dimm_acts;
+  bring_up();
+  program_page(0, HitCap);
+  apb.write(RegSched, (Edge ? 12 : 24) | ((Edge ? 4 : 8) << 8) | (StarveCap << 16));
+  dimm_acts = u_dimm0.total_acts(StreamBank);
+  merge_acts_stream = 0;
+  merge_acts_other = 0;
+  merge_acts_waiting = 0;
+  merge_reopens_waiting = 0;
+  merge_reopens_miss = 0;
+  merge_reopens_after = 0;
+  merge_stream_rds_waiting = 0;
+  merge_first_wr = -1;
+  merge_rd = -1;
+  merge_wr = -1;
+  merge_p3_in = 1'b0;
+  merge_p3_seen = -1;
+  merge_watch_on = 1'b1;
+  fork
+    merge_watch(StreamBank, StreamRow);
+  join_none
+
+  // Stream through the row's columns from every port
+  for (int i = 0; i < int'(Reads); i++)
+    send(i % NumPorts, line_read(i % NumPorts, cfg.line_of(0, StreamBg, StreamBa, StreamRow,
+                                                           i % row_lines()), 8'(i % 16)));
+  wait_cycles(40);
+
+  // Two partial writes to other banks take both merge buffers
+  hold_line[0] = cfg.line_of(0, 6, 0, 17'h2B0, 5);
+  hold_line[1] = cfg.line_of(0, 7, 1, 17'h2B1, 6);
+  for (int i = 0; i < 2; i++)
+    send(i % NumPorts, partial_write(i % NumPorts, hold_line[i], 64'h0000_00FF_0000_FF00, 8'h40 + 8'(i)));
+  for (int i = 0; i < 2; i++) wait_rd(cfg.line_key(hold_line[i]), 2000);
+
+  // The third one, to another row of the stream's bank, waits for a buffer
+  wait_line = cfg.line_of(0, StreamBg, StreamBa, StreamRow + 1, 9);
+  wait_write = partial_write(0, wait_line, 64'h00FF_0000_0000_00F0, 8'h42);
+  send(0, wait_write);
+  while (wait_write.addr_time < 0) @(posedge clk);
+  merge_p3_in = 1'b1;
+  drain();
+  wait_cycles(50);
+  merge_watch_on = 1'b0;
+  wait_cycles(2);
+
+  dimm_acts = u_dimm0.total_acts(StreamBank) - dimm_acts;
+  $display("stream of %0d reads on bg%0d ba%0d row 0x%0h: %0d ACT of the row, %0d of other rows (DIMM model: %0d ACT of the bank)",
+           Reads, StreamBg, StreamBa, StreamRow, merge_acts_stream, merge_acts_other, dimm_acts);
+  $display("waiting merge read: AW in watch cycle %0d, first WR of sc0 in %0d, its RD in %0d, its write's WR in %0d, %0d stream reads between its AW and its RD",
+           merge_p3_seen, merge_first_wr, merge_rd, merge_wr, merge_stream_rds_waiting);
+  $display("stream's row opened again with no other row between: %0d while the merge read had no buffer, %0d while the partial write waited, %0d after its WR",
+           merge_reopens_waiting, merge_reopens_miss, merge_reopens_after);
+  check(mon_rd_time.exists(cfg.line_key(hold_line[0])) && mon_rd_time.exists(cfg.line_key(hold_line[1])),
+        "scenario not reached: the merge reads of the buffer-holding writes were not seen");
+  check(merge_rd > 0 && merge_first_wr > 0 && merge_rd > merge_first_wr && merge_wr > merge_rd,
+        "scenario not reached: the third merge read went before any write freed a buffer");
+  check(merge_stream_rds_waiting >= 3 * (HitCap + 3),
+        $sformatf("scenario not reached: only %0d stream reads while the merge read waited", merge_stream_rds_waiting));
+  check(dimm_acts == merge_acts_stream + merge_acts_other,
+        $sformatf("PHY watch counted %0d ACT on the bank, the DIMM model %0d", merge_acts_stream + merge_acts_other, dimm_acts));
+  check(merge_acts_waiting == 1 && merge_reopens_waiting == 0, $sformatf(
+        "the stream's row was opened %0d times while the merge read had no buffer, where once is allowed",
+        merge_acts_waiting));
+  check(merge_reopens_after == 0, $sformatf(
+        "the stream's row was opened %0d times after the partial write's WR with no other row between",
+        merge_reopens_after));
+endtask
+
 // ---------------------------------------------------------------------------
 // Refresh and row hammer
 // ---------------------------------------------------------------------------
@@ -2150,6 +2307,7 @@ endtask
 `CMB_SCHED_TEST("sched_reorder", test_sched_reorder())
 `CMB_SCHED_TEST("sched_bg_stream", test_sched_bg_stream())
 `CMB_SCHED_TEST("sched_hit_cap", test_sched_hit_cap())
+`CMB_SCHED_TEST("sched_merge_stream", test_sched_merge_stream())
 `CMB_SCHED_TEST("sched_watermark_share", test_sched_watermark_share())
 `CMB_SCHED_TEST("ref_same_bank", test_ref_same_bank())
 `CMB_SCHED_TEST("rh_rfm_block", test_rh_rfm_block())
