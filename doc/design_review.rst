@@ -541,7 +541,8 @@ command over every pick.
      - Merge reads keep flags of their own, read only while a merge buffer
        is free.
      - ``sched:merge2``, ``sched:random`` and the flag rebuild assertion
-       (``a_bank_flags``). No test counts the ACTs of such a stream.
+       (``a_bank_flags``), and ``top:sched_merge_stream``, which counts
+       the stream's ACTs.
 
 Cases worked through and found sound:
 

@@ -85,6 +85,15 @@ folder, so it recompiles only the C++ files its fault changed. Top-level tests
 listed in `dv/tests/known_failures.txt` are reported as known failures and do
 not fail `make test`. At the end `.ci/run` prints the time of each part.
 
+Every run ends with a statistics line that gives, among the scoreboard's
+counts, the DIMM model's own count of REFab, REFsb, RFMab and RFMsb commands on
+each subchannel. The masters, the APB driver, the address map and the tests
+draw their random numbers from generators of their own, seeded from `+SEED`,
+so a seed gives the same traffic whatever the build flags. `random_mix` on the
+server build, seed 1, ran 28,220 cycles with an identical statistics line on a
+build with coverage (`make test-top`) and one without (`make test-top
+BUILD=build_nocov TB_COVERAGE= TB_BUILDS=server TB_TESTS=random_mix`).
+
 The top-level testbench is built at `-O1` (`TB_OPT`), and every generated C++
 file is compiled on its own (`--output-groups 0`). Each test runs in an
 initial block of its own, which keeps the generated function of a test below
@@ -346,16 +355,10 @@ Open checks and weaknesses.
   without coverage and at `-O1` (`make tb-build TB_COVERAGE= TB_OPT=-O1`, then
   `make test-seeds TB_COVERAGE= TB_OPT=-O1 -j3`). The sweep took 25 minutes of
   wall time and 2,732 processor-seconds at a load of about 15. The other
-  top-level tests have run on seed 1 only, and the sweep's seed 1 is not the
-  seed 1 of `make test`, because the build flags change the random traffic
-  (next item).
-- The statistics line of a top-level run gives the DIMM model's count of
-  all-bank refreshes only, so the `perf_*` runs, which use same-bank refresh,
-  report 0 refreshes there.
-- The testbench built with coverage sees different random traffic from one
-  built without it on the same seed (`random_mix` on the server build ran
-  32,286 cycles against 39,235), so a seed's traffic is tied to the build
-  flags.
+  top-level tests have run on seed 1 only. The sweep ran before the
+  testbench drew its random numbers from generators of its own, when the
+  build flags changed a seed's traffic, so its seeds do not give the traffic
+  they give now.
 - Verilator counts an `if` arm whose only statement is `return` as never
   taken, which lowers the branch figure slightly (`doc/coverage.rst`).
 - The port same-ID proof is bounded at 12 cycles, because k-induction fails
@@ -367,8 +370,16 @@ Open checks and weaknesses.
   cycle. Reads whose IDs share a 4-bit chain key (`ARID[7:4]` XOR `ARID[3:0]`)
   wait for each other, which AXI allows and which neither the Murphi model nor
   the proof exercises. R runs at half rate for one-beat lines of one key.
-- No test counts the ACTs of a read stream beside a merge read that waits for
-  a buffer.
+- `sched_merge_stream` counts the ACTs of a read stream on one row while a
+  partial write to another row of its bank waits for a merge buffer. The row
+  is opened once while the merge read has no buffer, as the specification
+  requires. Once the merge read has gone and the partial write's WR waits,
+  the stream's row is closed and opened again with no other row between, 3
+  times on the server build and 6 on the edge build (about every 119 and 71
+  cycles), before the WR is placed (`make test-top TB_TESTS=sched_merge_stream`).
+  The specification does not say whether a bank may be closed for a write miss
+  during a read batch that cannot serve it, so the test reports these ACTs
+  and does not fail on them.
 - Timing registers may only be written with traffic off, the block idle, no
   command list running and every bank closed, so firmware changes timings
   through self-refresh. The closed-bank state is not readable in `STATUS`.
