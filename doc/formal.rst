@@ -73,11 +73,11 @@ processor time.
      - unbounded (k-induction, depth 14)
      - 60 s
    * - refresh_rh_reset
-     - as refresh_rh_count with thresholds up to 7, after a controller reset that the DRAM kept
-       through
-     - abc bmc3
-     - bounded, 24 cycles
-     - 59 s
+     - as refresh_rh_count with any thresholds and decrements, after a controller reset that
+       the DRAM kept through
+     - smtbmc bitwuzla
+     - unbounded (k-induction, depth 6)
+     - 22 s
    * - sched_rfm
      - ``cmb_sched`` with both queues at depth 2, ``cmb_bank_timing`` and ``cmb_slot_packer``,
        requests to four banks
@@ -453,14 +453,15 @@ held, so the thresholds are written at once and the reset walk both seeds and
 clamps. The count run ties ``dram_reset_n`` low, as after power-up, so its
 counts start at zero like the reference's.
 
-The reset run is bounded to 24 cycles, with both thresholds and both
-decrements at 7 or less. That covers the seeding and clamping of banks 0 and
-13 by the reset walk, a same-bank decrement walk and, for bank 0, enough ACTs
-to pass any threshold. k-induction at depths 10 and 14 did not finish within
-the 15-minute limit on this harness, although it closes the count run in about
-a minute. The count run's exact equality with the reference is what makes its
-induction easy, and after the reset the stored counts only bound the device's
-from above. abc pdr did not converge in the few minutes we gave it either.
+The reset run closes by k-induction at depth 6 with bitwuzla, and the
+thresholds and decrements take any value. After the reset the stored counts
+only bound the device's from above, so the helpers state that bound
+(a_cover_a, a_cover_b) and, for a bank the reset walk has still to seed, the
+bound the seed and the decrements owed after it will give (a_seed_cover_a,
+a_seed_cover_b). Depth 5 is the least at which the induction closes. Yices
+needs about two minutes for the same run with thresholds up to 7 and did not
+finish it with thresholds up to 31 in five, which is why the run was bounded
+before.
 
 The reference keeps its own interval counter, debt, round flags and
 self-refresh state from the placed commands by the rules of the
@@ -613,11 +614,11 @@ build folder and runs its proof, which must fail. The faults are listed in
    * - refresh_rh_reset
      - cmb_refresh_rh.sv
      - the reset walk keeps the stored count instead of seeding 511
-     - fails a_cover_a (9 s)
+     - fails a_cover_a at step 2 (2 s)
    * - refresh_rh_reset
      - cmb_refresh_rh.sv
      - a clamp lowers the count to ``RFM_THRESH`` instead of ``BLOCK_THRESH``
-     - fails a_cover_a (9 s)
+     - fails a_flags or a_cover_a at step 2, whichever the engine reaches first (1 s)
 
 RFM service bound
 -----------------
@@ -691,9 +692,8 @@ Not covered
   parameter ``FreeTiming``) did not close within seven minutes.
 - Patrol scrub drops in the scheduler proof, because scrub is not built yet.
 - Same-ID order beyond 12 cycles (see above), and more than two IDs.
-- The activation counts after a controller reset beyond 24 cycles, with
-  thresholds above 7, with a threshold written after the reset walk, and with
-  ``dram_reset_n`` changing during the walk. The checker's assertions of the
+- The activation counts after a controller reset with a threshold written
+  after the reset walk, and with ``dram_reset_n`` changing during the walk. The checker's assertions of the
   seed and clamp values check them wherever a simulation reaches them.
 - The RFM bound with more than four banks open, beyond 24 cycles, with the
   real refresh manager in place of its contract, and with timings other than

@@ -1,13 +1,13 @@
-# Activation counts across a controller reset that the DRAM kept through: device counts start anywhere up to the blocking threshold and never pass it, thresholds up to 7, ACTs to four banks (bounded, 24 cycles)
+# Activation counts across a controller reset that the DRAM kept through: device counts start anywhere up to the blocking threshold and never pass it, any thresholds and decrements, ACTs to four banks (unbounded, k-induction at depth 6)
 [options]
-mode bmc
-depth 24
+mode prove
+depth 6
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang --top cmb_refresh_rh_prove -G RowHammer=1 -G Kept=1 -G MaxThresh=7 cmb_pkg.sv cmb_refresh_rh.sv cmb_refresh_rh_prove.sv
+read_slang --top cmb_refresh_rh_prove -G RowHammer=1 -G Kept=1 -G MaxThresh=511 cmb_pkg.sv cmb_refresh_rh.sv cmb_refresh_rh_prove.sv
 prep -top cmb_refresh_rh_prove
 
 [files]
