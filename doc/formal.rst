@@ -68,13 +68,12 @@ processor time.
      - unbounded (k-induction, depth 22)
      - 6 s
    * - refresh_rh_count
-     - ``cmb_refresh_rh``, ACTs to banks 0, 13, 22 and 31, thresholds up to 31
-     - smtbmc yices
+     - ``cmb_refresh_rh``, ACTs to all 32 banks, any thresholds and decrements
+     - smtbmc bitwuzla
      - unbounded (k-induction, depth 14)
-     - 60 s
+     - 19 s
    * - refresh_rh_reset
-     - as refresh_rh_count with any thresholds and decrements, after a controller reset that
-       the DRAM kept through
+     - as refresh_rh_count, after a controller reset that the DRAM kept through
      - smtbmc bitwuzla
      - unbounded (k-induction, depth 6)
      - 22 s
@@ -436,10 +435,11 @@ goes out no later than the second cycle of urgency. The interval is at least
 4 x (1 + 1) + 1 cycles, so a full urgent round fits in it. The command list
 hold is not driven, since urgency is withheld while it is set. The count run
 adds the one rule that stands for tRFC: no REF or RFM covers a bank index
-whose walk of the same kind is still owed. It also places ACTs only in banks 0,
-13, 22 and 31, one of each index in four bank groups, and proves that the other
-counts stay at zero. All 32 banks share one update unit, and with ACTs to every
-bank the induction did not close within the 15-minute limit.
+whose walk of the same kind is still owed. The count and reset runs leave
+the thresholds and decrements free, and both close in about 20 s with
+bitwuzla. With yices they had to be cut down to ACTs in four banks and
+thresholds up to 31 (count run) or bounded at 24 cycles with thresholds up to
+7 (reset run), and even then took a minute or two.
 
 The maintenance pick may also be left unplaced, with its command fields set
 and its placed bit low, and only placed commands count. This checks that the
@@ -453,15 +453,11 @@ held, so the thresholds are written at once and the reset walk both seeds and
 clamps. The count run ties ``dram_reset_n`` low, as after power-up, so its
 counts start at zero like the reference's.
 
-The reset run closes by k-induction at depth 6 with bitwuzla, and the
-thresholds and decrements take any value. After the reset the stored counts
-only bound the device's from above, so the helpers state that bound
-(a_cover_a, a_cover_b) and, for a bank the reset walk has still to seed, the
-bound the seed and the decrements owed after it will give (a_seed_cover_a,
-a_seed_cover_b). Depth 5 is the least at which the induction closes. Yices
-needs about two minutes for the same run with thresholds up to 7 and did not
-finish it with thresholds up to 31 in five, which is why the run was bounded
-before.
+The reset run closes by k-induction at depth 6 (5 is the least at which it
+closes). After the reset the stored counts only bound the device's from above,
+so the helpers state that bound (a_cover_a, a_cover_b) and, for a bank the
+reset walk has still to seed, the bound that the seed and the decrements owed
+after it will give (a_seed_cover_a, a_seed_cover_b).
 
 The reference keeps its own interval counter, debt, round flags and
 self-refresh state from the placed commands by the rules of the
@@ -532,16 +528,16 @@ placement.
      - after a reset the DRAM kept through, the device counts never pass ``BLOCK_THRESH``
      - reset
      - a_seed_value, a_clamp_value, a_clamp_below (the restart values the rule gives)
-   * - a_cover_a, a_cover_b, a_seed_done
+   * - a_cover_a, a_cover_b, a_seed_cover_a, a_seed_cover_b, a_seed_done
      - the stored count of banks 0 and 13, with the decrements still owed, is at or above the
-       reference once the reset walk has seeded it
+       reference once the reset walk has seeded it, and the seed will put it there
      - reset
      - a_seed_needs_dram, a_seed_ends, a_seed_stays_off, a_clamp_ends, a_clamp_stays_off
-   * - a_flags, a_others_zero, a_thresh, a_no_eval, a_one_walk, a_walk_kind, a_act_clear
+   * - a_flags, a_thresh, a_no_eval, a_one_walk, a_walk_kind, a_act_clear
      - induction helpers: the flags describe the stored counts except where a compare is owed,
-       banks without ACTs stay at zero, the thresholds are the configured ones after reset, a walk under way is not owed again,
+       the thresholds are the configured ones after reset, a walk under way is not owed again,
        and no ACT is counted on a bank whose index owes a walk
-     - count
+     - count, reset
      - a_block_only_near, a_act_not_owed
 
 The debt run turns row hammer off, so that the counts drop out of the model.
@@ -703,6 +699,5 @@ Not covered
   simulation.
 - Whether the scheduler serves an urgent refresh within the bound the refresh
   proof assumes, and the command list's own refreshes (its hold is not
-  driven). The refresh proof also fixes the interval at 9 to 12 cycles and the
-  row-hammer thresholds at 31 or less, far below the programmed values, and
-  activates four of the 32 banks.
+  driven). The refresh proof also fixes the interval at 9 to 12 cycles, far
+  below the programmed value.

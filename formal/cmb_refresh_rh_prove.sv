@@ -4,7 +4,8 @@ module cmb_refresh_rh_prove
 #(
     // Cycles an urgent request may wait before the command path serves it
     parameter int unsigned Bound     = 1,
-    parameter int unsigned MaxThresh = 31,
+    // Largest threshold and decrement, by default any the register holds
+    parameter int unsigned MaxThresh = (1 << RhCountW) - 1,
     // The debt proof turns row hammer off, and the count proof checks counts only
     parameter bit          RowHammer = 1'b1,
     // The DRAM kept its counts through the reset, which the reference starts from
@@ -26,13 +27,9 @@ module cmb_refresh_rh_prove
   localparam int unsigned NumIdx = 1 << BaW;
   localparam int unsigned MinInterval = 4 * (Bound + 1) + 1;
 
-  // Two banks of different index and group carry a reference count. The count
-  // run sends ACTs to four banks only, one of each index in four groups, and
-  // the others must stay at zero. The shared update unit couples every bank,
-  // and with all 32 in play the induction did not close in 15 minutes.
+  // Two banks of different index and group carry a reference count
   localparam int unsigned RefBankA = 0;
   localparam int unsigned RefBankB = 13;
-  localparam logic [NumBanks-1:0] ActBanks = NumBanks'((1 << 0) | (1 << 13) | (1 << 22) | (1 << 31));
 
   typedef logic signed [RefDebtW:0] debt_t;
   typedef logic [RhCountW-1:0] count_t;
@@ -221,7 +218,6 @@ module cmb_refresh_rh_prove
       // ACTs only to unblocked banks, never in self-refresh, never into a refresh
       if (act_valid) begin
         assume (!req.act_block[act_bank_in]);
-        if (RowHammer) assume (ActBanks[act_bank_in]);
         assume (!in_sr_q);
         assume (!((is_refab || maint_cmd == CMD_RFMAB) ||
                   ((is_refsb || maint_cmd == CMD_RFMSB) &&
@@ -260,16 +256,12 @@ module cmb_refresh_rh_prove
 
   logic counts_within;
 
-  logic others_zero;
-
   always_comb begin
     counts_within = 1'b1;
-    others_zero   = 1'b1;
     for (int b = 0; b < NumBanks; b++) begin
       if ({1'b0, u_dut.count_q[b]} + (RhCountW + 1)'(u_dut.act_hit[b]) >
           {1'b0, cfg.rh_block_thresh})
         counts_within = 1'b0;
-      if (!ActBanks[b] && u_dut.count_q[b] != '0) others_zero = 1'b0;
     end
   end
 
@@ -433,7 +425,6 @@ module cmb_refresh_rh_prove
       // a compare is owed, the thresholds are the configured ones once reset
       // is over, and every ACT is counted on a bank whose index owes nothing
       a_flags : assert (flags_match);
-      if (!Kept) a_others_zero : assert (others_zero);
       if (run_age_q >= 2'd2)
         a_thresh : assert (u_dut.thresh_q == {cfg.rh_block_thresh, cfg.rh_rfm_thresh});
       if (run_age_q >= 2'd2) a_no_eval : assert (u_dut.owe_q[2] == '0 || !u_dut.thresh_changed);

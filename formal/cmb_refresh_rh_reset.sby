@@ -1,4 +1,4 @@
-# Activation counts across a controller reset that the DRAM kept through: device counts start anywhere up to the blocking threshold and never pass it, any thresholds and decrements, ACTs to four banks (unbounded, k-induction at depth 6)
+# Activation counts across a controller reset that the DRAM kept through: device counts start anywhere up to the blocking threshold and never pass it, any thresholds and decrements, ACTs to every bank (unbounded, k-induction at depth 6)
 [options]
 mode prove
 depth 6
@@ -7,7 +7,7 @@ depth 6
 smtbmc bitwuzla
 
 [script]
-read_slang --top cmb_refresh_rh_prove -G RowHammer=1 -G Kept=1 -G MaxThresh=511 cmb_pkg.sv cmb_refresh_rh.sv cmb_refresh_rh_prove.sv
+read_slang --top cmb_refresh_rh_prove -G RowHammer=1 -G Kept=1 cmb_pkg.sv cmb_refresh_rh.sv cmb_refresh_rh_prove.sv
 prep -top cmb_refresh_rh_prove
 
 [files]
