@@ -25,7 +25,9 @@ Proofs
 The run times are those measured by ``make formal`` on a shared machine with
 two cores or more. The two timing proofs were timed by running their scripts
 alone on a machine loaded about threefold, where they took 163 s and 115 s of
-processor time.
+processor time. refresh_rh_count, refresh_rh_reset and sched_rfm were timed
+one at a time (``make formal FORMAL_PROOFS=<name>``) while two layouts ran on
+the same machine.
 
 .. list-table::
    :header-rows: 1
@@ -80,9 +82,9 @@ processor time.
    * - sched_rfm
      - ``cmb_sched`` with both queues at depth 2, ``cmb_bank_timing`` and ``cmb_slot_packer``,
        requests to four banks
-     - abc bmc3
-     - bounded, 24 cycles
-     - 413 s
+     - smtbmc bitwuzla
+     - bounded, 28 cycles
+     - 136 s
 
 Transaction queue
 -----------------
@@ -615,6 +617,10 @@ build folder and runs its proof, which must fail. The faults are listed in
      - cmb_refresh_rh.sv
      - a clamp lowers the count to ``RFM_THRESH`` instead of ``BLOCK_THRESH``
      - fails a_flags or a_cover_a at step 2, whichever the engine reaches first (1 s)
+   * - sched_rfm
+     - cmb_sched_elig.sv
+     - any pending refresh on a common bank, not only an urgent one, holds an RFM back
+     - fails a_rfm_wait at step 20 (60 s)
 
 RFM service bound
 -----------------
@@ -648,14 +654,22 @@ as specified. The wait starts in the cycle the RFM is wanted, or in the cycle
 after a refresh turns urgent. The checker's a_rfm_wait counts the stretches
 from the manager's own flags and the specification's N for 32 banks.
 
-The proof is bounded to 24 cycles, because each further cycle took about twice
-as long as the one before. Its script took 413 s on a machine loaded about
-threefold, and a deeper run on the same machine needed 1,160 s to reach cycle
-25. That is enough for requests raised up to
-about cycle 7, after ACTs and CAS commands to the covered banks. The scheduler
-from before the fix, in which any pending refresh on a common bank held an RFM
-back, fails it at step 20: the RFM waits for a pulled-in refresh, which waits
-for the bank's queued read.
+The proof is bounded to 28 cycles. With abc bmc3 each cycle past 24 took
+about twice as long as the one before (1,160 s to reach cycle 25 on a loaded
+machine), while bitwuzla under smtbmc adds 10 to 15 s a cycle near cycle 30
+and reached cycle 32 in about three minutes. We stop at 28, where the run
+takes about a minute more than abc bmc3 took for 24, which the faster refresh
+proofs make up. That is enough for requests raised up to about cycle 11, after ACTs and CAS commands to the covered banks. The scheduler from
+before the fix, in which any pending refresh on a common bank held an RFM back,
+fails it at step 20: the RFM waits for a pulled-in refresh, which waits for
+the bank's queued read. This fault is the proof's row in the mutation check.
+The script sets ``vcd_sim``, so a failing run writes its trace with the
+simulator, because the trace writer of smtbmc took minutes on this model.
+
+k-induction is out of reach for this proof. The step would need the helper
+invariants of both timing proofs, those of the scheduler queues, and a bound
+on every stretch that can hold the RFM back (a CAS recovery, tRAS, the PREs,
+tRFC), tied to the wait counter, all in one harness.
 
 Equivalent mutant m39
 ---------------------
@@ -691,7 +705,7 @@ Not covered
 - The activation counts after a controller reset with a threshold written
   after the reset walk, and with ``dram_reset_n`` changing during the walk. The checker's assertions of the
   seed and clamp values check them wherever a simulation reaches them.
-- The RFM bound with more than four banks open, beyond 24 cycles, with the
+- The RFM bound with more than four banks open, beyond 28 cycles, with the
   real refresh manager in place of its contract, and with timings other than
   the fixed set. Between the ACT that reaches ``RFM_THRESH`` and the request
   lie only the manager's count update and decrement walk, whose counts the

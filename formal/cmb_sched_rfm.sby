@@ -1,10 +1,11 @@
-# RFM service bound of the scheduler with the timing engine and packer, small timing set, four banks (bounded, 24 cycles)
+# RFM service bound of the scheduler with the timing engine and packer, small timing set, four banks (bounded, 28 cycles)
 [options]
 mode bmc
-depth 24
+depth 28
+vcd_sim on
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang --top cmb_sched_rfm_prove -G Depth=2 cmb_pkg.sv cmb_ram_rf.sv cmb_txn_queue.sv cmb_sched_elig.sv cmb_sched_turn.sv cmb_sched_issue.sv cmb_sched.sv cmb_timing_spans.sv cmb_timing_ready.sv cmb_timing_query.sv cmb_bank_timing.sv cmb_slot_packer.sv cmb_sched_rfm_prove.sv

@@ -5,7 +5,7 @@ BUILD        ?= $(TOP)/build
 SBY          ?= sby
 FORMAL_BUILD ?= $(BUILD)/formal
 # Wall-clock limit per proof. The group timing proof took 690 s and the RFM
-# bound proof 413 s on a busy machine, and CI runs the proofs beside its other
+# bound proof 136 s on a busy machine, and CI runs the proofs beside its other
 # lanes, so the limit leaves room for that. A time-out still fails the proof.
 FORMAL_LIMIT ?= 1800
 

@@ -321,8 +321,10 @@ Row hammer.
   slots at all: the first after a list run until `STATUS` shows `LIST_DONE`,
   those around an abandoned self-refresh entry, and those running when a
   threshold is written (row 22).
-- The RFM service bound is proven for 24 cycles only, against a contract of
-  the refresh manager and four banks (`sched_rfm`).
+- The RFM service bound is proven for 28 cycles only, against a contract of
+  the refresh manager and four banks (`sched_rfm`). k-induction would need the
+  timing and scheduler helper invariants and a bound on every stretch that can
+  hold the RFM back, in one harness.
 - Power-down can be entered with an RFM requested, because the power
   sequencer waits only for an owed refresh. The RFM then waits for the wake,
   which is safe, since no ACT goes out in power-down, and the bound exempts it.
