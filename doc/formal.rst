@@ -401,9 +401,11 @@ left without a head and its lines never go to R.
 
 This proof is bounded to 12 cycles, short of the 20 we aimed for. With abc
 bmc3 the twelfth cycle takes about 25 s on an idle machine and the thirteenth
-took six minutes. Yices and Boolector under smtbmc were slower, abc pdr did not
-converge, and a build with four return slots hit the same wall at the same
-cycle, so the limit comes from the interleavings of the ID chains rather than
+took six minutes. Yices and Boolector under smtbmc were slower. Bitwuzla
+reached 13 cycles in 48 s but needed about two and a half minutes more for the
+fourteenth, so it gains one cycle for about 20 s more than abc bmc3, which we
+have not taken. abc pdr did not converge, and a build with four return slots
+hit the same wall at the same cycle, so the limit comes from the interleavings of the ID chains rather than
 from the slot count. Twelve cycles cover reset, both bursts, linking, both
 return orders, a slot picked while a new line links and the first R beats of
 B.
@@ -657,11 +659,12 @@ from the manager's own flags and the specification's N for 32 banks.
 The proof is bounded to 28 cycles. With abc bmc3 each cycle past 24 took
 about twice as long as the one before (1,160 s to reach cycle 25 on a loaded
 machine), while bitwuzla under smtbmc adds 10 to 15 s a cycle near cycle 30
-and reached cycle 32 in about three minutes. We stop at 28, where the run
-takes about a minute more than abc bmc3 took for 24, which the faster refresh
-proofs make up. That is enough for requests raised up to about cycle 11, after ACTs and CAS commands to the covered banks. The scheduler from
-before the fix, in which any pending refresh on a common bank held an RFM back,
-fails it at step 20: the RFM waits for a pulled-in refresh, which waits for
+and reached cycle 32 in about three minutes. We stop at 28, which took 136 s
+where abc bmc3 took 48 s for 24 cycles on the same loaded machine, and the
+faster refresh proofs make up most of the difference. That is enough for
+requests raised up to about cycle 11, after ACTs and CAS commands to the
+covered banks. The scheduler from before the fix, in which any pending
+refresh on a common bank held an RFM back, fails it at step 20: the RFM waits for a pulled-in refresh, which waits for
 the bank's queued read. This fault is the proof's row in the mutation check.
 The script sets ``vcd_sim``, so a failing run writes its trace with the
 simulator, because the trace writer of smtbmc took minutes on this model.
@@ -703,8 +706,9 @@ Not covered
 - Patrol scrub drops in the scheduler proof, because scrub is not built yet.
 - Same-ID order beyond 12 cycles (see above), and more than two IDs.
 - The activation counts after a controller reset with a threshold written
-  after the reset walk, and with ``dram_reset_n`` changing during the walk. The checker's assertions of the
-  seed and clamp values check them wherever a simulation reaches them.
+  after the reset walk, and with ``dram_reset_n`` changing during the walk.
+  The checker's assertions of the seed and clamp values check them wherever a
+  simulation reaches them.
 - The RFM bound with more than four banks open, beyond 28 cycles, with the
   real refresh manager in place of its contract, and with timings other than
   the fixed set. Between the ACT that reaches ``RFM_THRESH`` and the request

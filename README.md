@@ -148,7 +148,8 @@ table above).
 | Register test through the C header (DPI-C), both builds | 1,601 passed, 0 failed each | `make test-regs` |
 | DIMM model self-test | 139 passed, 0 failed | `make test-dimm` |
 | Top-level tests, 52 per build | 101 passed, 1 failed: `server.power_idle` checked its PDE against the last AXI handshake of any kind, and an AR accepted after the entry decision came 2 cycles before the PDE. The specification now measures from the last R beat or B response and says that a request after the decision wakes the block. With that change the same run passed on both builds (below). | `make test-top` |
-| SymbiYosys proofs, 9 | 9 passed: `txn_queue` 2 s, `sched` 20 s, `timing_bank` 59 s, `timing_group` 40 s, `axi_port_rd` (same-ID order, bounded at 12 cycles) 41 s, `refresh_rh_debt` 3 s, `refresh_rh_count` 19 s, `refresh_rh_reset` 22 s, `sched_rfm` (RFM service bound, 24 cycles) 44 s | `make formal` |
+| SymbiYosys proofs, 9 | 9 passed in 5 min 37 s on a machine running two layouts: `txn_queue` 3 s, `sched` 29 s, `timing_bank` 86 s, `timing_group` 43 s, `axi_port_rd` (same-ID order, bounded at 12 cycles) 25 s, `refresh_rh_debt` 2 s, `refresh_rh_count` 22 s, `refresh_rh_reset` 24 s, `sched_rfm` (RFM service bound, 28 cycles) 103 s | `make formal` |
+| One-line faults of the formal proofs (13 rows) | 13 caught | `make formal-mutants` |
 | Coverage of lines and of if, case and `?:` arms, both builds, and the 32 cover points, from the 101 passing top-level runs and the unit benches | lines 97.6% of 2,164 and arms 93.4% of 1,006 on each build (need 90%), 32 of 32 cover points, 3 excluded ranges with reasons | `make coverage` |
 | Mutants of the ECC testbench's units (7 rows) | 7 killed | `make mutants-unit UNIT=ecc` |
 | Mutants of the register testbench's units (3 rows) | 2 killed, m39 proven equivalent by a sequential miter | `make mutants-unit UNIT=regs` |
