@@ -25,7 +25,9 @@ Proofs
 The run times are those measured by ``make formal`` on a shared machine with
 two cores or more. The two timing proofs were timed by running their scripts
 alone on a machine loaded about threefold, where they took 163 s and 115 s of
-processor time.
+processor time. refresh_rh_count, refresh_rh_reset and sched_rfm were timed
+one at a time (``make formal FORMAL_PROOFS=<name>``) while two layouts ran on
+the same machine.
 
 .. list-table::
    :header-rows: 1
@@ -68,22 +70,21 @@ processor time.
      - unbounded (k-induction, depth 22)
      - 6 s
    * - refresh_rh_count
-     - ``cmb_refresh_rh``, ACTs to banks 0, 13, 22 and 31, thresholds up to 31
-     - smtbmc yices
+     - ``cmb_refresh_rh``, ACTs to all 32 banks, any thresholds and decrements
+     - smtbmc bitwuzla
      - unbounded (k-induction, depth 14)
-     - 60 s
+     - 19 s
    * - refresh_rh_reset
-     - as refresh_rh_count with thresholds up to 7, after a controller reset that the DRAM kept
-       through
-     - abc bmc3
-     - bounded, 24 cycles
-     - 59 s
+     - as refresh_rh_count, after a controller reset that the DRAM kept through
+     - smtbmc bitwuzla
+     - unbounded (k-induction, depth 6)
+     - 22 s
    * - sched_rfm
      - ``cmb_sched`` with both queues at depth 2, ``cmb_bank_timing`` and ``cmb_slot_packer``,
        requests to four banks
-     - abc bmc3
-     - bounded, 24 cycles
-     - 413 s
+     - smtbmc bitwuzla
+     - bounded, 28 cycles
+     - 136 s
 
 Transaction queue
 -----------------
@@ -400,9 +401,11 @@ left without a head and its lines never go to R.
 
 This proof is bounded to 12 cycles, short of the 20 we aimed for. With abc
 bmc3 the twelfth cycle takes about 25 s on an idle machine and the thirteenth
-took six minutes. Yices and Boolector under smtbmc were slower, abc pdr did not
-converge, and a build with four return slots hit the same wall at the same
-cycle, so the limit comes from the interleavings of the ID chains rather than
+took six minutes. Yices and Boolector under smtbmc were slower. Bitwuzla
+reached 13 cycles in 48 s but needed about two and a half minutes more for the
+fourteenth, so it gains one cycle for about 20 s more than abc bmc3, which we
+have not taken. abc pdr did not converge, and a build with four return slots
+hit the same wall at the same cycle, so the limit comes from the interleavings of the ID chains rather than
 from the slot count. Twelve cycles cover reset, both bursts, linking, both
 return orders, a slot picked while a new line links and the first R beats of
 B.
@@ -436,10 +439,11 @@ goes out no later than the second cycle of urgency. The interval is at least
 4 x (1 + 1) + 1 cycles, so a full urgent round fits in it. The command list
 hold is not driven, since urgency is withheld while it is set. The count run
 adds the one rule that stands for tRFC: no REF or RFM covers a bank index
-whose walk of the same kind is still owed. It also places ACTs only in banks 0,
-13, 22 and 31, one of each index in four bank groups, and proves that the other
-counts stay at zero. All 32 banks share one update unit, and with ACTs to every
-bank the induction did not close within the 15-minute limit.
+whose walk of the same kind is still owed. The count and reset runs leave
+the thresholds and decrements free, and both close in about 20 s with
+bitwuzla. With yices they had to be cut down to ACTs in four banks and
+thresholds up to 31 (count run) or bounded at 24 cycles with thresholds up to
+7 (reset run), and even then took a minute or two.
 
 The maintenance pick may also be left unplaced, with its command fields set
 and its placed bit low, and only placed commands count. This checks that the
@@ -453,14 +457,11 @@ held, so the thresholds are written at once and the reset walk both seeds and
 clamps. The count run ties ``dram_reset_n`` low, as after power-up, so its
 counts start at zero like the reference's.
 
-The reset run is bounded to 24 cycles, with both thresholds and both
-decrements at 7 or less. That covers the seeding and clamping of banks 0 and
-13 by the reset walk, a same-bank decrement walk and, for bank 0, enough ACTs
-to pass any threshold. k-induction at depths 10 and 14 did not finish within
-the 15-minute limit on this harness, although it closes the count run in about
-a minute. The count run's exact equality with the reference is what makes its
-induction easy, and after the reset the stored counts only bound the device's
-from above. abc pdr did not converge in the few minutes we gave it either.
+The reset run closes by k-induction at depth 6 (5 is the least at which it
+closes). After the reset the stored counts only bound the device's from above,
+so the helpers state that bound (a_cover_a, a_cover_b) and, for a bank the
+reset walk has still to seed, the bound that the seed and the decrements owed
+after it will give (a_seed_cover_a, a_seed_cover_b).
 
 The reference keeps its own interval counter, debt, round flags and
 self-refresh state from the placed commands by the rules of the
@@ -531,16 +532,16 @@ placement.
      - after a reset the DRAM kept through, the device counts never pass ``BLOCK_THRESH``
      - reset
      - a_seed_value, a_clamp_value, a_clamp_below (the restart values the rule gives)
-   * - a_cover_a, a_cover_b, a_seed_done
+   * - a_cover_a, a_cover_b, a_seed_cover_a, a_seed_cover_b, a_seed_done
      - the stored count of banks 0 and 13, with the decrements still owed, is at or above the
-       reference once the reset walk has seeded it
+       reference once the reset walk has seeded it, and the seed will put it there
      - reset
      - a_seed_needs_dram, a_seed_ends, a_seed_stays_off, a_clamp_ends, a_clamp_stays_off
-   * - a_flags, a_others_zero, a_thresh, a_no_eval, a_one_walk, a_walk_kind, a_act_clear
+   * - a_flags, a_thresh, a_no_eval, a_one_walk, a_walk_kind, a_act_clear
      - induction helpers: the flags describe the stored counts except where a compare is owed,
-       banks without ACTs stay at zero, the thresholds are the configured ones after reset, a walk under way is not owed again,
+       the thresholds are the configured ones after reset, a walk under way is not owed again,
        and no ACT is counted on a bank whose index owes a walk
-     - count
+     - count, reset
      - a_block_only_near, a_act_not_owed
 
 The debt run turns row hammer off, so that the counts drop out of the model.
@@ -613,11 +614,15 @@ build folder and runs its proof, which must fail. The faults are listed in
    * - refresh_rh_reset
      - cmb_refresh_rh.sv
      - the reset walk keeps the stored count instead of seeding 511
-     - fails a_cover_a (9 s)
+     - fails a_cover_a at step 2 (2 s)
    * - refresh_rh_reset
      - cmb_refresh_rh.sv
      - a clamp lowers the count to ``RFM_THRESH`` instead of ``BLOCK_THRESH``
-     - fails a_cover_a (9 s)
+     - fails a_flags or a_cover_a at step 2, whichever the engine reaches first (1 s)
+   * - sched_rfm
+     - cmb_sched_elig.sv
+     - any pending refresh on a common bank, not only an urgent one, holds an RFM back
+     - fails a_rfm_wait at step 20 (60 s)
 
 RFM service bound
 -----------------
@@ -651,14 +656,23 @@ as specified. The wait starts in the cycle the RFM is wanted, or in the cycle
 after a refresh turns urgent. The checker's a_rfm_wait counts the stretches
 from the manager's own flags and the specification's N for 32 banks.
 
-The proof is bounded to 24 cycles, because each further cycle took about twice
-as long as the one before. Its script took 413 s on a machine loaded about
-threefold, and a deeper run on the same machine needed 1,160 s to reach cycle
-25. That is enough for requests raised up to
-about cycle 7, after ACTs and CAS commands to the covered banks. The scheduler
-from before the fix, in which any pending refresh on a common bank held an RFM
-back, fails it at step 20: the RFM waits for a pulled-in refresh, which waits
-for the bank's queued read.
+The proof is bounded to 28 cycles. With abc bmc3 each cycle past 24 took
+about twice as long as the one before (1,160 s to reach cycle 25 on a loaded
+machine), while bitwuzla under smtbmc adds 10 to 15 s a cycle near cycle 30
+and reached cycle 32 in about three minutes. We stop at 28, which took 136 s
+where abc bmc3 took 48 s for 24 cycles on the same loaded machine, and the
+faster refresh proofs make up most of the difference. That is enough for
+requests raised up to about cycle 11, after ACTs and CAS commands to the
+covered banks. The scheduler from before the fix, in which any pending
+refresh on a common bank held an RFM back, fails it at step 20: the RFM waits for a pulled-in refresh, which waits for
+the bank's queued read. This fault is the proof's row in the mutation check.
+The script sets ``vcd_sim``, so a failing run writes its trace with the
+simulator, because the trace writer of smtbmc took minutes on this model.
+
+k-induction is out of reach for this proof. The step would need the helper
+invariants of both timing proofs, those of the scheduler queues, and a bound
+on every stretch that can hold the RFM back (a CAS recovery, tRAS, the PREs,
+tRFC), tied to the wait counter, all in one harness.
 
 Equivalent mutant m39
 ---------------------
@@ -691,11 +705,11 @@ Not covered
   parameter ``FreeTiming``) did not close within seven minutes.
 - Patrol scrub drops in the scheduler proof, because scrub is not built yet.
 - Same-ID order beyond 12 cycles (see above), and more than two IDs.
-- The activation counts after a controller reset beyond 24 cycles, with
-  thresholds above 7, with a threshold written after the reset walk, and with
-  ``dram_reset_n`` changing during the walk. The checker's assertions of the
-  seed and clamp values check them wherever a simulation reaches them.
-- The RFM bound with more than four banks open, beyond 24 cycles, with the
+- The activation counts after a controller reset with a threshold written
+  after the reset walk, and with ``dram_reset_n`` changing during the walk.
+  The checker's assertions of the seed and clamp values check them wherever a
+  simulation reaches them.
+- The RFM bound with more than four banks open, beyond 28 cycles, with the
   real refresh manager in place of its contract, and with timings other than
   the fixed set. Between the ACT that reaches ``RFM_THRESH`` and the request
   lie only the manager's count update and decrement walk, whose counts the
@@ -703,6 +717,5 @@ Not covered
   simulation.
 - Whether the scheduler serves an urgent refresh within the bound the refresh
   proof assumes, and the command list's own refreshes (its hold is not
-  driven). The refresh proof also fixes the interval at 9 to 12 cycles and the
-  row-hammer thresholds at 31 or less, far below the programmed values, and
-  activates four of the 32 banks.
+  driven). The refresh proof also fixes the interval at 9 to 12 cycles, far
+  below the programmed value.
