@@ -14,7 +14,7 @@ and assumptions. Every property also exists as concurrent SVA in the unit's
 bound checker (``rtl/chk``), where it runs in every Verilator simulation.
 
 ``make formal`` runs every proof and prints ``formal: N passed, N failed``. A
-proof that errors, runs past its wall-clock limit (``FORMAL_LIMIT``, 900 s) or
+proof that errors, runs past its wall-clock limit (``FORMAL_LIMIT``, 1,800 s) or
 ends undecided counts as failed.
 ``make formal-mutants`` applies one-line faults to copies of the RTL in the
 build folder and expects each proof to fail on its fault.
