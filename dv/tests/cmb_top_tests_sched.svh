@@ -783,6 +783,53 @@ int unsigned     ready_stretch_max[NumSc];
 longint          ready_cycles[NumSc];
 int unsigned     ready_reports = 0;
 
+// Read batches after a write batch that ended at its cap. The scheduler picks a CAS about two
+// cycles before it is on the slots, so we judge each cycle t PickLead cycles late. A read counts
+// as ready in t only if its RD comes PickLead or more cycles after t, and a WR counts against
+// the write queue level in t if it is on the slots within PickLead cycles after t. The level
+// has a lower bound from the B responses, which follow the insertion of a burst's last line.
+localparam int unsigned PickLead = 3;
+localparam int unsigned PickHistory = 8;
+
+typedef struct {
+  longint at;
+  bit     write;
+} ready_cas_t;
+
+int unsigned     ready_wq_low = 0;
+cmb_axi_burst    ready_writes_acked[$];
+longint          ready_wr_last[longint unsigned];
+ready_cas_t      ready_cas[NumSc][$];
+longint          ready_b_seen[NumSc][$];
+longint          ready_b_lines[NumSc];
+longint          ready_wr_count[NumSc];
+bit              ready_firm[NumSc][PickHistory];
+bit              ready_level_ok[NumSc][PickHistory];
+int              ready_firm_witness[NumSc][PickHistory];
+
+// Present write run and the read batch after it
+int unsigned     batch_wr_count[NumSc];
+longint          batch_wr_first[NumSc];
+longint          batch_wr_last[NumSc];
+bit              batch_wr_firm[NumSc];
+bit              batch_wr_level_ok[NumSc];
+bit              batch_rd_open[NumSc];
+int unsigned     batch_rd_count[NumSc];
+longint          batch_rd_first[NumSc];
+bit              batch_rd_gap[NumSc];
+int unsigned     batch_rd_wr_count[NumSc];
+longint          batch_rd_wr_first[NumSc];
+longint          batch_rd_wr_last[NumSc];
+
+// Outcomes per subchannel
+int unsigned     batch_capped[NumSc];
+int unsigned     batch_level_skipped[NumSc];
+int unsigned     batch_held[NumSc];
+int unsigned     batch_excused[NumSc];
+int unsigned     batch_broken[NumSc];
+int              batch_rd_min[NumSc];
+int unsigned     batch_reports = 0;
+
 function void ready_reset();
   ready_reads.delete();
   ready_reads_seen = 0;
@@ -802,7 +849,27 @@ function void ready_reset();
     ready_stretch[s] = 0;
     ready_stretch_max[s] = 0;
     ready_cycles[s] = 0;
+    ready_cas[s].delete();
+    ready_b_seen[s].delete();
+    ready_b_lines[s] = 0;
+    ready_wr_count[s] = 0;
+    for (int k = 0; k < int'(PickHistory); k++) begin
+      ready_firm[s][k] = 1'b0;
+      ready_level_ok[s][k] = 1'b0;
+      ready_firm_witness[s][k] = -1;
+    end
+    batch_wr_count[s] = 0;
+    batch_rd_open[s] = 1'b0;
+    batch_capped[s] = 0;
+    batch_level_skipped[s] = 0;
+    batch_held[s] = 0;
+    batch_excused[s] = 0;
+    batch_broken[s] = 0;
+    batch_rd_min[s] = -1;
   end
+  ready_writes_acked.delete();
+  ready_wr_last.delete();
+  batch_reports = 0;
 endfunction
 
 // Cycle from which line n may sit in its queue, or -1 while it waits for a return slot
@@ -855,6 +922,7 @@ function void ready_step();
       if (!ready_write_open.exists(key)) ready_write_open[key] = 0;
       ready_write_open[key]++;
     end
+    ready_writes_acked.push_back(ready_writes_new[i]);
     ready_writes_new.delete(i);
   end
 
@@ -876,6 +944,8 @@ function void ready_step();
     ready_witness[s] = ready_open[i];
   end
 
+  ready_firm_step(cycle - PickLead);
+
   // WR runs inside the stretches with a ready read
   for (int s = 0; s < NumSc; s++) begin
     if (ready_now[s]) begin
@@ -892,6 +962,11 @@ function void ready_step();
       slot = phy_slot[s][k];
       if (slot.valid !== 1'b1 || !(slot.cmd inside {CMD_RD, CMD_WR})) continue;
       key = cmb_tb_cfg::dram_key(s, slot.bg, slot.ba, mon_row[s][{slot.bg, slot.ba}], slot.addr[10:4]);
+      ready_cas[s].push_back('{at: cycle, write: slot.cmd == CMD_WR});
+      if (slot.cmd == CMD_WR) begin
+        ready_wr_count[s]++;
+        ready_wr_last[key] = cycle;
+      end
       if (slot.cmd == CMD_RD) begin
         ready_run[s] = 0;
         for (int i = 0; i < ready_open.size(); i++)
@@ -909,6 +984,132 @@ function void ready_step();
       end
     end
   end
+
+  ready_level_step(cycle - PickLead);
+  for (int s = 0; s < NumSc; s++) batch_step(s, cycle - PickLead);
+endfunction
+
+// A read ready in cycle t, called PickLead cycles later: queued by t, its RD not before this
+// cycle, and no write to its line open since PickLead cycles before t
+function void ready_firm_step(longint t);
+  int k;
+  k = int'(t % PickHistory);
+  for (int s = 0; s < NumSc; s++) begin
+    ready_firm[s][k] = 1'b0;
+    ready_firm_witness[s][k] = -1;
+  end
+  foreach (ready_open[i]) begin
+    longint unsigned key;
+    longint from;
+    int s;
+    key = ready_line_keys[ready_open[i]];
+    s = int'(key >> 40);
+    if (ready_firm[s][k]) continue;
+    from = ready_release(ready_open[i]);
+    if (from < 0 || from + ReadyGrace > t) continue;
+    if (ready_write_open.exists(key) && ready_write_open[key] > 0) continue;
+    if (ready_wr_last.exists(key) && ready_wr_last[key] + PickLead > t) continue;
+    ready_firm[s][k] = 1'b1;
+    ready_firm_witness[s][k] = ready_open[i];
+  end
+endfunction
+
+// Lower bound of the write queue level in cycle t: lines whose B was seen by t, less every
+// WR on the slots up to this cycle
+function void ready_level_step(longint t);
+  int k;
+  k = int'(t % PickHistory);
+  for (int i = ready_writes_acked.size() - 1; i >= 0; i--) begin
+    if (ready_writes_acked[i].b_time < 0) continue;
+    foreach (ready_writes_acked[i].wline[n])
+      ready_b_seen[int'(cfg.line_key(ready_writes_acked[i].wline[n]) >> 40)].push_back(cycle);
+    ready_writes_acked.delete(i);
+  end
+  for (int s = 0; s < NumSc; s++) begin
+    while (ready_b_seen[s].size() > 0 && ready_b_seen[s][0] <= t) begin
+      void'(ready_b_seen[s].pop_front());
+      ready_b_lines[s]++;
+    end
+    ready_level_ok[s][k] = ready_b_lines[s] - ready_wr_count[s] > longint'(ready_wq_low);
+  end
+endfunction
+
+// CAS commands of cycle t, then cycle t into the open write run and read batch
+function void batch_step(int s, longint t);
+  int k;
+  k = int'(t % PickHistory);
+  while (ready_cas[s].size() > 0 && ready_cas[s][0].at <= t) begin
+    ready_cas_t cas;
+    cas = ready_cas[s].pop_front();
+    if (cas.write) batch_write(s, cas.at);
+    else batch_read(s, cas.at);
+  end
+  if (batch_wr_count[s] > 0) begin
+    batch_wr_firm[s] &= ready_firm[s][k];
+    batch_wr_level_ok[s] &= ready_level_ok[s][k];
+  end
+  if (batch_rd_open[s] && !ready_firm[s][k]) batch_rd_gap[s] = 1'b1;
+endfunction
+
+function void batch_write(int s, longint w);
+  if (batch_rd_open[s]) begin
+    batch_rd_open[s] = 1'b0;
+    if (batch_rd_count[s] >= ready_cap) batch_held[s]++;
+    else if (batch_rd_gap[s]) batch_excused[s]++;
+    else begin
+      batch_broken[s]++;
+      batch_report(s, w);
+    end
+    if (!batch_rd_gap[s] && (batch_rd_min[s] < 0 || int'(batch_rd_count[s]) < batch_rd_min[s]))
+      batch_rd_min[s] = int'(batch_rd_count[s]);
+  end
+
+  // A run starts with a read ready in the PickLead cycles before its first WR
+  if (batch_wr_count[s] == 0) begin
+    batch_wr_first[s] = w;
+    batch_wr_firm[s] = 1'b1;
+    batch_wr_level_ok[s] = 1'b1;
+    for (longint u = w - PickLead; u < w; u++) begin
+      batch_wr_firm[s] &= ready_firm[s][int'(u % PickHistory)];
+      batch_wr_level_ok[s] &= ready_level_ok[s][int'(u % PickHistory)];
+    end
+  end
+  batch_wr_count[s]++;
+  batch_wr_last[s] = w;
+endfunction
+
+function void batch_read(int s, longint r);
+  if (batch_rd_open[s]) begin
+    batch_rd_count[s]++;
+    return;
+  end
+  if (batch_wr_count[s] >= ready_cap && batch_wr_firm[s]) begin
+    if (!batch_wr_level_ok[s]) batch_level_skipped[s]++;
+    else begin
+      batch_capped[s]++;
+      batch_rd_open[s] = 1'b1;
+      batch_rd_count[s] = 1;
+      batch_rd_first[s] = r;
+      batch_rd_gap[s] = 1'b0;
+      batch_rd_wr_count[s] = batch_wr_count[s];
+      batch_rd_wr_first[s] = batch_wr_first[s];
+      batch_rd_wr_last[s] = batch_wr_last[s];
+    end
+  end
+  batch_wr_count[s] = 0;
+endfunction
+
+function void batch_report(int s, longint w);
+  int n;
+  cmb_axi_burst b;
+  batch_reports++;
+  if (batch_reports > 10) return;
+  n = ready_firm_witness[s][int'((w - 1) % PickHistory)];
+  b = ready_reads[ready_line_burst[n]];
+  $display("[%0t] READ BATCH SHORT: seed %0d, sc%0d, %0d WR from cycle %0d to %0d with a read ready throughout, then %0d RD from cycle %0d before the WR of cycle %0d, STARVE_CAP %0d; a read was ready in every cycle up to %0d, read line 0x%0h (AR cycle %0d) in the last",
+           $time, seed, s, batch_rd_wr_count[s], batch_rd_wr_first[s], batch_rd_wr_last[s],
+           batch_rd_count[s], batch_rd_first[s], w, ready_cap, w - 1,
+           b.piece_line[ready_line_piece[n]], b.addr_time);
 endfunction
 
 always begin
@@ -919,9 +1120,14 @@ end
 
 // The write queue reaches its high watermark while one port keeps a top-QoS read stream
 // going, as in watermark_qos. While a read stays ready on a subchannel, a write batch places
-// at most STARVE_CAP + 2 WR, and the reads' share of the data bus is reported.
+// at most STARVE_CAP + 2 WR, and after a write batch ended at its cap the reads place at least
+// STARVE_CAP RD before the next WR. The reads' share of the data bus is reported.
 task automatic test_sched_watermark_share();
-  localparam int unsigned StarveCap = 32;
+  // The edge build's 16-entry write queue drains to WQ_LOW long before 32 WR, so the edge build
+  // gets a cap that its write batches reach
+  localparam int unsigned StarveCap = Edge ? 6 : 32;
+  localparam int unsigned WqHigh = Edge ? 12 : 24;
+  localparam int unsigned WqLow = Edge ? 2 : 8;
   longint unsigned next_line;
   int unsigned reads_start;
   int unsigned writes_start;
@@ -929,10 +1135,11 @@ task automatic test_sched_watermark_share();
   real read_share;
   cfg.set_reference_refresh();
   bring_up();
-  apb.write(RegSched, (Edge ? 12 : 24) | ((Edge ? 4 : 8) << 8) | (StarveCap << 16));
+  apb.write(RegSched, WqHigh | (WqLow << 8) | (StarveCap << 16));
   next_line = 64'h8_0000;
   ready_reset();
   ready_cap = StarveCap;
+  ready_wq_low = WqLow;
   ready_on = 1'b1;
   for (int c = 0; c < 8000; c++) begin
     if (c == 4000) begin
@@ -971,6 +1178,10 @@ task automatic test_sched_watermark_share();
   for (int s = 0; s < NumSc; s++)
   $display("sc%0d: a read ready in %0d of 8000 cycles, longest stretch %0d cycles, longest WR run in it %0d",
            s, ready_cycles[s], ready_stretch_max[s], ready_run_max[s]);
+  for (int s = 0; s < NumSc; s++)
+  $display("sc%0d: %0d write batches ended at the cap (%0d more not judged, the queue may have reached WQ_LOW), read batches after them: %0d with at least %0d RD, %0d shorter with a cycle of no ready read, %0d shorter with a read ready throughout (fewest RD %0d)",
+           s, batch_capped[s], batch_level_skipped[s], batch_held[s], StarveCap, batch_excused[s],
+           batch_broken[s], batch_rd_min[s]);
   $display("PERF watermark_share_read_pct_of_cas %0.1f", read_share);
   for (int s = 0; s < NumSc; s++) begin
     check(ready_stretch_max[s] >= StarveCap, $sformatf(
@@ -978,6 +1189,11 @@ task automatic test_sched_watermark_share();
     check(ready_run_max[s] <= StarveCap + 2, $sformatf(
           "sc%0d placed %0d WR in a row while a read stayed ready, STARVE_CAP %0d", s,
           ready_run_max[s], StarveCap));
+    check(batch_held[s] + batch_broken[s] > 0, $sformatf(
+          "scenario not reached: sc%0d judged no read batch after a write batch ended at its cap", s));
+    check(batch_broken[s] == 0, $sformatf(
+          "sc%0d ended %0d read batches after a capped write batch with fewer than %0d RD while a read stayed ready",
+          s, batch_broken[s], StarveCap));
   end
   check(sb.rd_done[0] > reads_start, "top-QoS read stream stalled");
   check(writes_done > 0, "writes starved");
