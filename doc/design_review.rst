@@ -1170,3 +1170,94 @@ not reached), or when either direction stops, and every run above reached the
 bound. ``watermark_qos`` fails when the top-QoS reads or the writes complete
 no burst in either half of its 8,000 cycles. The specification states no rate
 for this case, so its figures are reported and not checked against a target.
+
+The runs above checked only the first of the two batching bounds under
+Scheduling. ``sched_watermark_share`` now checks the second as well: after a
+write batch ended at its cap, the next read batch places at least
+``STARVE_CAP`` RD before the next WR, unless a cycle comes with no ready read.
+The slots do not show why a batch ended, so the test judges only write
+batches that certainly ended at the cap. Such a batch is a run of at least
+``STARVE_CAP`` WR with a read ready from three cycles before its first WR up
+to the RD that ends it, while the write queue stayed above ``WQ_LOW``. For
+the queue level the test takes the lines whose B has been seen less every WR
+placed, which is a lower bound because B follows the insertion of a burst's
+last line. The read batch that follows passes with ``STARVE_CAP`` RD or more. A shorter one is
+excused when some cycle from the last WR of the write batch to the WR that
+ends the read batch had no read the testbench can show was ready, and fails
+the test otherwise.
+
+The scheduler picks a CAS about two cycles before it is on the slots, so the
+test judges each cycle t three cycles late. A read counts as ready in t when
+it was queued by t (by the rule of the first bound), no write to its line was
+open from t - 3 on, and its RD comes at t + 3 or later. A WR within three
+cycles after t already counts against the queue level in t. These margins can
+only excuse a read batch or leave a write batch unjudged, never fail a batch
+that the specification allows. The test prints the outcomes per subchannel,
+and it also fails when a subchannel judges no read batch at all (the scenario
+was not reached).
+
+The server build keeps ``STARVE_CAP`` at 32. With 32, the edge build's
+16-entry write queue drained to ``WQ_LOW`` long before the cap (its longest WR
+runs while a read stayed ready were 24 and 21 on seed 1), so neither bound was
+approached there and the new check failed as not reached. The edge build
+therefore programs ``STARVE_CAP`` = 6, ``WQ_HIGH`` = 12 and ``WQ_LOW`` = 2, and
+its longest WR run while a read stayed ready is now 7 on both subchannels,
+against a limit of 8.
+
+Seed 1 comes from ``make test-top TB_BUILDS="server edge"
+TB_TESTS="sched_watermark_share watermark_qos random_mix"`` and seeds 1 to 10
+of the server build from ``make test-seeds TB_BUILDS=server
+SEED_TESTS=sched_watermark_share SEED_COUNT=10``, all on the present RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 13 13 13 13 13
+
+   * - Read batches after a write batch ended at its cap
+     - Server, seed 1, sc0
+     - Server, seed 1, sc1
+     - Server, seeds 1 to 10
+     - Edge, seed 1, sc0
+     - Edge, seed 1, sc1
+   * - Write batches ended at the cap
+     - 18
+     - 30
+     - 457
+     - 115
+     - 124
+   * - Write batches not judged, queue possibly at ``WQ_LOW``
+     - 5
+     - 0
+     - 76
+     - 17
+     - 18
+   * - Read batches of ``STARVE_CAP`` RD or more
+     - 14
+     - 26
+     - 391
+     - 111
+     - 120
+   * - Shorter, with a cycle of no ready read
+     - 4
+     - 4
+     - 62
+     - 3
+     - 3
+   * - Shorter, with a read ready throughout
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+
+The batches missing from the table (four on the server's seeds 1 to 10, one
+on each edge subchannel) were still open when the test stopped watching.
+In every run, the read batches with a read ready throughout placed at fewest
+exactly ``STARVE_CAP`` RD, so a scheduler that ended them one RD earlier would
+fail the test. A scheduler that let the high watermark end them would place
+one or two RD while reads wait, and those batches would fail in the same way.
+To see the failure path run, we built a separate copy of the testbench (not
+kept) whose check asked for ``STARVE_CAP`` + 1 RD and ran it on the server
+build, seed 1. It failed with 12 and 18 short read batches with a read ready
+throughout on subchannels 0 and 1, each reported with its write run, its RD
+count and a read line that was ready in the batch's last cycle.
