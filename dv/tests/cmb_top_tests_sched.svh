@@ -58,7 +58,8 @@ int unsigned act_row [NumSc][NumBanks];
 
 // RFM service bound: stretches from a request cycle R of a bank to the next REF or RFM. An
 // urgent refresh moves R, while the index counts as requested from the first cycle of its
-// earliest running stretch, which does not move.
+// earliest running stretch, which does not move, or from the cycle the RFMSB request named it
+// while that name lasts.
 int unsigned rfm_walk_owed[NumSc];
 bit          rfm_cond_pre[NumSc][NumBanks];
 bit          rfm_cond_prev[NumSc][NumBanks];
@@ -77,9 +78,32 @@ longint      rfm_last_maint[NumSc];
 bit          rfm_last_all[NumSc];
 bit          rfm_last_index[NumSc][4];
 int unsigned rfm_bound_judged = 0;
+int unsigned rfm_name_checked = 0;
 int unsigned rfm_bound_restarted = 0;
 longint      rfm_bound_worst = 0;
 bit          rfm_from_restart[NumSc][NumBanks];
+
+// The index the RFMSB request names. It counts as requested from the cycle it was named until
+// one of the events under Activation counters ends the name, and it outlives the stretches.
+// A name given while the debt may have differed from the model's by one is not sure, because
+// the controller may have held back another index than the monitor did.
+int          rfm_name[NumSc];
+longint      rfm_name_since[NumSc];
+bit          rfm_name_sure[NumSc];
+bit          rfm_name_owed[NumSc];
+bit          rfm_sre_now[NumSc];
+bit          rfm_self_refresh[NumSc];
+bit          rfm_same_bank_field = 1'b0;
+bit          rfm_same_bank_cleared = 1'b0;
+
+// Every name with the cycle it ended (-1 while it lasts), kept while a directed test asks
+typedef struct {
+  int     sc;
+  int     index;
+  longint since;
+  longint ended;
+} rfm_name_t;
+rfm_name_t rfm_names[$];
 
 // Threshold writes seen on the APB port, list runs and power-sequencer holds
 int unsigned rfm_thresh_fields = 0;
@@ -202,8 +226,13 @@ function void rfm_bound_reset(int s);
     rfm_cond_prev[s][b] = 1'b0;
     rfm_start[s][b] = -1;
   end
+  rfm_name[s] = -1;
+  rfm_name_sure[s] = 1'b0;
+  rfm_self_refresh[s] = 1'b0;
   rfm_thresh_fields = 0;
   rfm_thresh_written = 1'b0;
+  rfm_same_bank_field = 1'b0;
+  rfm_same_bank_cleared = 1'b0;
   rfm_list_prev = 1'b0;
   rfm_restart = 1'b0;
   rfm_power_held = 1'b0;
@@ -216,6 +245,7 @@ endfunction
 function void rfm_bound_cycle();
   int unsigned fields;
   rfm_restart = 1'b0;
+  rfm_same_bank_cleared = 1'b0;
   if (u_apb.psel === 1'b1 && u_apb.penable === 1'b1 && u_apb.pwrite === 1'b1
       && u_apb.pready === 1'b1 && u_apb.pslverr !== 1'b1 && u_apb.paddr == RegRowHammer0) begin
     fields = rfm_thresh_fields;
@@ -223,6 +253,10 @@ function void rfm_bound_cycle();
     fields &= 32'h01FF_01FF;
     if (fields != rfm_thresh_fields) rfm_thresh_written = 1'b1;
     rfm_thresh_fields = fields;
+    if (u_apb.pstrb[3]) begin
+      if (rfm_same_bank_field && !u_apb.pwdata[31]) rfm_same_bank_cleared = 1'b1;
+      rfm_same_bank_field = u_apb.pwdata[31];
+    end
   end
   if (rfm_list_prev && !list_on()) rfm_restart = 1'b1;
   rfm_list_prev = list_on();
@@ -276,6 +310,8 @@ function void rfm_bound_begin(int s);
   rfm_urgent_plain[s] = plain >= int'(cfg.ref_postpone) || (plain > 0 && next_at_thresh);
   for (int i = 0; i < 4; i++)
     rfm_held_index[s][i] = rfm_urgent_ref[s] && (!ref_same_bank_mode || i == refsb_next[s]);
+  rfm_name_owed[s] = rfm_name[s] >= 0 && plain > 0 && (!ref_same_bank_mode || rfm_name[s] == refsb_next[s]);
+  rfm_sre_now[s] = 1'b0;
 endfunction
 
 // The power sequencer holds both schedulers from its entry until tXP or tXS after the later
@@ -307,6 +343,11 @@ endfunction
 
 function void rfm_bound_command(int s, cmb_slot_t slot);
   rfm_bound_power(s, slot);
+  if (slot.cmd == CMD_SRE) begin
+    rfm_sre_now[s] = 1'b1;
+    rfm_self_refresh[s] = 1'b1;
+  end
+  if (slot.cmd == CMD_SRX) rfm_self_refresh[s] = 1'b0;
   case (slot.cmd)
     CMD_PREA, CMD_PDE, CMD_SRE: if (!list_on()) power_now[s] = 1'b1;
     CMD_REFAB, CMD_RFMAB: begin
@@ -448,6 +489,54 @@ function void rfm_bound_bank(int s, int b);
   rfm_cond_prev[s][b] = cond;
 endfunction
 
+function void rfm_name_end(int s);
+  if (rfm_ended_on)
+    foreach (rfm_names[k])
+      if (rfm_names[k].sc == s && rfm_names[k].ended < 0) rfm_names[k].ended = cycle;
+  rfm_name[s] = -1;
+endfunction
+
+// An RFMSB outside a list run serves the named index, unless the controller may already hold
+// that index back behind an owed refresh
+function void rfm_name_check(int s, cmb_slot_t slot);
+  if (slot.cmd != CMD_RFMSB || list_on() || rfm_name[s] < 0 || !rfm_name_sure[s]) return;
+  rfm_name_checked++;
+  if (int'(slot.ba) != rfm_name[s] && !rfm_held_index[s][rfm_name[s]])
+    slot_error($sformatf("sc%0d RFMSB %0d in cycle %0d, while the request names index %0d from cycle %0d",
+                         s, slot.ba, cycle, rfm_name[s], rfm_name_since[s]));
+endfunction
+
+// The name ends at a REF or RFM that covers it, when the next refresh is owed and covers it
+// (by the model's debt, which is the later one), at SRE, at a threshold write, and when
+// RFM_SAME_BANK is cleared. A request raised with no name names the lowest index with a bank at
+// RFM_THRESH that no urgent refresh holds back.
+function void rfm_bound_name(int s);
+  int index;
+  index = rfm_name[s];
+  if (index >= 0 && (maint_all[s] || maint_refsb[s][index] || maint_rfmsb[s][index] || rfm_name_owed[s]
+                     || rfm_sre_now[s] || rfm_thresh_written || rfm_same_bank_cleared || !rh_rfm_same_bank))
+    rfm_name_end(s);
+  if (rfm_name[s] >= 0 || !rh_rfm_same_bank || rh_rfm_thresh == 0 || rfm_self_refresh[s]
+      || rfm_thresh_written || maint_now[s])
+    return;
+  for (int b = 0; b < NumBanks; b++) begin
+    index = b % 4;
+    if (!rfm_cond_pre[s][b] || rfm_held_index[s][index]) continue;
+    if (rfm_name[s] < 0 || index < rfm_name[s]) rfm_name[s] = index;
+  end
+  if (rfm_name[s] < 0) return;
+  rfm_name_since[s] = cycle;
+  rfm_name_sure[s] = rfm_urgent_ref[s] == rfm_urgent_plain[s];
+  if (rfm_ended_on) begin
+    rfm_name_t named;
+    named.sc = s;
+    named.index = rfm_name[s];
+    named.since = cycle;
+    named.ended = -1;
+    rfm_names.push_back(named);
+  end
+endfunction
+
 // Requested indices as the cycle's commands find them, the stretches, then the walk step of a
 // cycle with no ACT. A threshold write owes its 32 steps from the cycle after the write.
 function void rfm_bound_end(int s, bit act_now);
@@ -455,7 +544,11 @@ function void rfm_bound_end(int s, bit act_now);
   for (int b = 0; b < NumBanks; b++)
     if (rfm_start[s][b] >= 0 && (rfm_requested[s][b%4] < 0 || rfm_first[s][b] < rfm_requested[s][b%4]))
       rfm_requested[s][b%4] = rfm_first[s][b];
+  if (rfm_name[s] >= 0
+      && (rfm_requested[s][rfm_name[s]] < 0 || rfm_name_since[s] < rfm_requested[s][rfm_name[s]]))
+    rfm_requested[s][rfm_name[s]] = rfm_name_since[s];
   for (int b = 0; b < NumBanks; b++) rfm_bound_bank(s, b);
+  rfm_bound_name(s);
   if (maint_now[s]) begin
     rfm_last_maint[s] = cycle;
     rfm_last_all[s] = maint_all[s];
@@ -468,8 +561,8 @@ endfunction
 
 final
   if (rfm_bound_judged > 0)
-    $display("RFM bound: %0d stretches judged, %0d of them begun at the end of a list run or power-state exit, slowest served in %0d cycles",
-             rfm_bound_judged, rfm_bound_restarted, rfm_bound_worst);
+    $display("RFM bound: %0d stretches judged, %0d of them begun at the end of a list run or power-state exit, slowest served in %0d cycles, %0d RFMSB checked against the named index",
+             rfm_bound_judged, rfm_bound_restarted, rfm_bound_worst, rfm_name_checked);
 
 // The monitor's loops stay unrolled. Kept rolled with unroll_disable, Verilator 5.052 gave
 // wrong results in them (an RFM was flagged behind a refresh the monitor recorded as not owed).
@@ -558,6 +651,7 @@ always begin
           rfm_seen[s]++;
           last_rfm_time[s] = cycle;
           check_rfm(s, slot);
+          rfm_name_check(s, slot);
           lower_counts(s, slot.cmd == CMD_RFMAB, 32'(slot.ba), rh_rfm_dec);
         end
         default: ;
