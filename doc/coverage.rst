@@ -186,10 +186,25 @@ in which its event was seen on any port or subchannel.
      - REFab in a command slot
    * - ``cov_wr_ap_slot``
      - WR with auto-precharge in a command slot
+   * - ``cov_rfm_kept_lower``
+     - RFMSB l placed after an RFMSB to a higher index h passed bank index l,
+       which reached ``RFM_THRESH`` after h did, with no REF or RFM covering l
+       between them
+   * - ``cov_rfm_kept_refsb``, ``cov_rfm_kept_pd``
+     - the same, with a REFsb of another index or a PDE placed after h reached
+       ``RFM_THRESH`` and before RFMSB h
 
 The port side cannot tell a patrol scrub read from a port read, so
 ``cov_both_sc_one_port`` asks for read words on both subchannels in a cycle in
 which exactly one port has reads open and no port waits for a B response.
+
+The row-hammer points keep their own activation counts from the command slots
+and the ``ROW_HAMMER0`` and ``ROW_HAMMER1`` writes on the APB port. They show a
+kept RFMSB name passing a lower index. When l was instead held back by an
+urgent refresh, that refresh covers l before any RFMSB l, so the point is not
+hit. A controller reset restarts these counts at 0, below the controller's own
+counts (see Counts across a controller reset in the specification), which can
+hide the case but never fakes it.
 
 Exclusions
 ----------

@@ -26,6 +26,14 @@ module cmb_cover
     input logic          [NumPorts-1:0]               s_axi_rready,
     input logic          [NumPorts-1:0][         1:0] s_axi_rresp,
     input logic          [NumPorts-1:0]               s_axi_rlast,
+    input logic                                       psel,
+    input logic                                       penable,
+    input logic                                       pwrite,
+    input logic          [  ApbAddrW-1:0]             paddr,
+    input logic          [  ApbDataW-1:0]             pwdata,
+    input logic          [ApbDataW/8-1:0]             pstrb,
+    input logic                                       pready,
+    input logic                                       pslverr,
     input cmb_slot_vec_t [   NumSc-1:0]               phy_slot,
     input logic          [   NumSc-1:0]               phy_rddata_valid
 );
@@ -148,6 +156,164 @@ module cmb_cover
 
   assign both_return_one_port = &phy_rddata_valid && $onehot(rd_open) && !(|wr_open);
 
+  // Row-hammer fields as written
+  logic       rh_write;
+  logic [8:0] rh_rfm_thresh_q;
+  logic [8:0] rh_ref_dec_q;
+  logic [8:0] rh_rfm_dec_q;
+  logic       rh_same_bank_q;
+
+  assign rh_write = psel && penable && pwrite && pready && !pslverr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rh_rfm_thresh_q <= '0;
+      rh_same_bank_q  <= 1'b0;
+    end else if (rh_write && paddr == RegRowHammer0) begin
+      if (pstrb[0]) rh_rfm_thresh_q[7:0] <= pwdata[7:0];
+      if (pstrb[1]) rh_rfm_thresh_q[8] <= pwdata[8];
+      if (pstrb[3]) rh_same_bank_q <= pwdata[31];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rh_ref_dec_q <= '0;
+      rh_rfm_dec_q <= '0;
+    end else if (rh_write && paddr == RegRowHammer1) begin
+      if (pstrb[0]) rh_ref_dec_q[7:0] <= pwdata[7:0];
+      if (pstrb[1]) rh_ref_dec_q[8] <= pwdata[8];
+      if (pstrb[2]) rh_rfm_dec_q[7:0] <= pwdata[23:16];
+      if (pstrb[3]) rh_rfm_dec_q[8] <= pwdata[24];
+    end
+  end
+
+  logic [31:0] cycle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle_q <= '0;
+    else cycle_q <= cycle_q + 32'd1;
+  end
+
+  // Kept RFMSB name passing a lower index. Per subchannel, the activation counts follow the
+  // slots, and an RFMSB to index h marks every lower index l that reached RFM_THRESH after h
+  // did. The point is hit when the next command covering l is RFMSB l, so l was not held back
+  // by an urgent refresh (that refresh would cover l first). The variants ask for a REFsb of
+  // another index, or a PDE, between h reaching RFM_THRESH and RFMSB h. A reset restarts the
+  // counts at 0, below the controller's own, which can hide the case but never fake it.
+  logic [NumSc-1:0] kept_hit;
+  logic [NumSc-1:0] kept_ref_hit;
+  logic [NumSc-1:0] kept_pd_hit;
+
+  for (genvar s = 0; s < NumSc; s++) begin : g_kept
+    logic [NumBanks-1:0][8:0] count_q;
+    logic [NumBanks-1:0][8:0] count_next;
+    logic [3:0]               at_thresh;
+    logic [3:0]               at_thresh_next;
+    logic [3:0][31:0]         since_q;
+    logic [3:0]               other_ref_q;
+    logic [3:0]               other_ref_next;
+    logic [3:0]               pde_q;
+    logic [3:0]               pde_next;
+    logic [3:0]               pass_q;
+    logic [3:0]               pass_ref_q;
+    logic [3:0]               pass_pd_q;
+    logic [3:0]               pass_next;
+    logic [3:0]               pass_ref_next;
+    logic [3:0]               pass_pd_next;
+    logic                     hit;
+    logic                     ref_hit;
+    logic                     pd_hit;
+
+    always_comb begin
+      count_next = count_q;
+      other_ref_next = other_ref_q;
+      pde_next = pde_q;
+      pass_next = pass_q;
+      pass_ref_next = pass_ref_q;
+      pass_pd_next = pass_pd_q;
+      hit = 1'b0;
+      ref_hit = 1'b0;
+      pd_hit = 1'b0;
+      at_thresh = '0;
+      for (int b = 0; b < int'(NumBanks); b++)
+        if (rh_rfm_thresh_q != '0 && count_q[b] >= rh_rfm_thresh_q) at_thresh[b%4] = 1'b1;
+
+      for (int k = 0; k < int'(SlotsPerCycle); k++) begin
+        cmb_slot_t slot;
+        slot = phy_slot[s][k];
+        if (!slot.valid) continue;
+        case (slot.cmd)
+          CMD_ACT:
+          if (count_next[{slot.bg, slot.ba}] != 9'd511)
+            count_next[{slot.bg, slot.ba}] = count_next[{slot.bg, slot.ba}] + 9'd1;
+          CMD_PDE: pde_next = '1;
+          CMD_REFAB, CMD_RFMAB, CMD_REFSB, CMD_RFMSB: begin
+            logic [8:0] dec;
+            dec = (slot.cmd == CMD_REFAB || slot.cmd == CMD_REFSB) ? rh_ref_dec_q : rh_rfm_dec_q;
+            for (int b = 0; b < int'(NumBanks); b++)
+              if (slot.cmd == CMD_REFAB || slot.cmd == CMD_RFMAB || b % 4 == int'(slot.ba))
+                count_next[b] = (count_next[b] > dec) ? count_next[b] - dec : 9'd0;
+
+            // A lower index passed by this RFMSB, and the end of a pass
+            if (slot.cmd == CMD_RFMSB && rh_same_bank_q)
+              for (int l = 0; l < 4; l++)
+                if (l < int'(slot.ba) && at_thresh[l] && since_q[l] > since_q[slot.ba]) begin
+                  pass_next[l] = 1'b1;
+                  pass_ref_next[l] = other_ref_q[slot.ba];
+                  pass_pd_next[l] = pde_q[slot.ba];
+                end
+            for (int l = 0; l < 4; l++)
+              if (pass_q[l] && (slot.cmd == CMD_REFAB || slot.cmd == CMD_RFMAB || l == int'(slot.ba))) begin
+                if (slot.cmd == CMD_RFMSB) begin
+                  hit = 1'b1;
+                  ref_hit = ref_hit || pass_ref_q[l];
+                  pd_hit = pd_hit || pass_pd_q[l];
+                end
+                pass_next[l] = 1'b0;
+              end
+            if (slot.cmd == CMD_REFSB)
+              for (int i = 0; i < 4; i++) if (i != int'(slot.ba)) other_ref_next[i] = 1'b1;
+          end
+          default: ;
+        endcase
+      end
+
+      at_thresh_next = '0;
+      for (int b = 0; b < int'(NumBanks); b++)
+        if (rh_rfm_thresh_q != '0 && count_next[b] >= rh_rfm_thresh_q) at_thresh_next[b%4] = 1'b1;
+      for (int i = 0; i < 4; i++)
+        if (at_thresh_next[i] && !at_thresh[i]) begin
+          other_ref_next[i] = 1'b0;
+          pde_next[i] = 1'b0;
+        end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q <= '0;
+        since_q <= '0;
+        other_ref_q <= '0;
+        pde_q <= '0;
+        pass_q <= '0;
+        pass_ref_q <= '0;
+        pass_pd_q <= '0;
+      end else begin
+        count_q <= count_next;
+        for (int i = 0; i < 4; i++) if (at_thresh_next[i] && !at_thresh[i]) since_q[i] <= cycle_q;
+        other_ref_q <= other_ref_next;
+        pde_q <= pde_next;
+        pass_q <= pass_next;
+        pass_ref_q <= pass_ref_next;
+        pass_pd_q <= pass_pd_next;
+      end
+    end
+
+    assign kept_hit[s] = hit;
+    assign kept_ref_hit[s] = ref_hit;
+    assign kept_pd_hit[s] = pd_hit;
+  end
+
   // Burst types
   cov_aw_fixed :
   cover property (@(posedge clk) disable iff (!rst_n) aw_burst_seen[BURST_FIXED]);
@@ -226,6 +392,14 @@ module cmb_cover
   cov_wr_ap_slot :
   cover property (@(posedge clk) disable iff (!rst_n) wr_ap_slot);
 
+  // Row hammer
+  cov_rfm_kept_lower :
+  cover property (@(posedge clk) disable iff (!rst_n) |kept_hit);
+  cov_rfm_kept_refsb :
+  cover property (@(posedge clk) disable iff (!rst_n) |kept_ref_hit);
+  cov_rfm_kept_pd :
+  cover property (@(posedge clk) disable iff (!rst_n) |kept_pd_hit);
+
 endmodule
 
 bind cmb_ddrc cmb_cover #(
@@ -253,6 +427,14 @@ bind cmb_ddrc cmb_cover #(
     .s_axi_rready    (s_axi_rready),
     .s_axi_rresp     (s_axi_rresp),
     .s_axi_rlast     (s_axi_rlast),
+    .psel            (psel),
+    .penable         (penable),
+    .pwrite          (pwrite),
+    .paddr           (paddr),
+    .pwdata          (pwdata),
+    .pstrb           (pstrb),
+    .pready          (pready),
+    .pslverr         (pslverr),
     .phy_slot        (phy_slot),
     .phy_rddata_valid(phy_rddata_valid)
 );
