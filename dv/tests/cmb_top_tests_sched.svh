@@ -1956,6 +1956,388 @@ task automatic test_rh_rfm_order();
   rfm_ended_on = 1'b0;
 endtask
 
+// A kept RFMSB name across an urgent REFsb of another index and across a power-down. The
+// watcher keeps the PDE and PDX cycles of both subchannels.
+typedef struct {
+  int       sc;
+  longint   cycle;
+  cmb_cmd_e cmd;
+} kept_power_t;
+
+bit          kept_watch_on = 1'b0;
+kept_power_t kept_power[$];
+
+always begin
+  @(negedge clk);
+  #0.05;
+  if (kept_watch_on && rst_n)
+    for (int s = 0; s < NumSc; s++)
+    for (int k = 0; k < SlotsPerCycle; k++) begin
+      cmb_slot_t slot;
+      kept_power_t seen;
+      slot = phy_slot[s][k];
+      if (slot.valid !== 1'b1 || !(slot.cmd inside {CMD_PDE, CMD_PDX})) continue;
+      seen.sc = s;
+      seen.cycle = cycle;
+      seen.cmd = cmb_cmd_e'(slot.cmd);
+      kept_power.push_back(seen);
+    end
+end
+
+// The monitor's name of the given index on subchannel 0 that was given in the given cycle
+function bit kept_name(int index, longint since, output rfm_name_t found);
+  foreach (rfm_names[i])
+    if (rfm_names[i].sc == 0 && rfm_names[i].index == index && rfm_names[i].since == since) begin
+      found = rfm_names[i];
+      return 1'b1;
+    end
+  return 1'b0;
+endfunction
+
+// One write to the row of the bank that is not open, so it needs an ACT of its own
+function void kept_write(int unsigned bank);
+  send(0, line_write(0, order_line(bank, order_reads[bank]), 8'(bank)));
+  order_reads[bank]++;
+endfunction
+
+// Known data in the lines the trials read and write
+task automatic kept_fill(int unsigned banks[$]);
+  for (int row = 0; row < 2; row++) begin
+    for (int n = row; n < 16; n += 2)
+      foreach (banks[i]) send(n % NumPorts, line_write(n % NumPorts, order_line(banks[i], n), 8'(n)));
+    drain();
+  end
+endtask
+
+// Page hits from port 1 to bank 0 (index 0) and bank 5 (index 1) of subchannel 0. They keep
+// the owed REFsb 0 below its limit waiting, and REFsb 1 after it, so the RFMSBs are the only
+// maintenance left once REFsb 0 is out. The two banks sit in different bank groups and get
+// three lines in four cycles, which the scheduler serves without filling the read queue. Bank 0
+// drops out once the crossings begin, since its hits then wait for the urgent REFsb 0.
+bit kept_stream_stop = 1'b0;
+bit kept_stream_zero = 1'b1;
+
+function longint unsigned kept_stream_line(int unsigned bank, int unsigned col);
+  return cfg.line_of(0, bank / 4, bank % 4, 17'h240, col);
+endfunction
+
+task automatic kept_stream();
+  int unsigned turn;
+  turn = 0;
+  while (!kept_stream_stop) begin
+    if (turn % 4 != 3 && master[1].ar_q.size() < 2)
+      send(1, line_read(1, kept_stream_line((kept_stream_zero && turn % 2 == 0) ? 0 : 5, turn % 4), 8'h1));
+    turn++;
+    @(posedge clk);
+  end
+endtask
+
+// Index of the first RFM on subchannel 0 after the given cycle, or -1
+function int order_next_rfm(longint after);
+  foreach (order_events[i])
+    if (order_events[i].cycle > after && order_events[i].cmd inside {CMD_RFMAB, CMD_RFMSB}) return i;
+  return -1;
+endfunction
+
+// Same-bank refresh with one REFsb 0 owed below its limit and held back by the stream. Bank 8
+// (index 0) reaches RFM_THRESH and makes REFsb 0 urgent, bank 31 (index 3) follows and is
+// named, and bank 14 (index 2) follows while index 3 is named. The urgent REFsb 0 goes first
+// and ends every stretch, and both banks start again in cycle X once its decrement is done.
+// Index 3 stays named, so RFMSB 3 must come next, within the bound from X, and RFMSB 2 after
+// it within the bound of bank 14's next stretch.
+task automatic kept_refsb_trial(int unsigned thresh, int unsigned interval, ref int unsigned reached);
+  longint act_zero;
+  longint act_high;
+  longint act_low;
+  longint prev_zero;
+  longint prev_high;
+  longint refsb_before;
+  longint x;
+  longint r_low;
+  longint deadline;
+  int first;
+  int second;
+  int third;
+  rfm_stretch_t record;
+  rfm_name_t name;
+
+  // A whole round done, nothing owed, and the interval far from its end
+  while (refsb_next[0] != 0 || dimm_debt(0) != 0 || u_dimm0.cycles_to_interval_end() < interval * 2 / 3)
+    @(posedge clk);
+  order_hammer_to(8, thresh - 1);
+  order_hammer_to(31, thresh - 1);
+  order_hammer_to(14, thresh - 1);
+
+  // The stream holds REFsb 0 back once it is owed
+  refsb_before = refsb_seen[0];
+  kept_stream_stop = 1'b0;
+  kept_stream_zero = 1'b1;
+  fork
+    kept_stream();
+  join_none
+  while (dimm_debt(0) < 1 && u_dimm0.cycles_to_interval_end() >= 0) @(posedge clk);
+  wait_cycles(40);
+  if (refsb_seen[0] != refsb_before || refsb_next[0] != 0 || dimm_debt(0) != 1) begin
+    $display("refsb trial: a REFSB went before the crossings, or debt %0d, not the case", dimm_debt(0));
+    kept_stream_stop = 1'b1;
+    drain();
+    return;
+  end
+
+  // The crossing ACTs: bank 8 and bank 31 together, bank 14 once bank 31 is out
+  prev_zero = act_time[0][8];
+  prev_high = act_time[0][31];
+  kept_stream_zero = 1'b0;
+  order_read(8);
+  order_read(31);
+  order_wait_act(31, prev_high, act_high);
+  order_read(14);
+  order_wait_act(14, act_time[0][14], act_low);
+  act_zero = (act_time[0][8] == prev_zero) ? -1 : act_time[0][8];
+  wait_cycles(250);
+  kept_stream_stop = 1'b1;
+  drain();
+  wait_cycles(400);
+  check(act_high >= 0 && act_low >= 0 && act_zero >= 0, "no ACT for a read to a bank below RFM_THRESH");
+  if (act_high < 0 || act_low < 0 || act_zero < 0) return;
+
+  first = order_next_maint(act_high);
+  second = (first < 0) ? -1 : order_next_rfm(order_events[first].cycle);
+  third = (second < 0) ? -1 : order_next_rfm(order_events[second].cycle);
+  if (first < 0 || second < 0 || third < 0 || order_events[first].cmd != CMD_REFSB
+      || order_events[first].ba != 0 || !(act_low > act_high && act_low < order_events[first].cycle)
+      || !kept_name(3, act_high + 1, name)) begin
+    $display("refsb trial: ACT of bank 8 in cycle %0d, of bank 31 in %0d, of bank 14 in %0d, first REF or RFM %s %0d in cycle %0d, not the case",
+             act_zero, act_high, act_low, first < 0 ? "none" : order_events[first].cmd.name(),
+             first < 0 ? -1 : order_events[first].ba, first < 0 ? -1 : order_events[first].cycle);
+    return;
+  end
+  reached++;
+
+  // The kept name goes first, RFMSB 3 within the bound of the stretch from X, then RFMSB 2
+  x = order_walk_end(order_events[first].cycle, 8);
+  check(order_events[second].cmd == CMD_RFMSB && order_events[second].ba == 3, $sformatf(
+        "first RFM after the urgent REFSB 0 is %s %0d in cycle %0d, expected RFMSB 3 of the kept name",
+        order_events[second].cmd.name(), order_events[second].ba, order_events[second].cycle));
+  check(order_events[third].cmd == CMD_RFMSB && order_events[third].ba == 2, $sformatf(
+        "RFM after RFMSB 3 is %s %0d in cycle %0d, expected RFMSB 2",
+        order_events[third].cmd.name(), order_events[third].ba, order_events[third].cycle));
+  if (order_next_maint(order_events[first].cycle) == second) begin
+    deadline = x + order_t_rfm(8);
+    if (order_events[first].cycle + (cfg.tim[19] + 7) / 8 + 4 > deadline)
+      deadline = order_events[first].cycle + (cfg.tim[19] + 7) / 8 + 4;
+    check(order_events[second].cycle <= deadline, $sformatf(
+          "RFMSB 3 in cycle %0d, both banks again from %0d, bound %0d", order_events[second].cycle, x, deadline));
+  end
+  r_low = order_walk_end(order_events[second].cycle, 8);
+  deadline = r_low + order_t_rfm(8);
+  if (order_events[second].cycle + (cfg.tim[19] + 7) / 8 + 4 > deadline)
+    deadline = order_events[second].cycle + (cfg.tim[19] + 7) / 8 + 4;
+  if (order_next_maint(order_events[second].cycle) == third)
+    check(order_events[third].cycle <= deadline, $sformatf(
+          "RFMSB 2 in cycle %0d, bank 14 again from %0d, bound %0d", order_events[third].cycle, r_low, deadline));
+  $display("refsb trial: ACT of bank 8 in cycle %0d, index 3 named in %0d, bank 14 at RFM_THRESH from %0d, urgent REFSB 0 in %0d, both again from %0d, RFMSB 3 in %0d, RFMSB 2 in %0d (bound %0d), name ended in %0d",
+           act_zero, name.since, act_low + 1, order_events[first].cycle, x, order_events[second].cycle,
+           order_events[third].cycle, deadline, name.ended);
+
+  // The monitor kept the name across the REFsb and judged bank 14's stretch from X
+  check(name.ended == order_events[second].cycle, $sformatf(
+        "the slot monitor ended the name of index 3 in cycle %0d, not at RFMSB 3 in cycle %0d",
+        name.ended, order_events[second].cycle));
+  check(order_stretch(14, order_events[first].cycle, record) && record.first == act_low + 1,
+        "the slot monitor has no stretch of bank 14 from its threshold ended by the urgent REFSB 0");
+  if (order_next_maint(order_events[first].cycle) == second) begin
+    check(order_stretch(14, order_events[second].cycle, record) && record.first == x && !record.exempt,
+          "the slot monitor has no judged stretch of bank 14 from X passed by RFMSB 3");
+    check(order_stretch(31, order_events[second].cycle, record) && record.first == x && !record.exempt,
+          "the slot monitor has no judged stretch of bank 31 from X ended by RFMSB 3");
+  end
+endtask
+
+task automatic test_rh_rfm_kept_refsb();
+  localparam int unsigned RfmThresh = 12;
+  localparam int unsigned Interval = 3000;
+  int unsigned reached;
+  int unsigned banks[$];
+  mirror_row_hammer_reset();
+  cfg.ref_enable = 1'b0;
+  bring_up();
+  program_page(0, 8);
+  for (int b = 0; b < NumBanks; b++) order_reads[b] = 0;
+  banks = '{8, 31, 14};
+  kept_fill(banks);
+  for (int n = 0; n < 8; n++)
+    send(n % NumPorts, line_write(n % NumPorts, kept_stream_line((n < 4) ? 0 : 5, n % 4), 8'(n)));
+  drain();
+  program_row_hammer(RfmThresh, 16, 2, 8, 1'b1);
+  program_refresh_mode(1'b1, Interval, 4, 0);
+  rfm_ended_on = 1'b1;
+  order_watch_on = 1'b1;
+
+  reached = 0;
+  for (int trial = 0; trial < 6 && reached < 2; trial++) kept_refsb_trial(RfmThresh, Interval, reached);
+  $display("refsb phase: %0d of the trials reached the case", reached);
+  check(reached >= 1, "scenario not reached: no urgent REFSB of another index inside a kept RFMSB name");
+  check(u_dimm0.violations_of("RH_BLOCK") == 0, "ACT to a bank at BLOCK_THRESH");
+  order_watch_on = 1'b0;
+  rfm_ended_on = 1'b0;
+endtask
+
+// Refresh off and a short PD_IDLE. Writes take bank 31 (index 3) and then bank 5 (index 1) to
+// RFM_THRESH, so index 3 is named first. The block is idle once the WRs are out, and the PDE
+// decision comes before bank 31 can be closed after its WR. A hit is stopped from R + 3, and
+// with the reference tRCD the crossing write's own WR would be stopped too and keep the block
+// busy, so tRCD is lowered to 16 tCK, which puts the WR in R + 1. After PDX both banks start
+// new stretches in cycle X, when POWER returns to 0. Index 3 stays named, so RFMSB 3 must come
+// first, within the bound from X, and RFMSB 1 after it.
+task automatic kept_pd_trial(int unsigned thresh, int unsigned delay, ref int unsigned reached);
+  longint act_high;
+  longint act_low;
+  longint prev_high;
+  longint prev_low;
+  longint idle_from;
+  longint asleep_from;
+  bit missing;
+  longint pde;
+  longint pdx;
+  longint x;
+  longint r_low;
+  longint deadline;
+  int first;
+  int second;
+  int unsigned power_from;
+  rfm_stretch_t record;
+  rfm_name_t name;
+  order_hammer_to(31, thresh - 1);
+  order_hammer_to(5, thresh - 1);
+  power_timers(2, 0);
+  wait_cycles(60);
+
+  // The crossing writes, then the wake-up read on the other subchannel. PD_IDLE goes back to 0
+  // with it, because a second power-down would hold RFMSB 1 until the next wake.
+  power_from = kept_power.size();
+  prev_high = act_time[0][31];
+  prev_low = act_time[0][5];
+  kept_write(31);
+  wait_cycles(delay);
+  kept_write(5);
+  order_wait_act(31, prev_high, act_high);
+
+  // STATUS.IDLE and POWER as the block settles, for the report below
+  idle_from = -1;
+  asleep_from = -1;
+  for (int poll = 0; poll < 30; poll++) begin
+    int unsigned status;
+    apb.read(RegStatus, status);
+    if (status[4] && idle_from < 0) idle_from = cycle;
+    if (status[17:16] != 0 && asleep_from < 0) asleep_from = cycle;
+  end
+  act_low = (act_time[0][5] == prev_low) ? -1 : act_time[0][5];
+  wait_cycles(60);
+  send(1, line_read(1, cfg.line_of(1, 2, 0, 17'h1C0, 0), 8'h40));
+  power_timers(0, 0);
+  drain();
+  wait_cycles(300);
+  check(act_high >= 0 && act_low >= 0, "no ACT for a write to a bank below RFM_THRESH");
+  if (act_high < 0 || act_low < 0) return;
+
+  // The PDE of subchannel 0 after both ACTs, and the later of the two subchannels' next PDX
+  pde = -1;
+  pdx = -1;
+  for (int i = int'(power_from); i < kept_power.size(); i++)
+    if (kept_power[i].sc == 0 && kept_power[i].cmd == CMD_PDE && kept_power[i].cycle > act_low && pde < 0)
+      pde = kept_power[i].cycle;
+  missing = 1'b0;
+  for (int s = 0; s < NumSc; s++) begin
+    longint exit_cycle;
+    exit_cycle = -1;
+    for (int i = int'(power_from); i < kept_power.size(); i++)
+      if (pde >= 0 && kept_power[i].sc == s && kept_power[i].cmd == CMD_PDX && kept_power[i].cycle > pde
+          && exit_cycle < 0)
+        exit_cycle = kept_power[i].cycle;
+    if (exit_cycle < 0) missing = 1'b1;
+    else if (exit_cycle > pdx) pdx = exit_cycle;
+  end
+  if (missing) pdx = -1;
+  first = order_next_maint(act_high);
+  second = (first < 0) ? -1 : order_next_maint(order_events[first].cycle);
+  if (pde < 0 || pdx < 0 || first < 0 || second < 0 || !(act_low > act_high)
+      || order_events[first].cycle < pdx || !kept_name(3, act_high + 1, name)) begin
+    $display("pd trial: ACT of bank 31 in cycle %0d, of bank 5 in %0d, STATUS.IDLE read set in %0d, POWER read nonzero in %0d, PDE in %0d, PDX in %0d, first REF or RFM %s %0d in %0d, then %s %0d in %0d, not the case",
+             act_high, act_low, idle_from, asleep_from, pde, pdx,
+             first < 0 ? "none" : order_events[first].cmd.name(), first < 0 ? -1 : order_events[first].ba,
+             first < 0 ? -1 : order_events[first].cycle, second < 0 ? "none" : order_events[second].cmd.name(),
+             second < 0 ? -1 : order_events[second].ba, second < 0 ? -1 : order_events[second].cycle);
+    foreach (rfm_names[i])
+      if (rfm_names[i].sc == 0 && rfm_names[i].since > act_high - 200)
+        $display("pd trial: the slot monitor named index %0d from cycle %0d to %0d", rfm_names[i].index,
+                 rfm_names[i].since, rfm_names[i].ended);
+    return;
+  end
+  reached++;
+
+  // X is when POWER returns to 0 after the later PDX
+  x = pdx + 1 + ((cfg.tim[18] + 7) / 8 > 1 ? (cfg.tim[18] + 7) / 8 : 1);
+  deadline = x + order_t_rfm(8);
+  check(order_events[first].cmd == CMD_RFMSB && order_events[first].ba == 3, $sformatf(
+        "first REF or RFM after the power-down is %s %0d in cycle %0d, expected RFMSB 3 of the kept name",
+        order_events[first].cmd.name(), order_events[first].ba, order_events[first].cycle));
+  check(order_events[first].cycle <= deadline, $sformatf(
+        "RFMSB 3 in cycle %0d, both banks again from %0d, bound %0d", order_events[first].cycle, x, deadline));
+  r_low = order_walk_end(order_events[first].cycle, 8);
+  deadline = r_low + order_t_rfm(8);
+  if (order_events[first].cycle + (cfg.tim[19] + 7) / 8 + 4 > deadline)
+    deadline = order_events[first].cycle + (cfg.tim[19] + 7) / 8 + 4;
+  check(order_events[second].cmd == CMD_RFMSB && order_events[second].ba == 1, $sformatf(
+        "REF or RFM after RFMSB 3 is %s %0d in cycle %0d, expected RFMSB 1",
+        order_events[second].cmd.name(), order_events[second].ba, order_events[second].cycle));
+  check(order_events[second].cycle <= deadline, $sformatf(
+        "RFMSB 1 in cycle %0d, bank 5 again from %0d, bound %0d", order_events[second].cycle, r_low, deadline));
+  $display("pd trial: index 3 named in %0d, bank 5 at RFM_THRESH from %0d, STATUS.IDLE read set in %0d, PDE in %0d, PDX in %0d, both again from %0d, RFMSB 3 in %0d, RFMSB 1 in %0d (bound %0d), name ended in %0d",
+           name.since, act_low + 1, idle_from, pde, pdx, x, order_events[first].cycle,
+           order_events[second].cycle, deadline, name.ended);
+
+  // The monitor kept the name across the power-down and judged bank 5's stretch from X
+  check(name.ended == order_events[first].cycle, $sformatf(
+        "the slot monitor ended the name of index 3 in cycle %0d, not at RFMSB 3 in cycle %0d",
+        name.ended, order_events[first].cycle));
+  check(order_stretch(5, order_events[first].cycle, record) && record.first == x && !record.exempt,
+        "the slot monitor has no judged stretch of bank 5 from X passed by RFMSB 3");
+  check(order_stretch(31, order_events[first].cycle, record) && record.first == x && !record.exempt,
+        "the slot monitor has no judged stretch of bank 31 from X ended by RFMSB 3");
+endtask
+
+task automatic test_rh_rfm_kept_pd();
+  localparam int unsigned RfmThresh = 12;
+  int unsigned reached;
+  int unsigned banks[$];
+  mirror_row_hammer_reset();
+  cfg.ref_enable = 1'b0;
+  cfg.tim[0] = 16;
+  dimm_param("tRCD", cfg.tim[0]);
+  bring_up();
+  program_page(0, 8);
+  for (int b = 0; b < NumBanks; b++) order_reads[b] = 0;
+  banks = '{31, 5};
+  kept_fill(banks);
+  send(1, line_write(1, cfg.line_of(1, 2, 0, 17'h1C0, 0), 8'h40));
+  drain();
+  program_row_hammer(RfmThresh, 16, 2, 8, 1'b1);
+  rfm_ended_on = 1'b1;
+  order_watch_on = 1'b1;
+  kept_watch_on = 1'b1;
+
+  reached = 0;
+  for (int trial = 0; trial < 8 && reached < 2; trial++) kept_pd_trial(RfmThresh, 2 + trial, reached);
+  $display("power-down phase: %0d of the trials reached the case", reached);
+  check(reached >= 1, "scenario not reached: no power-down inside a kept RFMSB name");
+  check(u_dimm0.violations_of("RH_BLOCK") == 0, "ACT to a bank at BLOCK_THRESH");
+  power_timers(0, 0);
+  kept_watch_on = 1'b0;
+  order_watch_on = 1'b0;
+  rfm_ended_on = 1'b0;
+endtask
+
 // An urgent refresh meets ACTs to the banks it covers in the same cycle: every expiry is urgent
 // (POSTPONE 1) while random misses keep ACTs coming to every bank. The DIMM model flags an ACT
 // or CAS inside the refresh's banks.
@@ -2251,6 +2633,8 @@ endtask
 `CMB_SCHED_TEST("rh_refsb_decrement", test_rh_refsb_decrement())
 `CMB_SCHED_TEST("ref_rh_corner", test_ref_rh_corner())
 `CMB_SCHED_TEST("rh_rfm_order", test_rh_rfm_order())
+`CMB_SCHED_TEST("rh_rfm_kept_refsb", test_rh_rfm_kept_refsb())
+`CMB_SCHED_TEST("rh_rfm_kept_pd", test_rh_rfm_kept_pd())
 `CMB_SCHED_TEST("ref_act_same_cycle", test_ref_act_same_cycle())
 `CMB_SCHED_TEST("arb_qos", test_arb_qos())
 `CMB_SCHED_TEST("arb_aging", test_arb_aging())
