@@ -587,9 +587,10 @@ Rows 1 and 2 were found by top-level tests after the reviews above, rows 3 to
 closure work. Each fix was worked through against the specification in the
 same way before it went into the RTL. Rows 18 to 21 came from a review of the
 kept RFMSB index, which worked its cases through the refresh manager and the
-scheduler's first stage cycle by cycle. Rows 18, 19 and 21 are fixed, and row
-20 is open. Row 22 came from aligning the top-level slot monitor with the RFM
-bound, and row 23 from the release's CI run.
+scheduler's first stage cycle by cycle. Rows 18 to 21 are fixed, and row 20
+leaves the power-down case on the edge build and the list-run case open. Row 22
+came from aligning the top-level slot monitor with the RFM bound, and row 23
+from the release's CI run.
 
 .. list-table::
    :header-rows: 1
@@ -818,8 +819,9 @@ bound, and row 23 from the release's CI run.
        ends it at the same events, and it fails on the manager from before
        the fix in this case. The ``refresh_rh_count`` and
        ``refresh_rh_reset`` proofs, whose harness carries the name the same
-       way with the configuration held from reset. The top-level test is row
-       20.
+       way with the configuration held from reset. At the top level,
+       ``top:rh_rfm_kept_refsb`` places an urgent REFSB 0 inside the name of
+       index 3 with index 2 waiting (row 20).
    * - 19
      - The kept index outlives a power-down or a command-list run, while the
        specification starts the stretch of every waiting bank again after
@@ -841,8 +843,9 @@ bound, and row 23 from the release's CI run.
        ``a_rfm_wait_ahead`` no longer counts every index that waited during
        the hold as requested before X, only the kept name.
      - The refresh checker's ``a_rfm_wait_ahead`` and ``a_rfm_index_kept`` in
-       every top-level run. No test puts a power-down or a list run inside a
-       kept request yet (row 20).
+       every top-level run, and ``top:rh_rfm_kept_pd`` on the server build,
+       which puts a power-down inside the name of index 3 with index 1
+       waiting. No test puts a list run there yet (row 20).
    * - 20
      - Nothing that runs places an RFMSB to a named index while a lower index
        waits, and the top-level slot monitor would fail such an RFMSB. No
@@ -857,14 +860,30 @@ bound, and row 23 from the release's CI run.
        ``check_rfm`` reports that the lowest index at ``RFM_THRESH`` is 1, and
        its stretch judge reports an RFMSB to a higher index ahead of bank 5.
      - low
-     - ``check_rfm`` and the stretch judge now let the index requested
-       before R go first, and ``top:rh_rfm_order`` places RFMSB 3 with bank 5
-       waiting. Still open: the monitor counts an index as requested only
-       from its stretch, not from the cycle it was named, so it would fail a
-       kept name that outlives an urgent REFSB of another index (row 18) or
-       a power-down (row 19). No test has those two variants, and no cover
-       point shows ``a_rfm_index_kept`` reached with a lower index ready.
-     - ``top:rh_rfm_order`` for the order of row 4. The two variants are open
+     - ``check_rfm`` and the stretch judge let the index requested before R
+       go first, and ``top:rh_rfm_order`` places RFMSB 3 with bank 5 waiting.
+       The slot monitor now also follows the name. When the request rises
+       with no name, it names the lowest index with a bank at ``RFM_THRESH``
+       that no urgent refresh holds back, and it ends the name at the events
+       listed under Activation counters, taken from the slots, the register
+       writes and the DIMM model's debt. The named index counts as requested
+       from its naming cycle, and an RFMSB outside a list run must go to the
+       named index. The controller's debt can run a cycle or two ahead of the
+       model's, so the name ends by the model's debt, the later one, and a
+       name given while the two can differ is not checked against the RFMSB.
+       ``top:rh_rfm_kept_refsb`` keeps the name of index 3 across an urgent
+       REFSB 0 with index 2 waiting (row 18), and ``top:rh_rfm_kept_pd``
+       across a power-down with index 1 waiting (row 19). In the second test
+       tRCD is lowered to 16 tCK, because a hit is stopped from R + 3, and
+       with the reference timing the crossing write's own WR waits for the
+       RFMSB and keeps the block busy, so no power-down comes first. Still
+       open: the edge build does not reach the power-down case, because its
+       block is still busy when RFMSB 3 goes (a known failure), and no test
+       keeps a name across a list run with a lower index waiting.
+     - ``top:rh_rfm_order`` and ``top:rh_rfm_kept_refsb`` on both builds,
+       ``top:rh_rfm_kept_pd`` on the server build, the slot monitor's name
+       check in every top-level run, and the cover points
+       ``cov_rfm_kept_lower``, ``cov_rfm_kept_refsb`` and ``cov_rfm_kept_pd``
    * - 21
      - ``a_rfm_wait_ahead`` lets any REF or RFM pass a waiting bank once a
        refresh has been urgent for two cycles, although its comment and the

@@ -311,16 +311,23 @@ Misses against the requirements and the unit lines.
 
 Row hammer.
 
-- The slot monitor counts an index as requested only from the first cycle of
-  its banks' stretch, not from the cycle the RFMSB request named it. A kept
-  name that outlives an urgent REFSB of another index or a power-down would
-  therefore be failed by the monitor although the RTL follows the
-  specification. No test reaches those two cases, and no cover point shows
-  the kept-name check reached with a lower index ready (design review,
-  Findings from top-level runs, row 20). Some stretches are not judged at the
-  slots at all: the first after a list run until `STATUS` shows `LIST_DONE`,
-  those around an abandoned self-refresh entry, and those running when a
-  threshold is written (row 22).
+- The slot monitor follows the RFMSB name as the specification gives it.
+  `rh_rfm_kept_refsb` and `rh_rfm_kept_pd` keep a name across an urgent REFSB
+  of another index and across a power-down, each with a lower index waiting,
+  and the cover points `cov_rfm_kept_lower`, `cov_rfm_kept_refsb` and
+  `cov_rfm_kept_pd` show the cases. No test keeps a name across a list run with
+  a lower index waiting, and an RFMSB is not checked against a name given in
+  the cycle or two in which the controller's debt can be ahead of the DIMM
+  model's (design review, Findings from top-level runs, row 20). The new cover
+  points have not been through `make coverage` yet. Some stretches are not
+  judged at the slots at all: the first after a list run until `STATUS` shows
+  `LIST_DONE`, those around an abandoned self-refresh entry, and those running
+  when a threshold is written (row 22).
+- `rh_rfm_kept_pd` fails on the edge build because it does not reach its case
+  there. The block first reads idle about 74 cycles after the crossing ACT,
+  after RFMSB 3 (crossing ACT + 19), so the power-down never falls inside the
+  kept name. The server build reaches it in two trials and passes. Why the
+  edge build stays busy longer was not traced.
 - The RFM service bound is proven for 24 cycles only, against a contract of
   the refresh manager and four banks (`sched_rfm`).
 - Power-down can be entered with an RFM requested, because the power
