@@ -347,29 +347,20 @@ been made.
    :header-rows: 1
 
    * - Check (make target)
-     - Netlist
      - Server
      - Edge
    * - ``make gate-xcheck-<build>``
-     - start of this release
-     - pass, 200 cycles after reset, in 2.1 min and 2.6 GB
-     - pass, 200 cycles after reset, in 56 s and 1.7 GB
-   * - ``make gate-xcheck-<build>``
-     - 9b516dd, before the last refresh and readiness fixes
-     - pass, 200 cycles after reset, in 92 s and 2.4 GB
-     - pass, 200 cycles after reset, in 44 s and 1.6 GB
+     - pass, 200 cycles after reset, in 92 s and 2.5 GB
+     - pass, 200 cycles after reset, in 52 s and 1.7 GB
    * - ``make gate-smoke-<build>``
-     - start of this release
-     - pass (the Verilator build of the netlist took over 30 min)
-     - pass, 689 cycles in 4.9 s of simulation after a 15 min build (2.7 GB)
-   * - ``make gate-smoke-<build>``
-     - 9b516dd, before the last refresh and readiness fixes
-     - pass, 708 cycles in 14 s of simulation, 22 min with the build (3.9 GB)
-     - pass, 684 cycles in 1.5 s of simulation, 9.0 min with the build (2.5 GB)
+     - pass, 708 cycles with no DIMM violation, 32 min with the build (4.1 GB)
+     - pass, 684 cycles with no DIMM violation, 40 min with the build (2.6 GB)
 
-The netlists of the start of this release were 127,385 cells (edge, ``make
-synth-edge``, 28 min) and 194,090 cells (server, ``make synth-server``, 58
-min). Those of 9b516dd, on which the checks above ran, are 122,842 cells and
-73 macros (edge, 32 min) and 189,672 cells and 115 macros (server, 72 min), on
-the loaded machine. The release RTL gives 122,295 and 189,603 cells with the
-same macros, and its netlists have not had the gate-level checks.
+Both checks ran on the flat netlists of the release RTL, 189,603 cells and 115
+macros (server, ``make synth-server``) and 122,295 cells and 73 macros (edge,
+``make synth-edge``), with the testbench of commit 2558e33, before the
+testbench drew its random numbers from generators of its own.
+The times are wall clock on the machine shared with two layouts and the
+testbench builds of other work. The netlists of the start of this release
+(127,385 and 194,090 cells) and of 9b516dd (122,842 and 189,672 cells) passed
+both checks as well.

@@ -164,7 +164,7 @@ table above).
 | Mutants of the register testbench's units (3 rows) | 2 killed, m39 proven equivalent by a sequential miter | `make mutants-unit UNIT=regs` |
 | Mutants of the scheduler testbench's units (6 rows) | 5 killed, m19 proven equivalent by eqy | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` |
 | Mutants checked by top-level tests (14 rows, one build and one test each) | 11 killed, m30 proven equivalent by eqy, m06 and m38 survived as waived | `make mutants-unit UNIT=top` |
-| Random top-level tests on 20 seeds, both builds (outside CI) | 200 passed, 0 failed (see Known issues for the build and the RTL it ran on) | `make test-seeds` |
+| Random top-level tests on 20 seeds, both builds (outside CI): `random_mix`, `random_hot`, `backpressure`, `reset_traffic` and `perf_mix`, testbench without coverage at `-O1` | 200 passed, 0 failed, in 10.5 minutes and 1,727 processor-seconds after a 12-minute build | `make tb-build TB_COVERAGE=`, then `make test-seeds TB_COVERAGE= -j3` |
 
 `server.power_idle` and `edge.power_idle` were run again with the changed
 check on the same testbench build and seed (`make test-top TB_BUILDS=<build>
@@ -268,10 +268,8 @@ the refresh manager, and the small units on the release RTL.
 
 | gate-level check | netlist | server | edge |
 |---|---|---|---|
-| `make gate-xcheck-<build>`: netlist from X in Icarus, control outputs known after reset | 9b516dd, this release's RTL before the last refresh and readiness fixes (189,672 and 122,842 cells) | pass | pass |
-| `make gate-smoke-<build>`: netlist against the ASAP7 cell models, `smoke` with the same testbench and reference model | 9b516dd | pass (708 cycles) | pass (684 cycles) |
-| `make gate-xcheck-<build>` | start of this release (194,090 and 127,385 cells) | pass | pass |
-| `make gate-smoke-<build>` | start of this release | pass | pass (689 cycles) |
+| `make gate-xcheck-<build>`: netlist from X in Icarus, control outputs known after reset | release RTL (189,603 and 122,295 cells) | pass, 200 cycles after reset | pass, 200 cycles after reset |
+| `make gate-smoke-<build>`: netlist against the ASAP7 cell models, `smoke` with the same testbench and reference model | release RTL | pass, 708 cycles, no DIMM violation | pass, 684 cycles, no DIMM violation |
 
 ## Known issues
 
@@ -363,19 +361,13 @@ Open checks and weaknesses.
 
 - The readiness look-ahead and the new close rule of this release were
   reviewed after they were built, not before. The review found one low finding, which is open: a PRE or ACT judged ready two cycles ahead can lose its slots to the CAS and ACT placed before it in the placement cycle, which costs it one cycle (design review, Review of the readiness look-ahead). The trace of the random-read drop found a second fault there, the bank-wait slot, which is fixed.
-- `make test-seeds` ran once, and all 200 runs passed (20 seeds each of
-  `random_mix`, `random_hot`, `backpressure`, `reset_traffic` and `perf_mix` on
-  both builds, 0 failed). It ran on the RTL with the RFMSB name kept until
-  its RFMSB is placed, but before the name was kept across another index's
-  refresh (design review rows 18, 19 and 21) and before the bank-wait slot
-  fix, so the release RTL has not had the sweep. The testbench was built
-  without coverage and at `-O1` (`make tb-build TB_COVERAGE= TB_OPT=-O1`, then
-  `make test-seeds TB_COVERAGE= TB_OPT=-O1 -j3`). The sweep took 25 minutes of
-  wall time and 2,732 processor-seconds at a load of about 15. The other
-  top-level tests have run on seed 1 only. The sweep ran before the
-  testbench drew its random numbers from generators of its own, when the
-  build flags changed a seed's traffic, so its seeds do not give the traffic
-  they give now.
+- The random tests have had one sweep of 20 seeds on the release RTL, with
+  the testbench drawing its random numbers from generators of its own (`make
+  test-seeds`, 200 passed), and the other top-level tests run on seed 1 only.
+  The sweep ran before the second batching check of `sched_watermark_share`
+  and the slot monitor's RFMSB name were added, so those two checks have seen
+  seed 1 only (and seeds 1 to 10 of `sched_watermark_share` on the server
+  build, with the earlier random numbers).
 - Verilator counts an `if` arm whose only statement is `return` as never
   taken, which lowers the branch figure slightly (`doc/coverage.rst`).
 - The port same-ID proof is bounded at 12 cycles, because k-induction fails
