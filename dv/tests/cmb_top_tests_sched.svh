@@ -2560,9 +2560,11 @@ endtask
 // RFM_THRESH, so index 3 is named first. The block is idle once the WRs are out, and the PDE
 // decision comes before bank 31 can be closed after its WR. A hit is stopped from R + 3, and
 // with the reference tRCD the crossing write's own WR would be stopped too and keep the block
-// busy, so tRCD is lowered to 16 tCK, which puts the WR in R + 1. After PDX both banks start
-// new stretches in cycle X, when POWER returns to 0. Index 3 stays named, so RFMSB 3 must come
-// first, within the bound from X, and RFMSB 1 after it.
+// busy, so tRCD is lowered to 16 tCK. The ACT goes in slot 3 and the WR no earlier than slot 0
+// three cycles later, so R + 2 is its only chance. A lone WR goes only every other cycle, so
+// odd trials start one cycle later, which moves the ACT against that cadence. After PDX both
+// banks start new stretches in cycle X, when POWER returns to 0. Index 3 stays named, so RFMSB
+// 3 must come first, within the bound from X, and RFMSB 1 after it.
 task automatic kept_pd_trial(int unsigned thresh, int unsigned delay, ref int unsigned reached);
   longint act_high;
   longint act_low;
@@ -2584,7 +2586,7 @@ task automatic kept_pd_trial(int unsigned thresh, int unsigned delay, ref int un
   order_hammer_to(31, thresh - 1);
   order_hammer_to(5, thresh - 1);
   power_timers(2, 0);
-  wait_cycles(60);
+  wait_cycles(60 + delay % 2);
 
   // The crossing writes, then the wake-up read on the other subchannel. PD_IDLE goes back to 0
   // with it, because a second power-down would hold RFMSB 1 until the next wake.
