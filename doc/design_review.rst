@@ -844,7 +844,7 @@ from the release's CI run.
        ``a_rfm_wait_ahead`` no longer counts every index that waited during
        the hold as requested before X, only the kept name.
      - The refresh checker's ``a_rfm_wait_ahead`` and ``a_rfm_index_kept`` in
-       every top-level run, and ``top:rh_rfm_kept_pd`` on the server build,
+       every top-level run, and ``top:rh_rfm_kept_pd`` on both builds,
        which puts a power-down inside the name of index 3 with index 1
        waiting. No test puts a list run there yet (row 20).
    * - 20
@@ -877,12 +877,13 @@ from the release's CI run.
        across a power-down with index 1 waiting (row 19). In the second test
        tRCD is lowered to 16 tCK, because a hit is stopped from R + 3, and
        with the reference timing the crossing write's own WR waits for the
-       RFMSB and keeps the block busy, so no power-down comes first. Still
-       open: the edge build does not reach the power-down case, because its
-       block is still busy when RFMSB 3 goes (a known failure), and no test
+       RFMSB and keeps the block busy, so no power-down comes first. Even
+       at 16 tCK the WR has one chance, R + 2, and a lone WR goes out only
+       every other cycle, which the edge build's ACT always missed. Its
+       trials now alternate their start by one cycle. Still open: no test
        keeps a name across a list run with a lower index waiting.
-     - ``top:rh_rfm_order`` and ``top:rh_rfm_kept_refsb`` on both builds,
-       ``top:rh_rfm_kept_pd`` on the server build, the slot monitor's name
+     - ``top:rh_rfm_order``, ``top:rh_rfm_kept_refsb`` and
+       ``top:rh_rfm_kept_pd`` on both builds, the slot monitor's name
        check in every top-level run, and the cover points
        ``cov_rfm_kept_lower``, ``cov_rfm_kept_refsb`` and ``cov_rfm_kept_pd``
    * - 21
