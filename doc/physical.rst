@@ -238,6 +238,17 @@ during the third run of the data path and the runs after it).
      - 25.9%
      - 22 min
      - 1.1 GB
+   * - ``cmb_sched`` (edge), second
+     - final report
+     - 29,275 of 29,275
+     - 0
+     - +403.1 ps
+     - +34.0 ps
+     - 28,827
+     - 4
+     - 25.9%
+     - 126 min
+     - 11.3 GB
    * - ``cmb_refresh_rh`` (server), first
      - final report
      - 3,910 of 3,910
@@ -293,6 +304,17 @@ during the third run of the data path and the runs after it).
      - 25.9%
      - 7 min
      - 1.6 GB
+   * - ``cmb_axi_port`` (server), third
+     - global route, detailed route killed in its first pass
+     - 0 of 20,487
+     - 1,915 at 60% of the first pass
+     - +274.7 ps
+     - -0.2 ps
+     - 17,313
+     - 21
+     - 26.6%
+     - 49 min
+     - 12.4 GB
 
 The third run of the data path was made on commit 8122060, the timing engine
 and the queues on 9b516dd, and the refresh manager, the slot packer, the

@@ -259,12 +259,13 @@ the refresh manager, and the small units on the release RTL.
 | data path (server), third | final report, pass | 19,399 of 19,399 | 0 | +654.6 ps | +6.9 ps | 15,900 | 10 | 9.9% | 83 min | 11.5 GB |
 | timing engine (server), first | final report, pass | 12,379 of 12,379 | 0 | +71.1 ps | +37.3 ps | 12,152 | 1 | 25.9% | 29 min | 6.0 GB |
 | queues and scheduler (edge), first | global route with no overflow; detailed route stopped in its second pass (6,106 violations at 80% of the pass, 12.0 GB), when the run was ended for the landing | 0 of 29,275 | 13,008 after the first pass | +414.5 ps | +35.8 ps | 28,827 | 4 | 25.9% | 22 min | 1.1 GB |
+| queues and scheduler (edge), second | final report, pass | 29,275 of 29,275 | 0 | +403.1 ps | +34.0 ps | 28,827 | 4 | 25.9% | 126 min | 11.3 GB |
 | refresh and row hammer (server), first | final report, pass | 3,910 of 3,910 | 0 | +333.0 ps | +33.6 ps | 3,843 | 0 | 25.7% | 14 min | 3.5 GB |
 | slot packer (server), first | final report, pass | 3,271 of 3,271 | 0 | +16.3 ps | +81.2 ps | 3,061 | 0 | 10.5% | 13 min | 2.5 GB |
 | registers (server), first | final report, pass | 6,731 of 6,731 | 0 | +388.1 ps | +37.1 ps | 6,554 | 0 | 27.2% | 23 min | 3.2 GB |
 | init and power (server), first | final report, pass | 1,614 of 1,614 | 0 | +1,057.3 ps | +23.0 ps | 1,443 | 1 | 25.9% | 7 min | 1.6 GB |
 | port arbiter (server), first | final report, pass | 5,688 of 5,688 | 0 | +17.6 ps | +44.1 ps | 4,970 | 0 | 18.1% | 19 min | 3.5 GB |
-| AXI port (server), third | not run | | | | | | | | | |
+| AXI port (server), third | global route with no overflow; detailed route killed by the out-of-memory killer at 70% of its first pass (12.9 GB) while other jobs ran | 0 of 20,487 | 1,915 at 60% of the first pass | +274.7 ps | -0.2 ps | 17,313 | 21 | 26.6% | 49 min | 12.4 GB |
 
 | gate-level check | netlist | server | edge |
 |---|---|---|---|
