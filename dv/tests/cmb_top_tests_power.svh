@@ -268,42 +268,61 @@ task automatic test_power_idle();
            pwr_count[0][CMD_PDE], pwr_count[0][CMD_SRE], pwr_pde_after_handshake);
 endtask
 
+// A random line of the region moved to sc0, at a random row of a random bank
+function longint unsigned sc0_line(longint unsigned base, longint unsigned lines);
+  cmb_dram_addr_t a;
+  a = cfg.map_line(base + {test_rng.next(), test_rng.next()} % lines);
+  return cfg.line_of(0, a.bg, a.ba, a.row, a.col);
+endfunction
+
+// Line reads and writes to sc0 from every port until traffic_stop
+task automatic sc0_traffic(longint unsigned base, longint unsigned lines);
+  while (!traffic_stop) begin
+    for (int p = 0; p < int'(NumPorts); p++) begin
+      if (master[p].ar_q.size() < 2)
+        send(p, line_read(p, sc0_line(base, lines), 8'(test_rng.range(7))));
+      if (master[p].aw_q.size() < 2)
+        send(p, line_write(p, sc0_line(base, lines), 8'(test_rng.range(7))));
+    end
+    @(posedge clk);
+  end
+endtask
+
 // Self-refresh requested while the debt is at its limit and a same-bank round is half done
 task automatic test_power_sr_debt();
   int unsigned power;
   int unsigned debt0;
   int unsigned debt1;
   bit pending;
-  int unsigned waited;
+  bit reached;
+  longint start;
   longint unsigned base;
   cycle_budget = 120_000;
   bring_up();
   same_bank_refresh(2);
   base = 64'h1_0000;
-  for (int p = 0; p < int'(NumPorts); p++) begin
-    master[p].addr_lo = base << 6;
-    master[p].addr_hi = (base + 64'h2_0000) << 6;
-    master[p].pct_long = 20;
-  end
 
-  // Steady traffic postpones refresh until the debt is urgent
+  // Below its limit a refresh goes out whenever no queued request needs its banks, so
+  // random bursts over both subchannels can pay sc0's rounds early and keep its debt short
+  // of the limit. Every port therefore sends line misses to sc0 alone, which keep its queues
+  // full and hold each round back until the debt is urgent.
   fork
-    random_traffic(100000, 40);
+    sc0_traffic(base, 64'h2_0000);
   join_none
-  // An urgent round on sc0 half done: two REFSB placed and the debt still at its limit
-  waited = 0;
-  debt0 = 0;
-  while (waited < 40000) begin
-    int unsigned refsb_seen;
-    refsb_seen = pwr_count[0][CMD_REFSB];
-    while (!(pwr_round_pos[0] == 2 && pwr_count[0][CMD_REFSB] > refsb_seen) && waited < 40000) begin
-      @(posedge clk);
-      waited++;
-    end
+
+  // An urgent round on sc0 half done: two REFSB placed and the debt still at its limit.
+  // STATUS is read in every cycle the round stands at index 2, and the index is seen
+  // unchanged after the read, so the debt read belongs to that half of the round.
+  reached = 1'b0;
+  start = cycle;
+  while (!reached && cycle - start < 40000) begin
+    @(posedge clk);
+    if (pwr_round_pos[0] != 2) continue;
     read_status(power, pending, debt0, debt1);
-    if (debt0 == 2 && pwr_round_pos[0] != 0) break;
+    reached = debt0 == 2 && pwr_round_pos[0] == 2;
   end
-  check(debt0 == 2 && pwr_round_pos[0] != 0, "scenario not reached: no urgent round half done");
+  check(reached && debt0 == 2 && pwr_round_pos[0] != 0,
+        "scenario not reached: no urgent round half done");
   apb.write(RegPowerCmd, SrEnter);
   $display("SR_ENTER at cycle %0d with sc0 debt %0d and its round at index %0d", cycle, debt0,
            pwr_round_pos[0]);
@@ -312,7 +331,7 @@ task automatic test_power_sr_debt();
         "SR_ENTER under traffic: POWER %0d SR_PENDING %0d", power, pending));
   wait_cycles(2000);
   traffic_stop = 1'b1;
-  @(posedge clk);
+  wait fork;
   traffic_stop = 1'b0;
   drain();
 
