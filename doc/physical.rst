@@ -153,11 +153,15 @@ cycle after the release, on these outputs:
 Results
 -------
 
-The data path and the timing engine are the first units through the whole
-flow. Each has every net routed, no violation left by the detailed router and
-positive slack at both corners, so each passes ``make pnr-check``. The queues
-and scheduler of the edge build were in detailed routing when this was
-written. ``make pnr`` itself, which runs the whole list, has not been run.
+Eight of the nine units have been through the whole flow: the queues and
+scheduler, the data path, the timing engine, the refresh manager, the slot
+packer, the port arbiter, the registers and the init and power sequencer.
+Each has every net routed, no violation left by the detailed router and
+positive slack at both corners, so each passes ``make pnr-check``. The AXI
+port has not been routed in three runs (below). ``make pnr`` itself, which
+runs the whole list one unit after the other in about seven hours, has not
+been run as one command. Its units were run with ``make pnr-unit``, which is
+the step ``make pnr`` repeats for each of them.
 
 The table gives every run of ``make pnr-unit`` so far, the stage it reached
 and its figures from ``make pnr-check``. For a run that reached the final
@@ -317,14 +321,11 @@ during the third run of the data path and the runs after it).
      - 12.4 GB
 
 The third run of the data path was made on commit 8122060, the timing engine
-and the queues on 9b516dd, and the refresh manager, the slot packer, the
-port arbiter, the registers and the init and power sequencer on the release
-RTL. The first two
-commits differ only in the refresh manager, so the data path, the timing
-engine, the queues and the AXI port are the same RTL in both. The later fix of
-the bank-wait slot changed one function of the timing engine's readiness,
-which its layout has not seen. The slot packer and the port arbiter have the
-least setup slack of the small units (+16.3 ps and +17.6 ps at WC).
+on 9b516dd, and the other units on the release RTL. The data path's RTL is
+the same in both commits and in the release. The timing engine differs from
+the release in one function of its readiness, the bank-wait slot fixed after
+its run, which its layout has not seen. The slot packer and the port arbiter
+have the least setup slack of the units (+16.3 ps and +17.6 ps at WC).
 
 The first run of the AXI port had its die from its cells (188 um, its 3,325
 pins need 137 um) and its pins on two layer pairs. Its global routing still
@@ -356,14 +357,16 @@ and 18 minutes.
 
 The queues and scheduler of one edge subchannel have their die from their
 cells (124 um, where the 1,388 pins need 57 um). Global routing converged with
-no overflow in 8 minutes. The detailed router's first pass left 13,008
-violations, mostly end-of-line keep-out on M2, four times those of the data
-path. Its second pass had 6,106 violations at 80% of the pass, after 12
-minutes at 12.0 GB, when the run was ended for the landing. Their row gives the
-slack after clock tree synthesis (``make pnr-stage``).
+no overflow in 8 minutes. In the first run the detailed router's first pass
+left 13,008 violations, mostly end-of-line keep-out on M2, four times those of
+the data path, and the run was ended in the second pass for the landing. The
+second run had the same settings. Its router took nine iterations and 64
+minutes (13,008, 3,904, 3,284, 218, 34, 5, 4, 4 and 0 violations) at up to
+11.6 GB. The run was held for about 18 minutes at the start of detailed
+routing, while the AXI port's router had the memory, and its run time of 126
+minutes includes that wait.
 
-No unit has needed an RTL change so far. The AXI port's third run has not
-been made.
+No unit has needed an RTL change.
 
 .. list-table::
    :header-rows: 1

@@ -248,8 +248,10 @@ parasitics extracted from the routed wires, and a stopped run its slack after
 clock tree synthesis with placement parasitics (`make pnr-stage`). Run time
 and peak memory are the sum and the largest of the finished steps, on the
 shared machine. The third run of the data path was made on commit 8122060,
-the timing engine and the queues on 9b516dd, which differs from it only in
-the refresh manager, and the small units on the release RTL.
+whose data path is the release's, the timing engine's run on 9b516dd, before
+the bank-wait slot fix in its readiness, and the other runs on the release
+RTL. Each unit's run is `make pnr-unit UNIT=<module> BUILD_KIND=<build>`, the
+step that `make pnr` repeats for every unit of its list.
 
 | unit (build), run | reached | routed nets | DRC | setup WC | hold BC | cells | macros | utilization | run time | peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -274,22 +276,20 @@ the refresh manager, and the small units on the release RTL.
 
 ## Known issues
 
-This is not release 1.0. A release passes `make pnr`, and seven of its nine
-units have been routed so far.
-
 Misses against the requirements and the unit lines.
 
-- `make pnr` has seven of its nine units through (see the layout table): the
-  data path (on its third attempt), the timing engine, the refresh manager,
-  the slot packer, the port arbiter, the registers and the init and power
-  sequencer, each with
-  every net routed, no router violation and positive slack at WC and BC. The
-  slot packer has the least setup slack (+16.3 ps). The queues and scheduler
-  (edge) passed global routing, and their detailed route was stopped in its
-  second pass with 6,106 violations left. The AXI port's first attempt overflowed
-  beside its write-buffer macros, its second, with a wider macro halo, was
-  stopped during clock tree synthesis, and its third has not run. `make pnr`
-  as a whole has not run.
+- The AXI port has not been laid out, after three runs (see the layout
+  table). The first overflowed in global routing beside its write-buffer
+  macros, the second, with a wider macro halo, was stopped during clock tree
+  synthesis, and the third, with the same halo, converged in global routing
+  with no overflow but was killed by the out-of-memory killer in the first
+  pass of detailed routing at 12.9 GB, while other jobs shared the machine.
+  Its best figures are those of the third run after clock tree synthesis:
+  setup +274.7 ps at WC and hold -0.2 ps at BC with placement parasitics,
+  which the router's hold repair has not yet seen. The other eight units of
+  `make pnr` pass with every net routed, no router violation and positive
+  slack at both corners, but `make pnr` has not run as one command, and the
+  timing engine's layout predates the bank-wait slot fix in its readiness.
 - The unit lines of the queues with scheduler (40,000 server and 20,000 edge
   per subchannel) and the timing engine (9,000) are missed: the scheduler is
   52,180 (server, before the open-row change) and 26,660 (edge) per
