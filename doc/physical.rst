@@ -319,6 +319,17 @@ during the third run of the data path and the runs after it).
      - 26.6%
      - 49 min
      - 12.4 GB
+   * - ``cmb_axi_port`` (server), third, detailed route continued
+     - detailed route killed in its third pass
+     - 0 of 20,487
+     - 4,057 after the first pass, 730 after the second
+     - +274.7 ps
+     - -0.2 ps
+     - 17,313
+     - 21
+     - 26.6%
+     - 55 min
+     - 14.0 GB
 
 The third run of the data path was made on commit 8122060, the timing engine
 on 9b516dd, and the other units on the release RTL. The data path's RTL is
@@ -333,8 +344,19 @@ overflowed in about 3,000 places after five extra iterations, nearly all
 horizontal and all beside the two write-buffer macros, whose pin edges the
 placer had put 4 um apart. It was stopped there. Its second run, the first
 with the 8 um macro halo, was stopped during clock tree synthesis to free the
-machine and left no figures. Its third run, the second with the halo, has not
-been made.
+machine and left no figures. The third run, with the same halo, converged in
+global routing with no overflow. Its detailed router was killed by the
+out-of-memory killer at 70% of its first pass and 12.9 GB, while the layout of
+the queues and the testbench builds of other work shared the machine. We then
+ran the flow's remaining steps again on the same work folder, from the global
+route database. That router went from 4,057 violations after the first pass
+to 730 after the second, about as the data path's did, and was killed again
+in the third pass at 14.3 GB while ``.ci/run`` ran beside it. Its row gives
+the slack after clock tree synthesis. The setup slack of +274.7 ps at WC
+leaves room, and the hold figure of -0.2 ps at BC, with placement
+parasitics, is of the size that the router's hold repair removed in the other
+units. The port is therefore the one unit of ``make pnr`` without a routed
+result, and the miss is listed in the README.
 
 The second run of the data path had its die from its 5,000 pins (209 um) and
 the 8 um halo. Its global routing converged with no overflow after 12 extra

@@ -268,6 +268,7 @@ step that `make pnr` repeats for every unit of its list.
 | init and power (server), first | final report, pass | 1,614 of 1,614 | 0 | +1,057.3 ps | +23.0 ps | 1,443 | 1 | 25.9% | 7 min | 1.6 GB |
 | port arbiter (server), first | final report, pass | 5,688 of 5,688 | 0 | +17.6 ps | +44.1 ps | 4,970 | 0 | 18.1% | 19 min | 3.5 GB |
 | AXI port (server), third | global route with no overflow; detailed route killed by the out-of-memory killer at 70% of its first pass (12.9 GB) while other jobs ran | 0 of 20,487 | 1,915 at 60% of the first pass | +274.7 ps | -0.2 ps | 17,313 | 21 | 26.6% | 49 min | 12.4 GB |
+| AXI port (server), third, detailed route continued from its global route | detailed route killed by the out-of-memory killer in its third pass (14.3 GB) while `.ci/run` ran | 0 of 20,487 | 4,057 after the first pass, 730 after the second | +274.7 ps | -0.2 ps | 17,313 | 21 | 26.6% | 55 min | 14.0 GB |
 
 | gate-level check | netlist | server | edge |
 |---|---|---|---|
@@ -284,7 +285,10 @@ Misses against the requirements and the unit lines.
   synthesis, and the third, with the same halo, converged in global routing
   with no overflow but was killed by the out-of-memory killer in the first
   pass of detailed routing at 12.9 GB, while other jobs shared the machine.
-  Its best figures are those of the third run after clock tree synthesis:
+  Its detailed routing, started again from the same global route, went from
+  4,057 violations after the first pass to 730 after the second, and was
+  killed again in the third pass at 14.3 GB while `.ci/run` shared the
+  machine. Its best figures are those of the third run after clock tree synthesis:
   setup +274.7 ps at WC and hold -0.2 ps at BC with placement parasitics,
   which the router's hold repair has not yet seen. The other eight units of
   `make pnr` pass with every net routed, no router violation and positive
