@@ -24,6 +24,18 @@ engine, slot packer, refresh manager and RS(10,8) ECC data path.
            self-refresh) ──► maintenance commands, dram_reset_n
 ```
 
+## Release 1.0
+
+This is release 1.0. Both builds have every feature of the requirements in
+RTL, and every feature is tested at the top level against the reference model
+and the DIMM model. No test, proof or seed run shows data corruption or a
+hang. The whole-build cell limits and the clock are met by the flat netlists
+of each build, and the performance targets by the server build. The results
+below come from runs on the release commit or, where a row says so, on a
+commit with the same RTL. What is missed is listed under Known issues, first
+among them the layout of the AXI port, which did not finish in three runs,
+so that `make pnr` has eight of its nine units routed.
+
 ## Builds
 
 | build | parameter | ports | devices | queues per subchannel |
@@ -117,25 +129,26 @@ byte for byte at every level, and so were their logs apart from the times.
 | `-O1` | 501 s (1,043 processor-s) | 14.0 | 12.0 s | 31.3 s | 5.3 s |
 | `-O2` | 857 s (2,244 processor-s) | 8.0 | 9.8 s | 24.4 s | 4.0 s |
 
-The last `.ci/run` of this release took 2,984 s (50 minutes) on a clean clone
-with an empty HOME, on the 8-core machine while a layout and a synthesis run
-shared it. The previous release's took 4,156 s with the testbench at `-O0`.
+The last `.ci/run` of this release took 2,143 s (36 minutes) on a clean clone
+of the release commit with an empty HOME, on the 8-core machine while the AXI
+port's layout shared it for its first 24 minutes. The previous release's took
+4,156 s with the testbench at `-O0`.
 Its parts, from the table that `.ci/run` prints (load is the mean load average
 while the part ran, start is seconds from the start of the run):
 
 | part | make target | time | load | start |
 |---|---|---|---|---|
-| top-level testbench builds with coverage, cold object cache | `make -j2 tb-build TB_JOBS=4` | 1,396 s | 9.0 | 0 s |
-| top-level and unit tests | `make -j8 test` | 1,385 s | 18.8 | 1,396 s |
-| unit benches with coverage | `make -j2 coverage-units` | 887 s | 9.6 | 0 s |
-| coverage merge and thresholds | `make -j8 coverage` | 5 s | 14.0 | 2,781 s |
-| lint, both builds | `make -j2 lint` | 43 s | 8.3 | 887 s |
-| elaboration, both builds | `make -j2 elab` | 26 s | 8.7 | 930 s |
-| proofs | `make formal` | 321 s | 7.1 | 956 s |
-| ECC mutants | `make mutants-unit UNIT=ecc JOBS=2` | 91 s | 9.7 | 1,277 s |
-| register mutants | `make mutants-unit UNIT=regs JOBS=2` | 464 s | 18.7 | 1,368 s |
-| scheduler mutants | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` | 780 s | 9.6 | 0 s |
-| top-level mutants | `make mutants-unit UNIT=top JOBS=3 MUTANT_JOBS=2 MUTANT_TIMEOUT=3600` | 1,587 s | 17.7 | 1,397 s |
+| top-level testbench builds with coverage, cold object cache | `make -j2 tb-build TB_JOBS=4` | 854 s | 8.0 | 0 s |
+| top-level and unit tests | `make -j8 test` | 840 s | 16.5 | 854 s |
+| unit benches with coverage | `make -j2 coverage-units` | 543 s | 8.7 | 0 s |
+| coverage merge and thresholds | `make -j8 coverage` | 4 s | 8.9 | 1,694 s |
+| lint, both builds | `make -j2 lint` | 25 s | 7.3 | 543 s |
+| elaboration, both builds | `make -j2 elab` | 19 s | 7.2 | 568 s |
+| proofs | `make formal` | 235 s | 6.5 | 587 s |
+| ECC mutants | `make mutants-unit UNIT=ecc JOBS=2` | 63 s | 7.8 | 822 s |
+| register mutants | `make mutants-unit UNIT=regs JOBS=2` | 388 s | 18.0 | 885 s |
+| scheduler mutants | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` | 477 s | 8.8 | 0 s |
+| top-level mutants | `make mutants-unit UNIT=top JOBS=3 MUTANT_JOBS=2 MUTANT_TIMEOUT=3600` | 1,287 s | 12.3 | 856 s |
 
 The lane of the testbench builds, `make test` and `make coverage` sets the
 time, and the half hour that the project aims at is not reached (see Known
@@ -143,10 +156,9 @@ issues).
 
 ## Measured results
 
-Unless a row says otherwise, these figures come from one run of `.ci/run` on a
-clean clone of the release RTL with an empty HOME, on the 8-core machine while
-a layout and a synthesis run shared it (mean load 7 to 19 per part, in the
-table above).
+Unless a row says otherwise, these figures come from the run of `.ci/run` on
+a clean clone of the release commit described above (5,767 checks passed, 0
+failed).
 
 | measurement | figure | make target |
 |---|---|---|
@@ -156,19 +168,15 @@ table above).
 | Scheduler testbench (14 server and 12 edge runs) | 26 passed, 0 failed | `make test-sched` |
 | Register test through the C header (DPI-C), both builds | 1,601 passed, 0 failed each | `make test-regs` |
 | DIMM model self-test | 139 passed, 0 failed | `make test-dimm` |
-| Top-level tests, 52 per build | 101 passed, 1 failed: `server.power_idle` checked its PDE against the last AXI handshake of any kind, and an AR accepted after the entry decision came 2 cycles before the PDE. The specification now measures from the last R beat or B response and says that a request after the decision wakes the block. With that change the same run passed on both builds (below). | `make test-top` |
-| SymbiYosys proofs, 9 | 9 passed in 5 min 37 s on a machine running two layouts: `txn_queue` 3 s, `sched` 29 s, `timing_bank` 86 s, `timing_group` 43 s, `axi_port_rd` (same-ID order, bounded at 12 cycles) 25 s, `refresh_rh_debt` 2 s, `refresh_rh_count` 22 s, `refresh_rh_reset` 24 s, `sched_rfm` (RFM service bound, 28 cycles) 103 s | `make formal` |
-| One-line faults of the formal proofs (13 rows) | 13 caught | `make formal-mutants` |
-| Coverage of lines and of if, case and `?:` arms, both builds, and the 32 cover points, from the 101 passing top-level runs and the unit benches | lines 97.6% of 2,164 and arms 93.4% of 1,006 on each build (need 90%), 32 of 32 cover points, 3 excluded ranges with reasons | `make coverage` |
+| Top-level tests, 54 per build | 108 passed, 0 failed | `make test-top` |
+| SymbiYosys proofs, 9 | 9 passed in 235 s: `txn_queue` 2 s, `sched` 41 s, `timing_bank` 32 s, `timing_group` 22 s, `axi_port_rd` (same-ID order, bounded at 12 cycles) 23 s, `refresh_rh_debt` 2 s, `refresh_rh_count` 18 s, `refresh_rh_reset` 20 s, `sched_rfm` (RFM service bound, bounded at 28 cycles) 75 s | `make formal` |
+| One-line faults of the formal proofs (13 rows), outside CI | 13 caught, in 3 min 47 s | `make formal-mutants` |
+| Coverage of lines and of if, case and `?:` arms, both builds, and the 35 cover points, from the 108 passing top-level runs and the unit benches | lines 97.6% of 2,164 and arms 93.4% of 1,006 on each build (need 90%), 35 of 35 cover points, 3 excluded ranges with reasons | `make coverage` |
 | Mutants of the ECC testbench's units (7 rows) | 7 killed | `make mutants-unit UNIT=ecc` |
 | Mutants of the register testbench's units (3 rows) | 2 killed, m39 proven equivalent by a sequential miter | `make mutants-unit UNIT=regs` |
 | Mutants of the scheduler testbench's units (6 rows) | 5 killed, m19 proven equivalent by eqy | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` |
 | Mutants checked by top-level tests (14 rows, one build and one test each) | 11 killed, m30 proven equivalent by eqy, m06 and m38 survived as waived | `make mutants-unit UNIT=top` |
 | Random top-level tests on 20 seeds, both builds (outside CI): `random_mix`, `random_hot`, `backpressure`, `reset_traffic` and `perf_mix`, testbench without coverage at `-O1` | 200 passed, 0 failed, in 10.5 minutes and 1,727 processor-seconds after a 12-minute build | `make tb-build TB_COVERAGE=`, then `make test-seeds TB_COVERAGE= -j3` |
-
-`server.power_idle` and `edge.power_idle` were run again with the changed
-check on the same testbench build and seed (`make test-top TB_BUILDS=<build>
-TB_TESTS=power_idle`), and both passed.
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
 same-bank refresh at the fine-granularity interval (650 cycles), patrol scrub
@@ -180,10 +188,10 @@ which changes speed only.
 | measure | target (server) | server | edge (of its two-port ceiling) |
 |---|---|---|---|
 | streaming reads, all ports | 90% of peak | 90.5% | 48.4% (96.8%) |
-| uniformly random 64-byte reads | 65% | 72.5% | 48.3% (96.6%) |
-| random 2:1 read-write mix | 55% | 57.3% | 45.4% (90.7%) |
+| uniformly random 64-byte reads | 65% | 72.8% | 48.4% (96.7%) |
+| random 2:1 read-write mix | 55% | 57.4% | 45.5% (90.9%) |
 | idle page-hit read, AR to first R beat minus RD_LAT | at most 10 cycles | 10 | 10 |
-| reads under a write stream (`watermark_qos`), read and write bursts per 1,000 cycles | none stated | 172.0 and 394.5 | 155.8 and 302.5 |
+| reads under a write stream (`watermark_qos`), read and write bursts per 1,000 cycles | none stated | 170.8 and 404.8 | 155.8 and 305.5 |
 
 The 2:1 mix gained from two scheduler changes of this release. Stage one now
 judges the CAS counters and bank waits at the cycle its picks are placed in,
@@ -307,7 +315,8 @@ Misses against the requirements and the unit lines.
   by the flat netlists. After more than two attempts each, these lines are
   listed here.
 - The idle page-hit latency is 10 cycles, exactly the limit.
-- Uniformly random reads are at 72.5% against 72.6% in the last release. The
+- Uniformly random reads are at 72.8% (72.5% before the testbench's own
+  random generators) against 72.6% in the last release. The
   readiness look-ahead first took them to 69.2%, which was traced to the bank
   wait being compared at the PRE's last start slot instead of the ACT's, and
   fixed. The PRE now shares the ACT's earlier compare slot, which costs about
@@ -321,12 +330,12 @@ Misses against the requirements and the unit lines.
   all, well inside the range between seeds (design review, Trace of the
   watermark figures, `make test-seeds TB_BUILDS=server
   SEED_TESTS="watermark_qos sched_watermark_share" SEED_COUNT=10`).
-- `.ci/run` aims at about half an hour and took 50 minutes in its last run
-  on the shared 8-core machine (timing table above). The testbench at `-O1`
-  cut the runs to about a fifth of their processor time, and the builds
-  now set the time. After three attempts (130 minutes, then 42 without
-  coverage and the top-level mutants, then 69 and 50 with them) this is
-  listed.
+- `.ci/run` aims at about half an hour and took 36 minutes in its last run
+  on the shared 8-core machine (timing table above), and 50 minutes in the
+  run before it. The testbench at `-O1` cut the runs to about a fifth of
+  their processor time, and the builds now set the time. After three
+  attempts (130 minutes, then 42 without coverage and the top-level mutants,
+  then 69 and 50 with them) this is listed.
 
 Row hammer.
 
