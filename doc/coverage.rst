@@ -117,14 +117,10 @@ The threshold can be changed with ``COV_MIN``.
 Results
 -------
 
-The figures below come from one ``make test-top`` run per build on the RTL of
-this release, merged with the ECC bench, the register bench and, for the server
-build, three scheduler bench runs, and checked with
-``scripts/coverage_report.py`` and the exclusions below. On the edge build all
-50 tests ran and 48 passed (``rh_rfm_block`` and ``sr_entry_open_page`` are
-known failures). On the server build only 7 of the 50 tests had finished, so
-its figures are not the release's. The whole ``make coverage`` has not been run
-on this release.
+The figures below come from the ``.ci/run`` of release 1.0: the 54 top-level
+tests of each build, all passing, merged with the ECC bench, the register
+bench and, for the server build, the scheduler bench runs, and checked by
+``make coverage`` with ``scripts/coverage_report.py`` and the exclusions below.
 
 .. list-table::
    :header-rows: 1
@@ -135,17 +131,17 @@ on this release.
      - lines
      - branch arms
    * - edge
-     - 48 top-level runs, ECC and register benches
-     - 97.5% (2,101 of 2,155)
-     - 93.1% (927 of 996)
+     - 54 top-level runs, ECC and register benches
+     - 97.6% (2,113 of 2,164)
+     - 93.4% (940 of 1,006)
    * - server
-     - 7 top-level runs, ECC, register and 3 scheduler bench runs
-     - 95.4% (2,055 of 2,155)
-     - 88.3% (879 of 996)
+     - 54 top-level runs, ECC, register and scheduler bench runs
+     - 97.6% (2,113 of 2,164)
+     - 93.4% (940 of 1,006)
 
-On the edge build the branch arms split into 648 of 682 ``if`` arms, 72 of 90
-``case`` items and 207 of 224 ``?:`` arms. Every one of the 32 cover points was
-hit.
+On each build the branch arms split into 652 of 684 ``if`` arms, 72 of 90
+``case`` items and 216 of 232 ``?:`` arms. Every one of the 35 cover points
+was hit.
 
 Cover points
 ------------

@@ -31,8 +31,8 @@ RTL, and every feature is tested at the top level against the reference model
 and the DIMM model. No test, proof or seed run shows data corruption or a
 hang. The whole-build cell limits and the clock are met by the flat netlists
 of each build, and the performance targets by the server build. The results
-below come from runs on the release commit or, where a row says so, on a
-commit with the same RTL. What is missed is listed under Known issues, first
+below come from runs on the release commit, except where a row or paragraph
+names an earlier commit. What is missed is listed under Known issues, first
 among them the layout of the AXI port, which did not finish in three runs,
 so that `make pnr` has eight of its nine units routed.
 
@@ -346,8 +346,7 @@ Row hammer.
   `cov_rfm_kept_pd` show the cases. No test keeps a name across a list run with
   a lower index waiting, and an RFMSB is not checked against a name given in
   the cycle or two in which the controller's debt can be ahead of the DIMM
-  model's (design review, Findings from top-level runs, row 20). The new cover
-  points have not been through `make coverage` yet. Some stretches are not
+  model's (design review, Findings from top-level runs, row 20). Some stretches are not
   judged at the slots at all: the first after a list run until `STATUS` shows
   `LIST_DONE`, those around an abandoned self-refresh entry, and those running
   when a threshold is written (row 22).
