@@ -130,7 +130,8 @@ byte for byte at every level, and so were their logs apart from the times.
 | `-O2` | 857 s (2,244 processor-s) | 8.0 | 9.8 s | 24.4 s | 4.0 s |
 
 The last `.ci/run` of this release took 2,143 s (36 minutes) on a clean clone
-of the release commit with an empty HOME, on the 8-core machine while the AXI
+of commit dfd4039 with an empty HOME (the later commits of the release change
+only documents), on the 8-core machine while the AXI
 port's layout shared it for its first 24 minutes. The previous release's took
 4,156 s with the testbench at `-O0`.
 Its parts, from the table that `.ci/run` prints (load is the mean load average
