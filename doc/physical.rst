@@ -159,7 +159,7 @@ packer, the port arbiter, the registers and the init and power sequencer.
 Each has every net routed, no violation left by the detailed router and
 positive slack at both corners, so each passes ``make pnr-check``. The AXI
 port has not been routed in three runs (below). ``make pnr`` itself, which
-runs the whole list one unit after the other in about seven hours, has not
+runs the whole list one unit after the other in about six hours, has not
 been run as one command. Its units were run with ``make pnr-unit``, which is
 the step ``make pnr`` repeats for each of them.
 
