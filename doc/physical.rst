@@ -153,12 +153,12 @@ cycle after the release, on these outputs:
 Results
 -------
 
-Eight of the nine units have been through the whole flow: the queues and
-scheduler, the data path, the timing engine, the refresh manager, the slot
-packer, the port arbiter, the registers and the init and power sequencer.
-Each has every net routed, no violation left by the detailed router and
-positive slack at both corners, so each passes ``make pnr-check``. The AXI
-port has not been routed in three runs (below). ``make pnr`` itself, which
+All nine units have been through the whole flow: the AXI port, the queues
+and scheduler, the data path, the timing engine, the refresh manager, the
+slot packer, the port arbiter, the registers and the init and power
+sequencer. Each has every net routed, no violation left by the detailed
+router and positive slack at both corners, so each passes ``make
+pnr-check``. ``make pnr`` itself, which
 runs the whole list one unit after the other in about six hours, has not
 been run as one command. Its units were run with ``make pnr-unit``, which is
 the step ``make pnr`` repeats for each of them.
@@ -330,6 +330,17 @@ during the third run of the data path and the runs after it).
      - 26.6%
      - 55 min
      - 14.0 GB
+   * - ``cmb_axi_port`` (server), third, detailed route continued again
+     - final report
+     - 20,492 of 20,492
+     - 0
+     - +268.7 ps
+     - +36.4 ps
+     - 17,318
+     - 21
+     - 26.6%
+     - 38 min
+     - 15.6 GB
 
 The third run of the data path was made on commit 8122060, the timing engine
 on 9b516dd, and the other units on the release RTL. The data path's RTL is
@@ -351,12 +362,13 @@ the queues and the testbench builds of other work shared the machine. We then
 ran the flow's remaining steps again on the same work folder, from the global
 route database. That router went from 4,057 violations after the first pass
 to 730 after the second, about as the data path's did, and was killed again
-in the third pass at 14.3 GB while ``.ci/run`` ran beside it. Its row gives
-the slack after clock tree synthesis. The setup slack of +274.7 ps at WC
-leaves room, and the hold figure of -0.2 ps at BC, with placement
-parasitics, is of the size that the router's hold repair removed in the other
-units. The port is therefore the one unit of ``make pnr`` without a routed
-result, and the miss is listed in the README.
+in the third pass at 14.3 GB while ``.ci/run`` ran beside it. The last
+attempt ran the same steps again from the same database with the machine to
+itself and eight threads instead of three. Its router went from 4,057
+violations to none in eight iterations and 11 minutes, at up to 16.0 GB, and
+the unit passes with +268.7 ps of setup slack at WC and +36.4 ps of hold
+slack at BC. Its run time of 38 minutes is the sum of the steps up to global
+routing from the third run and of the later steps from this one.
 
 The second run of the data path had its die from its 5,000 pins (209 um) and
 the 8 um halo. Its global routing converged with no overflow after 12 extra

@@ -32,9 +32,9 @@ and the DIMM model. No test, proof or seed run shows data corruption or a
 hang. The whole-build cell limits and the clock are met by the flat netlists
 of each build, and the performance targets by the server build. The results
 below come from runs on the release commit, except where a row or paragraph
-names an earlier commit. What is missed is listed under Known issues, first
-among them the layout of the AXI port, which did not finish in three runs,
-so that `make pnr` has eight of its nine units routed.
+names an earlier commit. Every unit of `make pnr` has been laid out with every net routed, no router
+violation and positive slack at both corners. What is missed is listed under
+Known issues.
 
 ## Builds
 
@@ -260,7 +260,11 @@ shared machine. The third run of the data path was made on commit 8122060,
 whose data path is the release's, the timing engine's run on 9b516dd, before
 the bank-wait slot fix in its readiness, and the other runs on the release
 RTL. Each unit's run is `make pnr-unit UNIT=<module> BUILD_KIND=<build>`, the
-step that `make pnr` repeats for every unit of its list.
+step that `make pnr` repeats for every unit of its list. The AXI port's third
+run lost its detailed routing twice to the out-of-memory killer, so the flow's
+remaining steps were run again twice on the same work folder from its global
+route database, the last time with eight threads instead of three, and then
+checked with `make pnr-check`.
 
 | unit (build), run | reached | routed nets | DRC | setup WC | hold BC | cells | macros | utilization | run time | peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -278,6 +282,7 @@ step that `make pnr` repeats for every unit of its list.
 | port arbiter (server), first | final report, pass | 5,688 of 5,688 | 0 | +17.6 ps | +44.1 ps | 4,970 | 0 | 18.1% | 19 min | 3.5 GB |
 | AXI port (server), third | global route with no overflow; detailed route killed by the out-of-memory killer at 70% of its first pass (12.9 GB) while other jobs ran | 0 of 20,487 | 1,915 at 60% of the first pass | +274.7 ps | -0.2 ps | 17,313 | 21 | 26.6% | 49 min | 12.4 GB |
 | AXI port (server), third, detailed route continued from its global route | detailed route killed by the out-of-memory killer in its third pass (14.3 GB) while `.ci/run` ran | 0 of 20,487 | 4,057 after the first pass, 730 after the second | +274.7 ps | -0.2 ps | 17,313 | 21 | 26.6% | 55 min | 14.0 GB |
+| AXI port (server), third, detailed route continued again with the machine to itself | final report, pass | 20,492 of 20,492 | 0 | +268.7 ps | +36.4 ps | 17,318 | 21 | 26.6% | 38 min | 15.6 GB |
 
 | gate-level check | netlist | server | edge |
 |---|---|---|---|
@@ -288,21 +293,13 @@ step that `make pnr` repeats for every unit of its list.
 
 Misses against the requirements and the unit lines.
 
-- The AXI port has not been laid out, after three runs (see the layout
-  table). The first overflowed in global routing beside its write-buffer
-  macros, the second, with a wider macro halo, was stopped during clock tree
-  synthesis, and the third, with the same halo, converged in global routing
-  with no overflow but was killed by the out-of-memory killer in the first
-  pass of detailed routing at 12.9 GB, while other jobs shared the machine.
-  Its detailed routing, started again from the same global route, went from
-  4,057 violations after the first pass to 730 after the second, and was
-  killed again in the third pass at 14.3 GB while `.ci/run` shared the
-  machine. Its best figures are those of the third run after clock tree synthesis:
-  setup +274.7 ps at WC and hold -0.2 ps at BC with placement parasitics,
-  which the router's hold repair has not yet seen. The other eight units of
-  `make pnr` pass with every net routed, no router violation and positive
-  slack at both corners, but `make pnr` has not run as one command, and the
-  timing engine's layout predates the bank-wait slot fix in its readiness.
+- `make pnr` has not run as one command, which would take about six hours.
+  Each of its nine units passes `make pnr-unit` and `make pnr-check` (see the
+  layout table), the AXI port on its third run, whose detailed routing was
+  killed twice by the out-of-memory killer while other jobs shared the
+  machine and finished when it was run again from the same global route with
+  the machine to itself. The timing engine's layout ran before the bank-wait
+  slot fix in its readiness (one function) and has not been repeated.
 - The unit lines of the queues with scheduler (40,000 server and 20,000 edge
   per subchannel) and the timing engine (9,000) are missed: the scheduler is
   52,180 (server, before the open-row change) and 26,660 (edge) per
