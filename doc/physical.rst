@@ -357,8 +357,8 @@ placer had put 4 um apart. It was stopped there. Its second run, the first
 with the 8 um macro halo, was stopped during clock tree synthesis to free the
 machine and left no figures. The third run, with the same halo, converged in
 global routing with no overflow. Its detailed router was killed by the
-out-of-memory killer at 70% of its first pass and 12.9 GB, while the layout of
-the queues and the testbench builds of other work shared the machine. We then
+out-of-memory killer at 70% of its first pass and 12.9 GB, while testbench
+builds and a gate-level simulation shared the machine. We then
 ran the flow's remaining steps again on the same work folder, from the global
 route database. That router went from 4,057 violations after the first pass
 to 730 after the second, about as the data path's did, and was killed again
