@@ -25,6 +25,7 @@ module cmb_addr_map
     return padded[sel];
   endfunction
 
+  logic                ch;
   logic                sc;
   logic [     BgW-1:0] bg;
   logic [     BaW-1:0] ba;
@@ -33,6 +34,7 @@ module cmb_addr_map
 
   // Bit selection
   always_comb begin
+    ch = select_bit(split_map_line, cfg.map.ch_sel);
     sc = select_bit(split_map_line, cfg.map.sc_sel);
     for (int unsigned i = 0; i < BgW; i++) begin
       bg[i] = select_bit(split_map_line, cfg.map.bg_sel[i]);
@@ -50,6 +52,7 @@ module cmb_addr_map
 
   // Row hashing
   always_comb begin
+    map_split_addr.ch = ch ^ (^(row & cfg.map.ch_xor));
     map_split_addr.sc = sc ^ (^(row & cfg.map.sc_xor));
     for (int unsigned i = 0; i < BgW; i++) begin
       map_split_addr.bg[i] = bg[i] ^ (^(row & cfg.map.bg_xor[i]));

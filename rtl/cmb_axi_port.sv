@@ -5,7 +5,9 @@
 module cmb_axi_port
   import cmb_pkg::*;
 #(
-    parameter int unsigned PortIndex = 0
+    parameter int unsigned PortIndex = 0,
+    parameter int unsigned NumSc     = 2,
+    parameter int unsigned Channels  = 1
 ) (
     input logic     clk,
     input logic     rst_n,
@@ -77,7 +79,7 @@ module cmb_axi_port
 
     // Write data fetch, data valid the cycle after the request
     input  cmb_fetch_req_t  [NumSc-1:0] dp_port_fetch_req,
-    output cmb_fetch_data_t             port_dp_fetch_data,
+    output cmb_fetch_data_t [Channels-1:0] port_dp_fetch_data,
 
     // Read lines returned by each subchannel
     input cmb_ret_t [NumSc-1:0] dp_port_ret,
@@ -100,7 +102,8 @@ module cmb_axi_port
   );
 
   cmb_axi_port_rd #(
-      .PortIndex(PortIndex)
+      .PortIndex(PortIndex),
+      .NumSc    (NumSc)
   ) u_rd (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -129,7 +132,8 @@ module cmb_axi_port
   );
 
   cmb_axi_port_wr #(
-      .PortIndex(PortIndex)
+      .PortIndex(PortIndex),
+      .NumSc    (NumSc)
   ) u_wr (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -156,7 +160,7 @@ module cmb_axi_port
       .port_arb_wr_valid (port_arb_wr_valid),
       .arb_port_wr_ready (arb_port_wr_ready),
       .dp_port_fetch_req (dp_port_fetch_req),
-      .port_dp_fetch_data(port_dp_fetch_data),
+      .port_dp_fetch_data(port_dp_fetch_data[0]),
       .wr_idle           (wr_idle)
   );
 

@@ -9,7 +9,8 @@
 module cmb_axi_port_rd
   import cmb_pkg::*;
 #(
-    parameter int unsigned PortIndex = 0
+    parameter int unsigned PortIndex = 0,
+    parameter int unsigned NumSc     = 2
 ) (
     input logic                     clk,
     input logic                     rst_n,

@@ -4,7 +4,8 @@
 module cmb_bw_cap
   import cmb_pkg::*;
 #(
-    parameter int unsigned NumPorts = 4
+    parameter int unsigned NumPorts = 4,
+    parameter int unsigned NumSc    = 2
 ) (
     input logic     clk,
     input logic     rst_n,
@@ -12,7 +13,7 @@ module cmb_bw_cap
     /* verilator lint_off UNUSEDSIGNAL */
     input cmb_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     cycle_parity,
+    input logic     [1:0] cycle_count,
 
     // Grants of both arbiters
     input logic [NumSc-1:0][NumPorts-1:0] arb_cap_rd_grant,
@@ -78,7 +79,7 @@ module cmb_bw_cap
       full   = (used_d[p] >= cfg.cap_lines[p]);
       last   = (used_d[p] == cfg.cap_lines[p] - 1'b1);
       for (int s = 0; s < NumSc; s++) begin
-        capped_d[s][p] = cap_on && (full || (last && (s[0] == cycle_parity)));
+        capped_d[s][p] = cap_on && (full || (last && (s[0] == cycle_count[0])));
       end
     end
   end

@@ -45,6 +45,7 @@ module cmb_datapath
 
   // The fetch goes out wr_dly - 2 cycles after the WR, so the delay line needs
   // one stage per cycle of the longest programmed delay (wr_dly 31).
+  localparam int unsigned Channel = ScIndex / 2;
   localparam int unsigned MaxWrDly = 31;
   localparam int unsigned WrStages = MaxWrDly - 2;
   localparam int unsigned WrStageW = $clog2(WrStages);
@@ -80,12 +81,12 @@ module cmb_datapath
   cmb_wr_issue_t                wr_issue_q;
 
   always_comb begin
-    if (cfg.wr_dly <= DelayW'(3)) begin
+    if (cfg.wr_dly[Channel] <= DelayW'(3)) begin
       wr_insert_stage = '0;
-    end else if (cfg.wr_dly >= DelayW'(MaxWrDly)) begin
+    end else if (cfg.wr_dly[Channel] >= DelayW'(MaxWrDly)) begin
       wr_insert_stage = WrStageW'(WrStages - 1);
     end else begin
-      wr_insert_stage = WrStageW'(cfg.wr_dly - DelayW'(3));
+      wr_insert_stage = WrStageW'(cfg.wr_dly[Channel] - DelayW'(3));
     end
   end
 

@@ -1,12 +1,17 @@
-// Cumbrae-DDRC top. Up to four AXI4 ports feed two DDR5 subchannels, each
-// with its own queues, scheduler, timing engine, packer and ECC data path.
-// The server build (Edge = 0) has four ports and x4 chipkill, the edge build
-// two ports, x8 symbol mapping and 16-entry queues.
+// Cumbrae-DDRC top. Up to eight AXI4 ports feed one or two DDR5 channels of
+// two subchannels, each subchannel with its own queues, scheduler, timing
+// engine, packer and ECC data path. The server build (Edge = 0) has four ports
+// and x4 chipkill, the edge build two ports, x8 symbol mapping and 16-entry
+// queues, and the two-channel build (Channels = 2) eight ports over two
+// interleaved channels.
 module cmb_ddrc
   import cmb_pkg::*;
 #(
     parameter bit Edge = 1'b0,
-    localparam int unsigned NumPorts = build_ports(Edge),
+    parameter int unsigned Channels = 1,
+    localparam int unsigned NumPorts = build_ports(Edge, Channels),
+    localparam int unsigned NumSc = build_subchannels(Channels),
+    localparam int unsigned AddrW = build_axi_addr_w(Channels),
     localparam int unsigned QueueDepth = build_queue_depth(Edge)
 ) (
     input logic clk,
@@ -17,7 +22,7 @@ module cmb_ddrc
     input  logic [NumPorts-1:0]               s_axi_awvalid,
     output logic [NumPorts-1:0]               s_axi_awready,
     input  logic [NumPorts-1:0][  AxiIdW-1:0] s_axi_awid,
-    input  logic [NumPorts-1:0][AxiAddrW-1:0] s_axi_awaddr,
+    input  logic [NumPorts-1:0][   AddrW-1:0] s_axi_awaddr,
     input  logic [NumPorts-1:0][ AxiLenW-1:0] s_axi_awlen,
     input  logic [NumPorts-1:0][         2:0] s_axi_awsize,
     input  logic [NumPorts-1:0][         1:0] s_axi_awburst,
@@ -43,7 +48,7 @@ module cmb_ddrc
     input  logic [NumPorts-1:0]               s_axi_arvalid,
     output logic [NumPorts-1:0]               s_axi_arready,
     input  logic [NumPorts-1:0][  AxiIdW-1:0] s_axi_arid,
-    input  logic [NumPorts-1:0][AxiAddrW-1:0] s_axi_araddr,
+    input  logic [NumPorts-1:0][   AddrW-1:0] s_axi_araddr,
     input  logic [NumPorts-1:0][ AxiLenW-1:0] s_axi_arlen,
     input  logic [NumPorts-1:0][         2:0] s_axi_arsize,
     input  logic [NumPorts-1:0][         1:0] s_axi_arburst,
@@ -79,15 +84,16 @@ module cmb_ddrc
     input  logic          [NumSc-1:0][PhyDataW-1:0] phy_rddata,
     input  logic          [NumSc-1:0]               phy_rddata_valid,
 
-    output logic dram_reset_n,
-    output logic irq
+    output logic [Channels-1:0] dram_reset_n,
+    output logic                irq
 );
 
   logic                                            rst_sync_n;
   logic                                            por_sync_n;
   logic                                            ctrl_rst_n;
   cmb_cfg_t                                        regs_cfg;
-  logic                                            cycle_parity_q;
+  logic             [           1:0]               cycle_count_q;
+  logic                                            cycle_parity;
 
   // Port side
   cmb_port_req_t    [  NumPorts-1:0][   NumSc-1:0] port_arb_rd_req;
@@ -97,7 +103,7 @@ module cmb_ddrc
   logic             [  NumPorts-1:0][   NumSc-1:0] port_arb_wr_valid;
   logic             [  NumPorts-1:0][   NumSc-1:0] arb_port_wr_ready;
   cmb_fetch_req_t   [  NumPorts-1:0][   NumSc-1:0] dp_port_fetch_req;
-  cmb_fetch_data_t  [  NumPorts-1:0]               port_dp_fetch_data;
+  cmb_fetch_data_t  [  NumPorts-1:0][Channels-1:0] port_dp_fetch_data;
   cmb_ret_t         [  NumPorts-1:0][   NumSc-1:0] dp_port_ret;
   logic             [  NumPorts-1:0]               port_idle;
 
@@ -111,6 +117,7 @@ module cmb_ddrc
   cmb_fetch_req_t   [     NumSc-1:0][NumPorts-1:0] sc_fetch_req;
   cmb_ret_t         [     NumSc-1:0]               sc_ret;
   logic             [     NumSc-1:0][NumPorts-1:0] cap_arb_capped;
+  cmb_fetch_data_t  [     NumSc-1:0][NumPorts-1:0] sc_fetch_data;
 
   // Command list and status
   logic                                            regs_init_list_start;
@@ -151,7 +158,9 @@ module cmb_ddrc
   logic             [     NumSc-1:0]               scrub_arb_valid;
   logic             [     NumSc-1:0]               arb_scrub_ready;
 
-  cmb_scrub u_scrub (
+  cmb_scrub #(
+      .NumSc(NumSc)
+  ) u_scrub (
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .cfg             (regs_cfg),
@@ -179,19 +188,29 @@ module cmb_ddrc
       .rst_sync_n(por_sync_n)
   );
 
-  // Cycle parity for the write fetch rule, shared by both subchannels
+  // Cycle count for the write fetch rule and the cap rotation
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
-      cycle_parity_q <= 1'b0;
+      cycle_count_q <= '0;
     end else begin
-      cycle_parity_q <= ~cycle_parity_q;
+      cycle_count_q <= cycle_count_q + 1'b1;
     end
   end
 
+  assign cycle_parity = cycle_count_q[0];
+
   // Ports
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    logic [AxiAddrW-1:0] port_awaddr;
+    logic [AxiAddrW-1:0] port_araddr;
+
+    assign port_awaddr = AxiAddrW'(s_axi_awaddr[p]);
+    assign port_araddr = AxiAddrW'(s_axi_araddr[p]);
+
     cmb_axi_port #(
-        .PortIndex(p)
+        .PortIndex(p),
+        .NumSc    (NumSc),
+        .Channels (Channels)
     ) u_axi_port (
         .clk               (clk),
         .rst_n             (rst_sync_n),
@@ -199,7 +218,7 @@ module cmb_ddrc
         .s_axi_awvalid     (s_axi_awvalid[p]),
         .s_axi_awready     (s_axi_awready[p]),
         .s_axi_awid        (s_axi_awid[p]),
-        .s_axi_awaddr      (s_axi_awaddr[p]),
+        .s_axi_awaddr      (port_awaddr),
         .s_axi_awlen       (s_axi_awlen[p]),
         .s_axi_awsize      (s_axi_awsize[p]),
         .s_axi_awburst     (s_axi_awburst[p]),
@@ -219,7 +238,7 @@ module cmb_ddrc
         .s_axi_arvalid     (s_axi_arvalid[p]),
         .s_axi_arready     (s_axi_arready[p]),
         .s_axi_arid        (s_axi_arid[p]),
-        .s_axi_araddr      (s_axi_araddr[p]),
+        .s_axi_araddr      (port_araddr),
         .s_axi_arlen       (s_axi_arlen[p]),
         .s_axi_arsize      (s_axi_arsize[p]),
         .s_axi_arburst     (s_axi_arburst[p]),
@@ -256,6 +275,7 @@ module cmb_ddrc
       assign sc_wr_valid[s][p]       = port_arb_wr_valid[p][s];
       assign arb_port_wr_ready[p][s] = sc_wr_ready[s][p];
       assign dp_port_fetch_req[p][s] = sc_fetch_req[s][p];
+      assign sc_fetch_data[s][p]     = port_dp_fetch_data[p][s/2];
 
       always_comb begin
         dp_port_ret[p][s]       = sc_ret[s];
@@ -264,14 +284,15 @@ module cmb_ddrc
     end
   end
 
-  // Bandwidth caps over both subchannels
+  // Bandwidth caps over every subchannel
   cmb_bw_cap #(
-      .NumPorts(NumPorts)
+      .NumPorts(NumPorts),
+      .NumSc   (NumSc)
   ) u_bw_cap (
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .cfg             (regs_cfg),
-      .cycle_parity    (cycle_parity_q),
+      .cycle_count     (cycle_count_q),
       .arb_cap_rd_grant(sc_rd_ready),
       .arb_cap_wr_grant(sc_wr_ready),
       .cap_arb_capped  (cap_arb_capped)
@@ -288,7 +309,7 @@ module cmb_ddrc
         .clk                  (clk),
         .rst_n                (rst_sync_n),
         .cfg                  (regs_cfg),
-        .cycle_parity         (cycle_parity_q),
+        .cycle_parity         (cycle_parity),
         .port_arb_rd_req      (sc_rd_req[s]),
         .port_arb_rd_valid    (sc_rd_valid[s]),
         .arb_port_rd_ready    (sc_rd_ready[s]),
@@ -297,14 +318,14 @@ module cmb_ddrc
         .arb_port_wr_ready    (sc_wr_ready[s]),
         .cap_arb_capped       (cap_arb_capped[s]),
         .dp_port_fetch_req    (sc_fetch_req[s]),
-        .port_dp_fetch_data   (port_dp_fetch_data),
+        .port_dp_fetch_data   (sc_fetch_data[s]),
         .dp_port_ret          (sc_ret[s]),
         .scrub_arb_req        (scrub_arb_req[s]),
         .scrub_arb_valid      (scrub_arb_valid[s]),
         .arb_scrub_ready      (arb_scrub_ready[s]),
         .init_sched_hold      (init_sched_hold),
         .init_ref_freeze      (init_ref_freeze),
-        .init_ref_dram_reset_n(dram_reset_n),
+        .init_ref_dram_reset_n(dram_reset_n[s/2]),
         .ref_init_due         (ref_init_due[s]),
         .ref_init_sr_ok       (ref_init_sr_ok[s]),
         .init_sched_cmd       (init_sched_cmd[s]),
@@ -325,7 +346,10 @@ module cmb_ddrc
   assign sched_init_idle = &sched_idle;
   assign idle            = port_init_idle && sched_init_idle;
 
-  cmb_init_power u_init_power (
+  cmb_init_power #(
+      .NumSc   (NumSc),
+      .Channels(Channels)
+  ) u_init_power (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
       .por_n               (por_sync_n),
@@ -359,7 +383,9 @@ module cmb_ddrc
 
   cmb_regs #(
       .Edge    (Edge),
-      .NumPorts(NumPorts)
+      .NumPorts(NumPorts),
+      .NumSc   (NumSc),
+      .Channels(Channels)
   ) u_regs (
       .clk                 (clk),
       .rst_n               (rst_sync_n),

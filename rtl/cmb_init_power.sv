@@ -6,7 +6,10 @@
 // self-refresh, which is entered by its own idle time or a register command.
 module cmb_init_power
   import cmb_pkg::*;
-(
+#(
+    parameter int unsigned NumSc    = 2,
+    parameter int unsigned Channels = 1
+) (
     input logic     clk,
     input logic     rst_n,
     input logic     por_n,
@@ -46,7 +49,7 @@ module cmb_init_power
     input  logic [NumSc-1:0] ref_init_sr_ok,
 
     output logic init_scrub_pause,
-    output logic dram_reset_n
+    output logic [Channels-1:0] dram_reset_n
 );
 
   localparam int unsigned LowWordW = ApbDataW;
@@ -378,6 +381,7 @@ module cmb_init_power
   cmb_seq_state_e                  seq_state_d;
   cmb_list_entry_t                 entry_q;
   cmb_list_entry_t                 ram_entry;
+  logic            [    NumSc-1:0] entry_sc_mask;
   logic            [    NumSc-1:0] list_pending_q;
   logic            [    NumSc-1:0] list_pending_d;
   logic            [ListWaitW-1:0] wait_count_q;
@@ -388,6 +392,7 @@ module cmb_init_power
   logic                            list_finish;
 
   assign ram_entry      = cmb_list_entry_t'(ram_rd_data);
+  assign entry_sc_mask  = NumSc'({entry_q.sc_mask_high, entry_q.sc_mask_low});
   assign entry_is_cmd   = (entry_q.op >= FirstDramOp) && (entry_q.op <= LastDramOp);
   assign list_last      = (seq_idx_q == ListIdxW'(ListEntries - 1));
   assign list_pending_d = list_pending_q & ~sched_init_cmd_done;
@@ -410,7 +415,7 @@ module cmb_init_power
         if (entry_q.op == ListOpEnd) begin
           list_finish = 1'b1;
           seq_state_d = SeqIdle;
-        end else if (entry_is_cmd && (entry_q.sc_mask != '0)) begin
+        end else if (entry_is_cmd && (entry_sc_mask != '0)) begin
           seq_state_d = SeqCmd;
         end else begin
           seq_state_d = SeqWait;
@@ -473,7 +478,7 @@ module cmb_init_power
     if (!rst_n) begin
       list_pending_q <= '0;
     end else if ((seq_state_q == SeqExec) && entry_is_cmd) begin
-      list_pending_q <= entry_q.sc_mask;
+      list_pending_q <= entry_sc_mask;
     end else if (seq_state_q == SeqCmd) begin
       list_pending_q <= list_pending_d;
     end
@@ -572,11 +577,11 @@ module cmb_init_power
   assign init_regs_traffic_on = traffic_on_q;
   assign init_regs_power = power;
   assign init_regs_sr_pending = sr_request_q;
-  assign dram_reset_n = dram_reset_n_q;
+  assign dram_reset_n = {Channels{dram_reset_n_q}};
 
   logic unused_inputs;
   assign unused_inputs = ^{
-    cfg, entry_q.reserved, entry_q.wait_cycles, regs_init_list_wdata[ApbDataW-1:HighWordW]
+    cfg, entry_q.sc_mask_high, entry_q.wait_cycles, regs_init_list_wdata[ApbDataW-1:HighWordW]
   };
 
 endmodule

@@ -8,12 +8,12 @@ package cmb_pkg;
   // AXI
   localparam int unsigned AxiDataW = 256;
   localparam int unsigned AxiStrbW = AxiDataW / 8;
-  localparam int unsigned AxiAddrW = 36;
+  localparam int unsigned AxiAddrW = 37;  // widest build; the others zero-extend 36 bits
   localparam int unsigned AxiIdW = 8;
   localparam int unsigned AxiLenW = 8;
   localparam int unsigned AxiQosW = 4;
-  localparam int unsigned MaxPorts = 4;
-  localparam int unsigned PortW = 2;
+  localparam int unsigned MaxPorts = 8;
+  localparam int unsigned PortW = 3;
 
   // Lines
   localparam int unsigned LineBytes = 64;
@@ -28,8 +28,13 @@ package cmb_pkg;
   localparam int unsigned WriteBufW = 5;
   localparam int unsigned StrobeIdxW = 2;
 
+  // Channels and subchannels. Subchannel s belongs to channel s / 2.
+  localparam int unsigned MaxChannels = 2;
+  localparam int unsigned ChannelW = 1;
+  localparam int unsigned MaxSc = 4;
+  localparam int unsigned ScIdxW = 2;
+
   // DRAM organisation
-  localparam int unsigned NumSc = 2;
   localparam int unsigned BgW = 3;
   localparam int unsigned BaW = 2;
   localparam int unsigned BankW = BgW + BaW;
@@ -89,8 +94,17 @@ package cmb_pkg;
   // Build parameters
   // ---------------------------------------------------------------------------
 
-  function automatic int unsigned build_ports(bit edge_build);
-    return edge_build ? MaxPorts / 2 : MaxPorts;
+  function automatic int unsigned build_ports(bit edge_build, int unsigned channels);
+    if (channels > 1) return MaxPorts;
+    return edge_build ? 2 : 4;
+  endfunction
+
+  function automatic int unsigned build_subchannels(int unsigned channels);
+    return 2 * channels;
+  endfunction
+
+  function automatic int unsigned build_axi_addr_w(int unsigned channels);
+    return (channels > 1) ? AxiAddrW : AxiAddrW - 1;
   endfunction
 
   function automatic int unsigned build_queue_depth(bit edge_build);
@@ -192,6 +206,7 @@ package cmb_pkg;
 
   // Mapped address of a line inside a subchannel, as returned by the mapper
   typedef struct packed {
+    logic                ch;
     logic                sc;
     logic [BgW-1:0]      bg;
     logic [BaW-1:0]      ba;
@@ -514,8 +529,11 @@ package cmb_pkg;
     logic [TimRefSbRdW-1:0] refsbrd;
   } cmb_timing_cfg_t;
 
-  // Line address bit select per mapped bit. Values 30 and 31 give a constant zero.
+  // Line address bit select per mapped bit. Value 31 gives a constant zero, and
+  // so does 30 in the builds whose line address has 30 bits.
   typedef struct packed {
+    logic [MapSelW-1:0]                ch_sel;
+    logic [RowW-1:0]                   ch_xor;
     logic [MapSelW-1:0]                sc_sel;
     logic [BgW-1:0][MapSelW-1:0]       bg_sel;
     logic [BaW-1:0][MapSelW-1:0]       ba_sel;
@@ -529,8 +547,8 @@ package cmb_pkg;
   typedef struct packed {
     cmb_timing_cfg_t                     tim;
     logic [NumCmdCodes-1:0][OccW-1:0]    occ;
-    logic [DelayW-1:0]                   rd_lat;
-    logic [DelayW-1:0]                   wr_dly;
+    logic [MaxChannels-1:0][DelayW-1:0]  rd_lat;
+    logic [MaxChannels-1:0][DelayW-1:0]  wr_dly;
     cmb_map_cfg_t                        map;
     logic [LineAddrW:0]                  capacity;
     logic [QueueIdxW:0]                  wq_high;
@@ -567,12 +585,12 @@ package cmb_pkg;
   typedef struct packed {
     logic [SlotAddrW-1:0] addr;
     logic [ListWaitW-1:0] wait_cycles;
-    logic [1:0]           reserved;
+    logic [1:0]           sc_mask_high;
     logic                 rank;
     logic [BaW-1:0]       ba;
     logic [BgW-1:0]       bg;
     logic                 ap;
-    logic [NumSc-1:0]     sc_mask;
+    logic [1:0]           sc_mask_low;
     logic [4:0]           op;
   } cmb_list_entry_t;
 
@@ -596,7 +614,8 @@ package cmb_pkg;
   localparam logic [ApbAddrW-1:0] RegOcc0 = 12'h0A0;  // codes 0..7, 4 bits each
   localparam logic [ApbAddrW-1:0] RegOcc1 = 12'h0A4;  // codes 8..15
   localparam logic [ApbAddrW-1:0] RegOcc2 = 12'h0A8;  // code 16
-  localparam logic [ApbAddrW-1:0] RegPhyDly = 12'h0B0;
+  localparam logic [ApbAddrW-1:0] RegPhyDly = 12'h0B0;  // channel 0
+  localparam logic [ApbAddrW-1:0] RegPhyDly1 = 12'h0B4;  // channel 1, two-channel build
 
   localparam logic [ApbAddrW-1:0] RegMapSel0 = 12'h100;  // sc, bg0, bg1, bg2
   localparam logic [ApbAddrW-1:0] RegMapSel1 = 12'h104;  // ba0, ba1
@@ -606,6 +625,8 @@ package cmb_pkg;
   localparam logic [ApbAddrW-1:0] RegXorSc = 12'h130;
   localparam logic [ApbAddrW-1:0] RegXorBg0 = 12'h134;
   localparam logic [ApbAddrW-1:0] RegXorBa0 = 12'h140;
+  localparam logic [ApbAddrW-1:0] RegMapCh = 12'h148;  // two-channel build
+  localparam logic [ApbAddrW-1:0] RegXorCh = 12'h14C;  // two-channel build
   localparam logic [ApbAddrW-1:0] RegCapacity = 12'h150;
 
   localparam logic [ApbAddrW-1:0] RegSched = 12'h160;
@@ -617,7 +638,8 @@ package cmb_pkg;
 
   localparam logic [ApbAddrW-1:0] RegArbAge = 12'h180;
   localparam logic [ApbAddrW-1:0] RegCapWindow = 12'h184;
-  localparam logic [ApbAddrW-1:0] RegCapLines = 12'h188;  // one byte per port
+  localparam logic [ApbAddrW-1:0] RegCapLines = 12'h188;  // one byte per port, ports 0 to 3
+  localparam logic [ApbAddrW-1:0] RegCapLines1 = 12'h18C;  // ports 4 to 7, two-channel build
 
   localparam logic [ApbAddrW-1:0] RegScrubCtrl = 12'h190;
   localparam logic [ApbAddrW-1:0] RegScrubAddr = 12'h194;

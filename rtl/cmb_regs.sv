@@ -7,7 +7,9 @@ module cmb_regs
   import cmb_pkg::*;
 #(
     parameter bit          Edge     = 1'b0,
-    parameter int unsigned NumPorts = 4
+    parameter int unsigned NumPorts = 4,
+    parameter int unsigned NumSc    = 2,
+    parameter int unsigned Channels = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,7 +39,7 @@ module cmb_regs
     input  logic                init_regs_busy,
     input  logic                init_regs_done,
     input  logic                init_regs_traffic_on,
-    input  logic                dram_reset_n,
+    input  logic [Channels-1:0] dram_reset_n,
 
     // Power commands and state
     output logic             regs_init_sr_enter,
@@ -389,8 +391,10 @@ module cmb_regs
       regs_cfg.occ[c] = rw_q[RwOcc0+c/8][4*(c%8)+:OccW];
     end
 
-    regs_cfg.rd_lat = rw_q[RwPhyDly][DelayW-1:0];
-    regs_cfg.wr_dly = rw_q[RwPhyDly][8+:DelayW];
+    regs_cfg.rd_lat    = '0;
+    regs_cfg.wr_dly    = '0;
+    regs_cfg.rd_lat[0] = rw_q[RwPhyDly][DelayW-1:0];
+    regs_cfg.wr_dly[0] = rw_q[RwPhyDly][8+:DelayW];
 
     regs_cfg.map.sc_sel = rw_q[RwMapSel0][MapSelW-1:0];
     for (int unsigned g = 0; g < BgW; g++) begin
@@ -627,7 +631,7 @@ module cmb_regs
       RegStatus: begin
         read_word[0]     = init_regs_busy;
         read_word[1]     = init_regs_done;
-        read_word[2]     = dram_reset_n;
+        read_word[2]     = dram_reset_n[0];
         read_word[3]     = traffic_en_q;
         read_word[4]     = idle;
         read_word[11:8]  = ref_regs_debt[0];

@@ -478,7 +478,7 @@ module cmb_sched
 
       // Fetch parity of the WR's data cycle, checked one cycle ahead
       parity_ok = wq_entry[e].scrub ||
-                  !(cycle_parity ^ cfg.wr_dly[0] ^ wq_entry[e].port_odd ^ ScIndex[0]);
+                  !(cycle_parity ^ cfg.wr_dly[ScIndex/2][0] ^ wq_entry[e].port_odd ^ ScIndex[0]);
       wr_cas_req[e] = wr_cas_s2[e] && wq_valid[e] && !wr_in_s3[e] && parity_ok &&
                       !(pick_q[PICK_CAS].valid && wq_entry[e].bg == pick_q[PICK_CAS].bg);
       wr_cas_fresh[e] = wr_cas_req[e] && !(cas_old_valid_q && wq_entry[e].bg == cas_old_bg_q);

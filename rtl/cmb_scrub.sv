@@ -4,7 +4,9 @@
 // it waits the programmed interval, and it counts a pass each time it wraps.
 module cmb_scrub
   import cmb_pkg::*;
-(
+#(
+    parameter int unsigned NumSc = 2
+) (
     input logic     clk,
     input logic     rst_n,
     input cmb_cfg_t cfg,

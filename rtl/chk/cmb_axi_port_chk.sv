@@ -1,7 +1,9 @@
 // Assertions of the AXI port
 module cmb_axi_port_chk
   import cmb_pkg::*;
-(
+#(
+    parameter int unsigned NumSc = 2
+) (
     input logic clk,
     input logic rst_n,
     input logic traffic_enable,
@@ -303,7 +305,9 @@ module cmb_axi_port_chk
 
 endmodule
 
-bind cmb_axi_port cmb_axi_port_chk u_chk (
+bind cmb_axi_port cmb_axi_port_chk #(
+    .NumSc(NumSc)
+) u_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .traffic_enable   (cfg.traffic_enable),

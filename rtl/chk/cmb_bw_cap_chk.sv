@@ -5,7 +5,8 @@
 module cmb_bw_cap_chk
   import cmb_pkg::*;
 #(
-    parameter int unsigned NumPorts = 4
+    parameter int unsigned NumPorts = 4,
+    parameter int unsigned NumSc = 2
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -74,7 +75,8 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 
 bind cmb_bw_cap cmb_bw_cap_chk #(
-    .NumPorts(NumPorts)
+    .NumPorts(NumPorts),
+    .NumSc(NumSc)
 ) u_bw_cap_chk (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -64,19 +64,19 @@ module cmb_datapath_chk
     end
   end
 
-  assign wr_dly_legal = (cfg.wr_dly >= DelayW'(3)) && (cfg.wr_dly <= DelayW'(31));
+  assign wr_dly_legal = (cfg.wr_dly[ScIndex/2] >= DelayW'(3)) && (cfg.wr_dly[ScIndex/2] <= DelayW'(31));
 
   // Configuration while traffic runs
   a_wr_dly_range :
   assert property (@(posedge clk) disable iff (!rst_n) cfg.traffic_enable |-> wr_dly_legal);
   a_rd_lat_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cfg.traffic_enable |-> (cfg.rd_lat >= DelayW'(1)) && (cfg.rd_lat <= DelayW'(31)));
+      cfg.traffic_enable |-> (cfg.rd_lat[ScIndex/2] >= DelayW'(1)) && (cfg.rd_lat[ScIndex/2] <= DelayW'(31)));
 
   // Write word exactly wr_dly cycles after its WR
   a_wr_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_dly_legal |-> (phy_wrdata_valid == wr_issue_hist_q[5'(cfg.wr_dly-DelayW'(1))]));
+      wr_dly_legal |-> (phy_wrdata_valid == wr_issue_hist_q[5'(cfg.wr_dly[ScIndex/2]-DelayW'(1))]));
 
   // Fetch: one port at a time, and only on the parity the scheduler promised
   a_fetch_onehot :

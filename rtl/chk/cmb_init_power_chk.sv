@@ -6,7 +6,9 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module cmb_init_power_chk
   import cmb_pkg::*;
-(
+#(
+    parameter int unsigned NumSc = 2
+) (
     input logic                             clk,
     input logic                             rst_n,
     input logic                             por_n,
@@ -119,7 +121,9 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on SYNCASYNCNET */
 
-bind cmb_init_power cmb_init_power_chk u_init_power_chk (
+bind cmb_init_power cmb_init_power_chk #(
+    .NumSc(NumSc)
+) u_init_power_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .por_n               (por_n),

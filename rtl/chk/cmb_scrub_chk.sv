@@ -5,7 +5,9 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module cmb_scrub_chk
   import cmb_pkg::*;
-(
+#(
+    parameter int unsigned NumSc = 2
+) (
     input logic                           clk,
     input logic                           rst_n,
     input cmb_cfg_t                       cfg,
@@ -81,7 +83,9 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on SYNCASYNCNET */
 
-bind cmb_scrub cmb_scrub_chk u_scrub_chk (
+bind cmb_scrub cmb_scrub_chk #(
+    .NumSc(NumSc)
+) u_scrub_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .cfg            (cfg),
