@@ -3,13 +3,13 @@ FLOW_HOME  ?= /opt/orfs/flow
 BUILD_KIND ?= server
 SYN_JOBS   ?= 4
 
-.PHONY: synth synth-server synth-edge synth-units synth-server-units synth-edge-units synth-unit
+.PHONY: synth synth-server synth-edge synth-dual synth-units synth-server-units synth-edge-units synth-dual-units synth-unit
 
-synth: synth-server synth-edge
+synth: synth-server synth-edge synth-dual
 
 # Whole-build figures come from the flat netlist, which make sta and the gate-level
 # checks read
-synth-server synth-edge: synth-%:
+synth-server synth-edge synth-dual: synth-%:
 	@rm -rf $(BUILD)/syn/$*
 	@mkdir -p $(BUILD)/syn/$*
 	$(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(TOP)/syn/config.mk \
@@ -18,9 +18,9 @@ synth-server synth-edge: synth-%:
 
 # The per-unit table, from a hierarchical run of the same build. Its total is
 # larger than the flat count, because nothing is optimized across unit boundaries.
-synth-units: synth-server-units synth-edge-units
+synth-units: synth-server-units synth-edge-units synth-dual-units
 
-synth-server-units synth-edge-units: synth-%-units:
+synth-server-units synth-edge-units synth-dual-units: synth-%-units:
 	@rm -rf $(BUILD)/syn/$*-units
 	@mkdir -p $(BUILD)/syn/$*-units
 	$(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(TOP)/syn/config.mk \
@@ -53,11 +53,11 @@ STA_LIBS = $(shell $(MAKE) -s -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CO
 STA_ENV = CMB_LIBS="$(call STA_LIBS,$(1),LIB_FILES)" CMB_LIBS_BC="$(call STA_LIBS,$(1),BC_LIB_FILES)" \
           CMB_SDC=$(TOP)/syn/constraints.sdc
 
-.PHONY: sta sta-server sta-edge sta-unit
+.PHONY: sta sta-server sta-edge sta-dual sta-unit
 
-sta: sta-server sta-edge
+sta: sta-server sta-edge sta-dual
 
-sta-server sta-edge: sta-%:
+sta-server sta-edge sta-dual: sta-%:
 	@test -f $(BUILD)/syn/$*/results/asap7/cmb_ddrc_$*/base/1_2_yosys.v || \
 	  { echo "sta-$*: no netlist, run make synth-$* first"; exit 1; }
 	$(call STA_ENV,$*) \

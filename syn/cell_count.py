@@ -3,7 +3,7 @@
 import re
 import sys
 
-LIMITS = {"server": 250000, "edge": 130000}
+LIMITS = {"server": 250000, "edge": 130000, "dual": 500000}
 
 CELLS = r"^\s+(\d+)\s+\S+\s+cells\n"
 CELL_TYPE = r"^\s+(\d+)\s+\S+\s+(\S+)\n"

@@ -1,11 +1,11 @@
-# OpenROAD flow configuration of Cumbrae-DDRC on ASAP7 (CMB_BUILD = server or edge)
+# OpenROAD flow configuration of Cumbrae-DDRC on ASAP7 (CMB_BUILD = server, edge or dual)
 export DESIGN_NAME     = cmb_ddrc
 export DESIGN_NICKNAME = cmb_ddrc_$(CMB_BUILD)
 export PLATFORM        = asap7
 
 export VERILOG_FILES      = $(addprefix $(CMB_TOP)/,$(shell cat $(CMB_TOP)/rtl/cmb_ddrc_$(CMB_BUILD).f))
 export VERILOG_DEFINES    = -D CMB_USE_MACROS
-export VERILOG_TOP_PARAMS = Edge $(if $(filter edge,$(CMB_BUILD)),1,0)
+export VERILOG_TOP_PARAMS = Edge $(if $(filter edge,$(CMB_BUILD)),1,0) Channels $(if $(filter dual,$(CMB_BUILD)),2,1)
 export SDC_FILE           = $(CMB_TOP)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
