@@ -1,92 +1,123 @@
 Cumbrae-DDRC interface specification
 ====================================
 
-Cumbrae-DDRC connects up to four AXI4 masters to one DDR5 RDIMM channel of two
-independent 40-bit subchannels. Toward the PHY it presents eight decoded command
-slots per controller cycle and one 640-bit data word per subchannel. This
-document gives everything that can be seen at the ports and registers. A
-testbench written from it, with no knowledge of the RTL, must be able to predict
-every response and check every command on the PHY side.
+Cumbrae-DDRC connects up to eight AXI4 masters to one or two DDR5 RDIMM
+channels, each of two independent 40-bit subchannels. Toward the PHY it
+presents eight decoded command slots per controller cycle and one 640-bit data
+word per subchannel. This document gives everything that can be seen at the
+ports and registers. A testbench written from it, with no knowledge of the RTL,
+must be able to predict every response and check every command on the PHY
+side.
 
 A 64-byte line is the unit of storage. Every AXI access is cut into the lines it
-touches, and each line lives on one subchannel as one BL16 burst protected by
-eight RS(10,8) codewords.
+touches, and each line lives on exactly one subchannel of one channel as one
+BL16 burst protected by eight RS(10,8) codewords.
 
 Builds
 ------
 
-Both builds come from one source, selected by the top-level parameter ``Edge``.
+Three builds come from one source, selected by the top-level parameters
+``Edge`` and ``Channels``. Each has its own file list, and all three lists name
+the same sources.
 
-============================  ==========================  ==========================
-Item                          Server build (``Edge=0``)   Edge build (``Edge=1``)
-============================  ==========================  ==========================
-AXI ports                     4                           2
-DRAM devices per subchannel   10 x4                       5 x8
-Symbol mapping                x4 chipkill                 x8, one symbol per beat
-Failed device                 corrected                   detected (SLVERR), not corrected
-Read and write queue entries  32 and 32 per subchannel    16 and 16 per subchannel
-Banks per subchannel          32 (8 groups of 4)          32 (8 groups of 4)
-Column bits per line          7 (column 10:4)             6 (column 9:4)
-============================  ==========================  ==========================
+============================  =========================  ========================  ========================
+Item                          Server build               Edge build                Two-channel build
+============================  =========================  ========================  ========================
+Top parameters                ``Edge=0, Channels=1``     ``Edge=1, Channels=1``    ``Edge=0, Channels=2``
+File list                     ``rtl/cmb_ddrc_server.f``  ``rtl/cmb_ddrc_edge.f``   ``rtl/cmb_ddrc_dual.f``
+AXI ports                     4                          2                         8
+Channels, subchannels         1, 2                       1, 2                      2, 4
+AXI address                   36 bits                    36 bits                   37 bits
+DRAM devices per subchannel   10 x4                      5 x8                      10 x4
+Symbol mapping                x4 chipkill                x8, one symbol per beat   x4 chipkill
+Failed device                 corrected                  detected (SLVERR)         corrected
+Read and write queue entries  32 and 32 per subchannel   16 and 16 per subchannel  32 and 32 per subchannel
+Banks per subchannel          32 (8 groups of 4)         32 (8 groups of 4)        32 (8 groups of 4)
+Column bits per line          7 (column 10:4)            6 (column 9:4)            7 (column 10:4)
+Write buffer per port         32 lines                   32 lines                  16 lines per channel
+Return slots per port         32                         32                        32
+============================  =========================  ========================  ========================
 
 One controller clock ``clk`` runs at 333 MHz, one eighth of the DRAM clock, and
-APB shares it. Both shipped builds have one rank, and the rank field of every
-slot is zero.
+APB shares it. Every shipped build has one rank, and the rank field of every
+slot is zero. ``Channels`` = 2 is built only with ``Edge`` = 0.
+
+Subchannels are numbered across the whole block. Subchannel s belongs to
+channel s / 2 and is local subchannel s mod 2 of that channel, so channel 0
+holds subchannels 0 and 1 and channel 1 holds subchannels 2 and 3. In the
+single-channel builds subchannels 0 and 1 form channel 0. What this document
+says of a subchannel holds for each subchannel of the build. Both channels hold
+DIMMs of one type, so every DRAM timing, refresh and row-hammer register
+applies to both, and only the PHY delays are kept per channel (see PHY
+interface).
 
 Top-level ports
 ---------------
 
-``NumPorts`` is 4 in the server build and 2 in the edge build. Per-port signals
-are packed arrays indexed by port, and per-subchannel signals are indexed by
-subchannel (0 or 1).
+The top has the localparams ``NumPorts`` (4, 2 or 8), ``NumSc`` (2 x
+``Channels``) and ``AddrW`` (36, or 37 in the two-channel build). Per-port
+signals are packed arrays indexed by port, per-subchannel signals are indexed
+by subchannel (0 to ``NumSc`` - 1), and per-channel signals by channel.
 
-=========================  =========  ======================  ==============================================
-Port                       Direction  Width                   Meaning
-=========================  =========  ======================  ==============================================
-``clk``                    in         1                       Controller clock
-``rst_n``                  in         1                       Controller reset, asynchronous, active low
-``por_n``                  in         1                       Power-on reset, asynchronous, active low.
-                                                              Resets the controller and the DRAM reset
-``s_axi_aw*``              in/out     per port                AW channel: valid, ready, id (8), addr (36),
-                                                              len (8), size (3), burst (2), lock, cache (4),
-                                                              prot (3), qos (4)
-``s_axi_w*``               in/out     per port                W channel: valid, ready, data (256), strb (32),
-                                                              last
-``s_axi_b*``               out/in     per port                B channel: valid, ready, id (8), resp (2)
-``s_axi_ar*``              in/out     per port                AR channel, same fields as AW
-``s_axi_r*``               out/in     per port                R channel: valid, ready, id (8), data (256),
-                                                              resp (2), last
-``psel`` ... ``pslverr``   in/out     APB4                    PSEL, PENABLE, PWRITE, PADDR (12), PWDATA (32),
-                                                              PSTRB (4), PPROT (3), PRDATA (32), PREADY,
-                                                              PSLVERR
-``phy_slot``               out        2 x 8 x ``cmb_slot_t``  Command slots of the cycle per subchannel
-``phy_wrdata``             out        2 x 640                 Write word per subchannel
-``phy_wrdata_valid``       out        2                       Write word valid
-``phy_rddata``             in         2 x 640                 Read word per subchannel
-``phy_rddata_valid``       in         2                       Read word valid
-``dram_reset_n``           out        1                       DRAM reset, driven by the command list,
-                                                              low after ``por_n``
-``irq``                    out        1                       Interrupt, level, registered (see Interrupts)
-=========================  =========  ======================  ==============================================
+=========================  =========  ============================  ==============================================
+Port                       Direction  Width                         Meaning
+=========================  =========  ============================  ==============================================
+``clk``                    in         1                             Controller clock
+``rst_n``                  in         1                             Controller reset, asynchronous, active low
+``por_n``                  in         1                             Power-on reset, asynchronous, active low.
+                                                                    Resets the controller and the DRAM reset
+``s_axi_aw*``              in/out     ``NumPorts`` x field          AW channel: valid, ready, id (8), addr
+                                                                    (``AddrW``), len (8), size (3), burst (2),
+                                                                    lock, cache (4), prot (3), qos (4)
+``s_axi_w*``               in/out     ``NumPorts`` x field          W channel: valid, ready, data (256), strb (32),
+                                                                    last
+``s_axi_b*``               out/in     ``NumPorts`` x field          B channel: valid, ready, id (8), resp (2)
+``s_axi_ar*``              in/out     ``NumPorts`` x field          AR channel, same fields as AW
+``s_axi_r*``               out/in     ``NumPorts`` x field          R channel: valid, ready, id (8), data (256),
+                                                                    resp (2), last
+``psel`` ... ``pslverr``   in/out     APB4                          PSEL, PENABLE, PWRITE, PADDR (12), PWDATA (32),
+                                                                    PSTRB (4), PPROT (3), PRDATA (32), PREADY,
+                                                                    PSLVERR
+``phy_slot``               out        ``NumSc`` x 8 x               Command slots of the cycle per subchannel
+                                      ``cmb_slot_t``
+``phy_wrdata``             out        ``NumSc`` x 640               Write word per subchannel
+``phy_wrdata_valid``       out        ``NumSc``                     Write word valid
+``phy_rddata``             in         ``NumSc`` x 640               Read word per subchannel
+``phy_rddata_valid``       in         ``NumSc``                     Read word valid
+``dram_reset_n``           out        ``Channels``                  DRAM reset per channel, driven by the command
+                                                                    list, low after ``por_n``. Bit c resets the
+                                                                    DIMM of channel c (subchannels 2c and 2c + 1)
+``irq``                    out        1                             Interrupt, level, registered (see Interrupts)
+=========================  =========  ============================  ==============================================
+
+In the server and edge builds ``AddrW`` is 36, ``NumSc`` is 2 and
+``dram_reset_n`` is one bit wide.
+
+Where a rule below depends on the cycle number, cycles are counted from 0 in
+the first cycle in which the controller is out of reset. That cycle begins at
+the second rising edge of ``clk`` after the later of ``rst_n`` and ``por_n``
+is released, because the release passes a two-flop synchronizer.
 
 AXI behaviour
 -------------
 
-Every port is an AXI4 slave with a 256-bit data bus, 36-bit addresses and 8-bit
-IDs. AR and AW are accepted independently. The ready signals ``awready``,
-``wready`` and ``arready`` are low during reset and stay low until traffic is
-enabled (``CTRL.TRAFFIC_EN``), so no port accepts a transfer while the logic
-behind it is held. Each port then derives its subchannel hash from the map
-registers, so ``arready`` and ``awready`` stay low for the first 17 cycles in
-which traffic is enabled.
+Every port is an AXI4 slave with a 256-bit data bus, ``AddrW``-bit addresses
+and 8-bit IDs. AR and AW are accepted independently. The ready signals
+``awready``, ``wready`` and ``arready`` are low during reset and stay low until
+traffic is enabled (``CTRL.TRAFFIC_EN``), so no port accepts a transfer while
+the logic behind it is held. Each port then derives its subchannel hash, and in
+the two-channel build its channel hash, from the map registers, so ``arready``
+and ``awready`` stay low for the first 17 cycles in which traffic is enabled,
+in every build.
 
 Clearing ``CTRL.TRAFFIC_EN`` stops only new AR and AW handshakes. Bursts
 already accepted run to completion: their read lines are returned, ``wready``
 stays open for the W beats of every accepted AW, and their B responses are
 sent. Once the master has delivered those W beats, ``STATUS.IDLE`` is therefore
 reached with traffic disabled. The map registers may change only while traffic
-is disabled and ``STATUS.IDLE`` is set, because a port keeps the hash of
-bursts it is still splitting and derives a new one only when it is idle.
+is disabled and ``STATUS.IDLE`` is set, because a port keeps the hashes of
+bursts it is still splitting and derives new ones only when it is idle (see
+Address map).
 
 Bursts
 ~~~~~~
@@ -117,11 +148,36 @@ address within the 32-byte bus.
 Outstanding reads
 ~~~~~~~~~~~~~~~~~
 
-Each port holds 32 return slots, one per outstanding read line. A read line is
-released toward a subchannel only after it has reserved a slot, so returning
-data always has a place and the read data path never stalls. A burst longer
-than the free slots simply waits for them. Writes are held in a 32-line write
-buffer per port.
+Each port holds 32 return slots, one per outstanding read line, in every
+build. A read line is released toward a subchannel only after it has reserved
+a slot, so returning data always has a place and the read data path never
+stalls. A burst longer than the free slots simply waits for them. The slots
+are not divided among subchannels. In the two-channel build all 32 may wait on
+one subchannel, and all four subchannels may deliver a line to one port in the
+same cycle. Every line that returns is kept until its last beat has left on R,
+in the order given under Ordering, whatever else returns in that cycle.
+
+Write buffer
+~~~~~~~~~~~~
+
+A write line takes a line of its port's write buffer when its first W beats are
+stored, and frees it when its data is fetched for its WR. A line out of range
+takes none. The
+server and edge builds have one buffer of 32 lines per port. In the two-channel
+build each port has a buffer of 16 lines for each channel (32 in all), and a
+line takes its place in the buffer of the channel that the address map gives
+it. Each channel's buffer keeps the strobes of its own lines, so partial writes
+from one port to both channels merge correctly even when both are fetched in
+the same cycle.
+
+W beats are taken in order. When the buffer of the channel of the line that
+the next beat belongs to is full, ``wready`` stays low until that buffer frees
+a line, and the lines behind it wait as well, whatever their channel. A port
+never holds W for lack of buffer space while that channel's buffer has a free
+line. For example, a port whose buffers are empty takes the W beats of 16
+lines to channel 0 and 16 lines to channel 1, in any interleaving, while the
+write queues have room, whether or not a WR has gone out meanwhile. A 17th line
+to one channel may then wait for a WR of that channel.
 
 Responses
 ~~~~~~~~~
@@ -138,17 +194,106 @@ Write burst with any line at or above          BRESP DECERR. Out-of-range lines 
                                                of the same burst are written.
 =============================================  ===============================================
 
-The line index is ``addr[35:6]``, and a line is out of range when its index is
-at or above ``CAPACITY``. RLAST marks the last beat of each read burst. B is
-sent, in AW order per port, once every line of the burst has been accepted into
-a subchannel queue (or dropped as out of range).
+The line index is ``addr[35:6]``, or ``addr[36:6]`` in the two-channel build,
+and a line is out of range when its index is at or above ``CAPACITY``. RLAST
+marks the last beat of each read burst. B is sent, in AW order per port, once
+every line of the burst has been accepted into a subchannel queue (or dropped
+as out of range).
+
+Address map
+-----------
+
+Each line index L is mapped by bit selection. Every bit of a line's DRAM
+location takes one bit of L, named by a 5-bit select in the map registers,
+whose fields and reset values are given in the register reference. The
+selected bits are the subchannel bit (``MAP_SEL0.SC``), the channel bit
+(``MAP_CH.CH``, two-channel build only), three bank group bits, two bank bits,
+seven column bits and 17 row bits. A select of 31 gives a constant zero in
+every build. The single-channel builds have no line bit 30, because their
+address has 36 bits, so a select of 30 gives zero there too.
+
+The row is taken first, row bit i being L[``ROWi``]. The channel, subchannel,
+bank group and bank bits are then each XORed with the parity of the row bits
+under their own 17-bit mask:
+
+* ch = L[``CH``] XOR parity(row AND ``XOR_CH``)
+* sc = L[``SC``] XOR parity(row AND ``XOR_SC``)
+* bg bit i = L[``BGi``] XOR parity(row AND ``XOR_BGi``), for i = 0 to 2
+* ba bit i = L[``BAi``] XOR parity(row AND ``XOR_BAi``), for i = 0 and 1
+* column bits 10:4 = L[``COL6``] ... L[``COL0``], and column bits 3:0 are zero
+
+The line goes to subchannel 2 x ch + sc, which is sc in the single-channel
+builds, and there to bank group bg, bank ba, the row and the column. Its RD and
+WR carry the column as given under Command slots. The channel and subchannel
+bits are not part of the location within the subchannel, so in the two-channel
+build each subchannel holds a quarter of the capacity.
+
+The map is one-to-one when the selects name different line bits, because the
+XOR masks cover row bits only and every row bit is itself a selected bit.
+Choosing such selects, and selects that cover every line bit below
+``CAPACITY``, is up to firmware, and the block does not check them. With a map
+that is not one-to-one two lines share a DRAM location, and the per-byte rule
+under Ordering no longer holds.
+
+The ports, the patrol scrubber and every subchannel use the map in force when
+traffic was enabled. A write to a map register (``MAP_SEL0`` to ``XOR_BA1``,
+and ``MAP_CH`` and ``XOR_CH`` in the two-channel build) or to ``CAPACITY`` is
+refused with PSLVERR while ``CTRL.TRAFFIC_EN`` is set or ``STATUS.IDLE`` is
+clear. This holds in every build, and self-refresh and power-down are no
+exception. In the single-channel builds the addresses of ``MAP_CH`` and
+``XOR_CH`` are unmapped.
+
+Two-channel map
+~~~~~~~~~~~~~~~
+
+The two-channel build's line index is ``addr[36:6]``, 31 bits, and
+``CAPACITY`` resets to 2^31 lines (128 GiB), which two channels of one-rank
+RDIMMs with 32 Gb x4 devices hold. Its reset map uses every line bit once, and
+lines 0, 1, 2 and 3 go to subchannels 0, 1, 2 and 3:
+
+===========  =============================================  ============================
+Field        Line bits at reset                             Selects
+===========  =============================================  ============================
+sc           0                                              ``MAP_SEL0.SC``
+ch           1                                              ``MAP_CH.CH``
+column 10:4  8 to 2 (column bit 4 + i from line bit 2 + i)  ``MAP_COL0``, ``MAP_COL1``
+bank group   11, 10, 9                                      ``MAP_SEL0``
+bank         13, 12                                         ``MAP_SEL1``
+row          30 to 14 (row bit i from line bit 14 + i)      ``MAP_ROW0`` to ``MAP_ROW4``
+===========  =============================================  ============================
+
+Every XOR mask resets to 0. As an example, take the AXI address
+0x19_8765_4340, whose line index is 0x661D_950D. At reset it maps as follows.
+
+============  ==================  ======
+Field         Line bits           Value
+============  ==================  ======
+sc            0                   1
+ch            1                   0
+column 10:4   8 to 2              0x43
+bank group    11 to 9             2
+bank          13, 12              1
+row           30 to 14            0x19876
+============  ==================  ======
+
+The line is on subchannel 2 x 0 + 1 = 1, the second subchannel of channel 0,
+so it appears on ``phy_slot[1]`` as an ACT to bank group 2, bank 1, row 0x19876
+and a RD or WR with ``addr`` 0x430. With ``XOR_CH`` = 0x00002 the channel bit
+becomes line bit 1 XOR row bit 1 (line bit 15), which is 0 XOR 1 = 1, so the
+same line goes to subchannel 3 at the same bank, row and column. Its neighbour
+line 0x661D_950F, which went to subchannel 3 before, then goes to subchannel 1,
+so no two lines meet. The top address bit is row bit 16, so the address
+0x10_0000_0080 (line 0x4000_0002) lands on subchannel 2, bank group 0, bank
+0, row 0x10000, column 0.
 
 Ordering
 --------
 
 The point of order is the insertion of a line into its subchannel queue.
 Requests to one line are compared once there, against the newest queued write
-to that line.
+to that line. A line lives on exactly one subchannel of one channel, so
+requests to different subchannels never meet on a line, and the rules are the
+same across the two channels as across the subchannels of one channel.
 
 =================================================  ==============================================
 Requests that meet                                 Outcome
@@ -164,13 +309,17 @@ Two writes to one line from two ports              In order of their queue inser
                                                    handshake, that one is first. Otherwise free.
 Partial writes to one line                         Merged one after another in insertion order.
                                                    Each merges onto the bytes the previous left.
-Same-ID reads split across subchannels             R bursts and the lines inside them leave in
+Same-ID reads split over subchannels or channels   R bursts and the lines inside them leave in
                                                    AR order, whatever order the data returns in.
+Lines of one port that return in one cycle         All are kept, up to one from each subchannel.
+                                                   They leave on R by the rows above, and their
+                                                   order is free between different keys.
 Different-ID reads                                 Free. R beats of different IDs interleave only
                                                    at line boundaries. Reads whose IDs give the
                                                    same key (``ARID[7:4]`` XOR ``ARID[3:0]``)
                                                    leave in AR order, as same-ID reads do.
-B responses                                        In AW order per port.
+B responses                                        In AW order per port, whatever subchannels
+                                                   and channels the lines of each burst go to.
 Patrol scrub against an AXI access                 A scrub never changes a value visible at AXI
                                                    (see Patrol scrub).
 Refresh or RFM against traffic to one bank         Free. Refresh delays traffic, never reorders
@@ -248,9 +397,9 @@ reading one subchannel with the same random pattern, fast enough to keep its
 read queue full, with aging and caps off. Each entry that frees goes to the
 waiting head of highest QoS, so every port completes at least as many lines as
 any port of lower QoS, and the port of highest QoS completes more than an even
-share (a quarter in the server build, half in the edge build). Ports of lower
-QoS still get the entries that free while no higher head waits, because each
-port has at most 32 reads outstanding.
+share (a quarter in the server build, half in the edge build, an eighth in the
+two-channel build). Ports of lower QoS still get the entries that free while no
+higher head waits, because each port has at most 32 reads outstanding.
 
 Aging bounds the wait for a grant, not the time in the queue after it. When
 every waiting head is of one direction, grants happen only in cycles in which
@@ -271,13 +420,14 @@ they name.
 Bandwidth caps
 ~~~~~~~~~~~~~~
 
-Each port p may be given at most ``CAP_LINES.LINES[p]`` lines per window of
-``CAP_WINDOW.WINDOW`` cycles, counted over both subchannels and both
-directions together. A line is counted when it is granted into a queue, and a
-partial write counts once although it also takes a read entry for its merge
-read. Scrubs are not counted. Once a port has been granted its lines for the
-window, neither subchannel grants it again until the next window starts, even
-when it is aged.
+Each port p may be given at most ``LINES[p]`` lines per window of
+``CAP_WINDOW.WINDOW`` cycles, counted over every subchannel and both
+directions together. ``LINES[p]`` is the field of port p in ``CAP_LINES``, or
+in ``CAP_LINES1`` for ports 4 to 7 of the two-channel build. A line is counted
+when it is granted into a queue, and a partial write counts once although it
+also takes a read entry for its merge read. Scrubs are not counted. Once a port
+has been granted its lines for the window, no subchannel grants it again until
+the next window starts, even when it is aged.
 
 Windows are back-to-back runs of ``WINDOW`` cycles. They run whenever
 ``WINDOW`` is not zero, the first starting in the cycle after ``WINDOW``
@@ -288,6 +438,33 @@ cap of port p off. Over n whole windows port p therefore gets at most n x
 cycles at most 2 x ``LINES[p]``. Lines the port has already accepted wait in
 its FIFOs, so a capped port stops accepting new bursts only when its return
 slots, write buffer or FIFOs fill.
+
+Several arbiters can grant one port in the same cycle, so the last lines of a
+window are shared out by a rotation. Let L be the lines that port p has left at
+the start of cycle c, which is ``LINES[p]`` less the lines granted to p in the
+earlier cycles of the window, and let N be the number of subchannels. Which
+arbiters may grant p in cycle c follows from L alone:
+
+* With L of N or more, every arbiter may.
+* With L between 1 and N - 1, only the arbiters of the L subchannels c mod N,
+  (c + 1) mod N, ... , (c + L - 1) mod N may, that is those of the subchannels
+  s with (s - c) mod N below L.
+* With L of 0 or below (after ``LINES[p]`` was lowered), none may until the
+  next window starts.
+
+The rotation advances every cycle, whether or not the port was granted, and c
+is the cycle number defined under Top-level ports. Each arbiter grants at most
+one line per cycle, so the window never overshoots, and while L is above zero
+every subchannel is allowed in at least one of any N consecutive cycles, so no
+subchannel is starved of a capped port. With two subchannels and one line
+left, subchannel 0 may take it in even cycles and subchannel 1 in odd ones. As
+an example in the two-channel build, take ``LINES[p]`` = 6 and a port with
+lines waiting for all four subchannels from cycle 100, the first of a window.
+All four arbiters grant it in cycle 100. In cycle 101, with two lines left,
+only subchannels 1 and 2 may, and if subchannel 2's queue is full only
+subchannel 1 does. With one line left, only subchannel 2 may take it in cycle
+102, only subchannel 3 in cycle 103, only subchannel 0 in cycle 104, and so on
+until one of them does.
 
 A cap holds back only its own port. The other ports are granted as if the
 capped port offered no more than the lines it is granted, so together they
@@ -453,6 +630,11 @@ only two CAS commands to one bank could otherwise be that close.
 PHY interface
 -------------
 
+Every subchannel has its own command slots and data words. The PHY of channel
+c serves subchannels 2c and 2c + 1, and the DIMM of channel c is reset by
+``dram_reset_n[c]``. No DRAM timing couples two subchannels, within a channel
+or across the two.
+
 Command slots
 ~~~~~~~~~~~~~
 
@@ -518,6 +700,23 @@ needs no tag from the PHY. ``RD_LAT`` covers CL and the PHY's own delay, and
 ``WR_DLY`` covers CWL and the PHY's own delay. ``RD_LAT`` may be 1 to 31 and
 ``WR_DLY`` 3 to 31. A read word that arrives with no RD pending is counted as
 a PHY protocol error and dropped.
+
+The two PHYs are trained apart, so each channel has its own delays. Channel 0
+takes ``RD_LAT`` and ``WR_DLY`` from ``PHY_DLY``, and channel 1 of the
+two-channel build from ``PHY_DLY1``, which has the same fields and resets.
+Every subchannel uses the delays of its channel.
+
+A WR's data is read from its port's write buffer ``WR_DLY`` - 2 cycles after
+the WR is on ``phy_slot``. Each channel's buffer in a port serves one such
+fetch per cycle, so subchannel s may fetch port p only in cycles f where f + p
++ (s mod 2) is even. The two subchannels of one channel therefore fetch
+different ports in any cycle, while the two channels of the two-channel build
+may fetch one port in the same cycle. A testbench can check the rule on every
+WR that carries data from port p: with the WR on ``phy_slot[s]`` in cycle t
+and ``WR_DLY`` of its channel, t + ``WR_DLY`` + p + (s mod 2) is even. A
+scrub's WR fetches nothing and is exempt. As an example, with ``WR_DLY`` = 6
+subchannel 0 places WRs of port 1's lines only in odd cycles, and subchannel 1
+only in even ones.
 
 The 640-bit word holds 16 beats of 40 bits. Beat b is bits 40b+39 down to 40b,
 with DQ[31:0] in its low 32 bits and the check bits CB[7:0] above. Byte i of
@@ -654,20 +853,24 @@ a second error in the same codeword makes it uncorrectable. While
 indices 0, 1, ..., ``CAPACITY`` - 1, then starts again at 0 and increments
 ``SCRUB_PASS``. Each line goes to the subchannel that the address map gives it,
 as a request with QoS 0, and competes in that subchannel's arbiter with the
-port requests.
+port requests. There is one scrubber for the whole block, so in the
+two-channel build one walk covers both channels and sends each line to the one
+of the four subchannels that the map gives it.
 
 A request is presented ``SCRUB_CTRL.INTERVAL`` cycles after the arbiter accepted
 the previous one, and never sooner than 2 cycles after it. The arbiter may hold
 it longer. A pass therefore takes at least ``CAPACITY`` x max(``INTERVAL``, 2)
 cycles. For example, one pass a day over a 32 GiB channel (2^29 lines) at
-333 MHz needs ``INTERVAL`` of about 53,600.
+333 MHz needs ``INTERVAL`` of about 53,600, and over the 2^31 lines of the
+two-channel build about 13,400.
 
 Clearing ``SCRUB_CTRL.ENABLE`` (or ``CTRL.TRAFFIC_EN``) stops the walk after the
 request in progress. The position is kept, and setting the bit again resumes
 at ``SCRUB_ADDR``. If ``CAPACITY`` is lowered below ``SCRUB_ADDR``, the walk
 restarts at line 0 without counting a pass. The first request comes no sooner
-than 30 cycles after traffic is enabled. Scrub requests are work like any
-other, so they end power-down and self-refresh and restart the idle timers.
+than 30 cycles after traffic is enabled. A scrub request that the arbiter has
+accepted is subchannel work, so it ends power-down and self-refresh, and the
+idle count pauses while it is served (see Idle count).
 
 =================  ======  ==========================================================
 Register field     Reset   Meaning
@@ -740,8 +943,8 @@ Refresh and row hammer
 ----------------------
 
 Each subchannel has its own refresh manager, with its own interval counter,
-debt and activation counters. Nothing in it is shared between the two
-subchannels.
+debt and activation counters. Nothing in it is shared between subchannels,
+within a channel or across the two.
 
 Refresh interval and debt
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -831,7 +1034,7 @@ The interval counter and the debt stand still from the SRE on a subchannel's
 slots until tXS after its SRX, and counting then resumes where it stopped,
 because the device keeps its own count of postponed refreshes unchanged while
 it refreshes itself. No refresh and no RFM is requested in self-refresh.
-Self-refresh is entered only when the debt of both subchannels is below
+Self-refresh is entered only when the debt of every subchannel is below
 ``POSTPONE`` and no same-bank round is partly done, so an exit can never take
 the debt past its limit. An owed refresh ends power-down.
 
@@ -964,10 +1167,10 @@ after the reset.
 
 The counts restart by two rules:
 
-1. The compare walk that reset starts sets each bank's count to 511 if
-   ``dram_reset_n`` has been high in every cycle since the block left reset,
-   and to 0 otherwise. After ``por_n`` the DRAM is in reset, so every count
-   starts at 0.
+1. The compare walk that reset starts sets each bank's count to 511 if the
+   ``dram_reset_n`` of its channel has been high in every cycle since the
+   block left reset, and to 0 otherwise. After ``por_n`` the DRAM is in reset,
+   so every count starts at 0.
 2. Until the first ACT after the reset is on the slots, every change of the
    thresholds that leaves ``BLOCK_THRESH`` nonzero lowers each count above
    ``BLOCK_THRESH`` to ``BLOCK_THRESH``. This happens in the compare walk that
@@ -1001,11 +1204,17 @@ Registers
 The register block is an APB4 slave with 12-bit byte addresses and 32-bit
 registers. PREADY and PSLVERR work from the first cycle after reset. An access
 to an unmapped address completes with PSLVERR, writes nothing and reads 0.
-PSTRB is honoured and PPROT is ignored. A write to a map register or to
-``CAPACITY`` is accepted only while ``CTRL.TRAFFIC_EN`` is 0 and
-``STATUS.IDLE`` is set, and otherwise completes with PSLVERR and writes
-nothing. ``PHY_DLY`` may be changed only while traffic is disabled and the
-block is idle. The software header is ``include/cmb_ddrc_regs.h``.
+PSTRB is honoured and PPROT is ignored. A write to a map register (``MAP_CH``
+and ``XOR_CH`` included) or to ``CAPACITY`` is accepted only while
+``CTRL.TRAFFIC_EN`` is 0 and ``STATUS.IDLE`` is set, and otherwise completes
+with PSLVERR and writes nothing. ``PHY_DLY`` and ``PHY_DLY1`` may be changed
+only while traffic is disabled and the block is idle. The registers that the
+two-channel build adds (``PHY_DLY1``, ``MAP_CH``, ``XOR_CH`` and
+``CAP_LINES1``) are unmapped addresses in the single-channel builds. In the
+two-channel build ``CAPACITY`` and ``SCRUB_ADDR`` are one bit wider, and
+``STATUS`` and ``ERR_LOG0`` gain fields for the second channel, as the
+register reference gives. The software header is
+``include/cmb_ddrc_regs.h``.
 
 Timing and occupancy changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1017,7 +1226,7 @@ write is accepted only if all of these hold in cycle w:
 
 * ``CTRL.TRAFFIC_EN`` is 0, ``STATUS.IDLE`` is set and ``STATUS.LIST_BUSY`` is
   clear.
-* On both subchannels, the commands on ``phy_slot`` up to and including cycle
+* On every subchannel, the commands on ``phy_slot`` up to and including cycle
   w - 1 leave every bank closed (the last command that covers it is a PRE,
   PREA, PRESB or a RD or WR with auto-precharge, or there is none since reset).
 * No tRFC (after REFab, REFsb or RFM), tXS (after SRX) or tXP (after PDX) of
@@ -1065,9 +1274,16 @@ cycle. The registers give the exact conditions and their cycle timing.
 The error sources count every read the data path decodes, whether its line
 goes to a port, to the merge of a partial write or to the patrol scrubber.
 The refresh debt source follows the debt alone. It is set in every cycle in
-which the debt of either subchannel is at ``REFRESH.POSTPONE`` or above,
+which the debt of any subchannel is at ``REFRESH.POSTPONE`` or above,
 whatever holds the refresh back, including a running command list, so a
 clear does not stick until a refresh has lowered the debt.
+
+``ERR_STATUS`` and the error counters take the reports of every subchannel, and
+reports of one kind from several subchannels in one cycle add one each to the
+counter. The error log records the subchannel of its event, and in the
+two-channel build the channel with it (see ``ERR_LOG0`` in the register
+reference). When several subchannels report in the cycle that the log takes an
+event, the lowest numbered one is logged and ``OVERFLOW`` is set.
 
 Command list
 ~~~~~~~~~~~~
@@ -1080,11 +1296,12 @@ at 0x800 + 8i and word 1 at 0x804 + 8i.
 Word   Bits      Field
 =====  ========  ==========================================================
 0      4:0       ``OP``: a command code (1 to 16), or a list operation
-0      6:5       ``SC_MASK``: subchannels that get the command
+0      6:5       ``SC_MASK_LOW``: subchannels 1 and 0 of the mask
 0      7         ``AP``
 0      10:8      ``BG``
 0      12:11     ``BA``
 0      13        ``RANK``
+0      15:14     ``SC_MASK_HIGH``: subchannels 3 and 2 of the mask
 0      31:16     ``WAIT``: cycles to wait after the entry before the next
 1      16:0      ``ADDR``: slot address field
 =====  ========  ==========================================================
@@ -1093,17 +1310,30 @@ Word   Bits      Field
 OP     Action
 =====  ===================================================================
 0      Wait only
-1-16   Send the command to each subchannel in ``SC_MASK``. The packer
+1-16   Send the command to each subchannel in the mask. The packer
        places it at the first legal slot under the timings it keeps
        (for example a REFAB waits out tRP and tRFC). The first RD or WR
        after an ACT is the exception, and can go up to two cycles after its
        first legal cycle. Timings the engine does not keep (tMRD, tZQCAL,
        tINIT) are covered by ``WAIT``.
-24     Drive ``dram_reset_n`` low
-25     Drive ``dram_reset_n`` high
+24     Drive ``dram_reset_n`` low, on the channels given below
+25     Drive ``dram_reset_n`` high, on the channels given below
 26     Enable traffic (sets ``CTRL.TRAFFIC_EN``)
 31     End of list
 =====  ===================================================================
+
+The layout is that of ``LIST`` in the register reference. An entry's
+subchannel mask is {``SC_MASK_HIGH``, ``SC_MASK_LOW``}, bit s naming
+subchannel s. The single-channel builds ignore ``SC_MASK_HIGH``, which was a
+reserved field there, so their lists keep their encoding and an ``SC_MASK_LOW``
+of 3 names both subchannels as before. A command goes to each subchannel that
+the mask names and that the build has, and the list waits until each of them
+has placed it. A command entry whose mask names no subchannel of the build is a
+wait only. Op 24 and op 25 drive the pin of each channel c whose subchannel
+bits 2c or 2c + 1 the mask names, and a mask that names no subchannel of the
+build drives the pin of every channel. A reset entry with a mask of 0 thus
+drives every pin in every build, one with a mask of 3 drives the pin of
+channel 0, and one with a mask of 0xC drives that of channel 1.
 
 The list starts at entry 0 on a write of 1 to ``LIST_CTRL.START`` and ends at
 op 31 or after entry 63. While it runs, the schedulers issue nothing else and
@@ -1117,11 +1347,19 @@ Power states
 
 The power sequencer puts the DRAM into power-down or self-refresh when the
 block has had no work for a while, and wakes it when work arrives. It uses the
-command path of the command list. It holds both schedulers, hands its command
-to both subchannels, and waits until each has placed it on ``phy_slot``. While
+command path of the command list. It holds every scheduler, hands its command
+to every subchannel, and waits until each has placed it on ``phy_slot``. While
 the schedulers are held they send no ACT, RD, WR, PRE or refresh, but the AXI
 ports keep accepting requests (while traffic is enabled) and the requests wait
 in the queues. ``STATUS.POWER`` reports the state.
+
+Power-down and self-refresh cover the whole block. In the two-channel build
+both channels enter together, from one decision taken when every subchannel's
+refresh state allows it, and any new work wakes both. There is no state in
+which one channel sleeps while the other serves traffic. Each subchannel places
+the sequencer's command at the first slot its own timing engine allows, so the
+commands of one transition can reach the ``phy_slot`` outputs in different
+cycles, and the times below count from the last of them.
 
 ============  ==============  ===================================================
 POWER         State           Schedulers
@@ -1140,11 +1378,12 @@ goes up by one in every cycle in which the block is idle (``STATUS.IDLE``: no
 port and no subchannel holds work). It restarts at zero in every cycle in which
 any port holds work, which is from an AR or AW handshake until the last R beat
 or the B response of that burst has left and its lines have left the port,
-while traffic is disabled (``CTRL.TRAFFIC_EN`` clear), while ``dram_reset_n``
-is low, while the command list runs, and when self-refresh is left. In a cycle
-in which only a subchannel has work, such as a refresh or a patrol scrub
-request, it neither counts nor restarts, so periodic refreshes and scrubs do
-not keep the block out of self-refresh. The count stops at 2^24 - 1.
+while traffic is disabled (``CTRL.TRAFFIC_EN`` clear), while the
+``dram_reset_n`` of any channel is low, while the command list runs, and when
+self-refresh is left. In a cycle in which only a subchannel has work, such as a
+refresh or a patrol scrub request, it neither counts nor restarts, so periodic
+refreshes and scrubs do not keep the block out of self-refresh. The count stops
+at 2^24 - 1.
 
 The scrub interval does not run while ``POWER`` is not 0, so the scrubber
 presents no new request in power-down, in self-refresh or while either is
@@ -1157,8 +1396,8 @@ intervals, and the DRAM then stays in self-refresh until a port brings work.
 Transitions
 ~~~~~~~~~~~
 
-Each row is one transition of the sequencer. A command "to both" goes to both
-subchannels, and each places it at the first slot that its timing engine allows.
+Each row is one transition of the sequencer. A command "to all" goes to every
+subchannel, and each places it at the first slot that its timing engine allows.
 A decision taken in cycle t puts the command on ``phy_slot`` in cycle t + 3 at
 the earliest.
 
@@ -1171,17 +1410,17 @@ the earliest.
      - Commands and timing
    * - Active to power-down
      - The idle count reaches ``PD_IDLE`` (not 0), the block is idle, no
-       refresh is owed on either subchannel (debt 0 or below), no
+       refresh is owed on any subchannel (debt 0 or below), no
        self-refresh request is pending, traffic is enabled and the list is not
        running
-     - PDE to both. The schedulers are held from the decision, and ``POWER``
+     - PDE to all. The schedulers are held from the decision, and ``POWER``
        shows 1
    * - Power-down to active
-     - The block is not idle (a request arrived), a refresh falls due on either
+     - The block is not idle (a request arrived), a refresh falls due on any
        subchannel (its debt rises above 0), ``PD_IDLE`` is written to 0, the
        list is started, or a self-refresh request is made, and tPD has passed
        (see below)
-     - PDX to both, and ``POWER`` shows 3. If the later PDX is on
+     - PDX to all, and ``POWER`` shows 3. If the last PDX is on
        ``phy_slot`` in cycle q, the hold is released and ``POWER`` shows 0
        from cycle q + 1 + max(1, ceil(tXP / 8)). A
        self-refresh request then goes on as below, and a list start runs the
@@ -1191,15 +1430,15 @@ the earliest.
        accepted. In power-down, power-down is left first
      - ``STATUS.SR_PENDING`` is set, and the schedulers stay free
    * - Self-refresh request to self-refresh
-     - The block is idle, and on both subchannels the debt is below
+     - The block is idle, and on every subchannel the debt is below
        ``POSTPONE`` and no same-bank round is partly done
-     - PREA to both, then SRE to both. The timing engine places SRE tRP after
+     - PREA to all, then SRE to all. The timing engine places SRE tRP after
        PREA. ``POWER`` shows 2 from the hold, and ``SR_PENDING`` clears when
        SRE is handed on
    * - Self-refresh to active
      - The block is not idle, or an SR_EXIT command is accepted, and tCSSR
        has passed (see below)
-     - SRX to both, and ``POWER`` shows 3. If the later SRX is on
+     - SRX to all, and ``POWER`` shows 3. If the last SRX is on
        ``phy_slot`` in cycle q, the hold and the refresh freeze end and
        ``POWER`` shows 0 from cycle q + 1 + max(1, ceil(tXS / 8)). The idle
        count restarts
@@ -1225,11 +1464,11 @@ tCK after SRE. A wake-up or an SR_EXIT command that comes during the count
 takes effect when it ends. Both fields reset to 0, which keeps no minimum.
 
 A self-refresh entry is checked once more in the cycle after its PREA has been
-placed on both subchannels, with the same conditions as the entry itself. If the
+placed on every subchannel, with the same conditions as the entry itself. If the
 block is no longer idle, a subchannel's debt has reached ``POSTPONE``, or a
 same-bank round has been opened in the meantime, no SRE is sent, and the hold
 is released and ``POWER`` returns to 0 in cycle q + 1, q being the cycle of the
-later PREA on ``phy_slot``. The second check catches a refresh picked
+last PREA on ``phy_slot``. The second check catches a refresh picked
 just before the hold. A refresh already in the scheduler pipeline when the hold
 starts is dropped there, so the last one that can go out is placed in the
 decision cycle, and the refresh state shows it two cycles before the PREA can
@@ -1244,16 +1483,17 @@ Refresh in power states
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 In power-down the refresh interval and debt keep running, and no refresh is
-pulled in. A refresh that falls due wakes the DRAM, is sent, and the block goes
-back to power-down as soon as it is idle again with no refresh owed, because the
-idle count has kept its value.
+pulled in. A refresh that falls due on any subchannel wakes the DRAM (both
+channels in the two-channel build), is sent, and the block goes back to
+power-down as soon as it is idle again with no refresh owed, because the idle
+count has kept its value.
 
 In self-refresh the device refreshes itself, so the refresh interval and the
-debt of both subchannels stand still from the cycle in which SRE is on
+debt of each subchannel stand still from the cycle in which SRE is on its
 ``phy_slot`` until the hold is released after SRX, that is up to and including
-cycle q + max(1, ceil(tXS / 8)) when SRX is on ``phy_slot`` in cycle q. After
-the exit the controller owes exactly what it owed at entry, and the interval
-goes on from where it stopped. Entry waits until the debt is below
+cycle q + max(1, ceil(tXS / 8)) when the last SRX is on ``phy_slot`` in cycle
+q. After the exit the controller owes exactly what it owed at entry, and the
+interval goes on from where it stopped. Entry waits until the debt is below
 ``POSTPONE``. An interval can still expire in the few cycles between the last
 check and the SRE, so a subchannel can enter self-refresh with its debt at the
 limit, but then its interval has just restarted and the refresh owed goes out
@@ -1273,7 +1513,8 @@ A refused write completes with PSLVERR and has no effect.
      - Refused while
      - Effect when accepted
    * - ``POWER_CMD.SR_ENTER``
-     - The list runs, ``dram_reset_n`` is low, or ``POWER`` is 3
+     - The list runs, the ``dram_reset_n`` of any channel is low, or
+       ``POWER`` is 3
      - Makes a self-refresh request, or turns a timer request into a command
        request. No further effect while an entry is under way or in
        self-refresh
@@ -1308,14 +1549,15 @@ The block has two asynchronous active-low resets, each released through its
 own two-flop synchronizer. ``por_n`` is the power-on reset, asserted once when
 power comes up. ``rst_n`` is the controller reset, which the system may assert
 at any time, also while the DRAM holds data. They differ only in what happens
-to the DIMM.
+to the DIMMs. Each reaches the whole block, every port and both channels alike,
+and there is no reset of one channel alone.
 
-=================  ==========  ================  ==================
-Reset asserted     Controller  ``dram_reset_n``  Firmware then runs
-=================  ==========  ================  ==================
-``rst_n`` alone    cleared     keeps its level   the recovery list
-``por_n``          cleared     low               the power-up list
-=================  ==========  ================  ==================
+=================  ==========  =========================  ==================
+Reset asserted     Controller  ``dram_reset_n`` pins      Firmware then runs
+=================  ==========  =========================  ==================
+``rst_n`` alone    cleared     each keeps its level       the recovery list
+``por_n``          cleared     all low                    the power-up list
+=================  ==========  =========================  ==================
 
 ``por_n`` has the same effect whether ``rst_n`` is asserted with it or not.
 At power-up the system asserts both, in any order, and may release them in any
@@ -1327,19 +1569,24 @@ Either reset clears every queue, slot, counter and register, including
 ``CTRL.TRAFFIC_EN``, the refresh debt, the error log, the interrupt status and
 the power sequencer. The activation counters restart as given under Counts
 across a controller reset, at 511 after ``rst_n`` alone while the DRAM runs, so
-with row hammer on the first traffic after a controller reset waits for RFMs. All command slots are invalid
-from the moment either reset is asserted. The AXI ready signals stay low
-until firmware enables traffic, either by writing ``CTRL.TRAFFIC_EN`` or by
-list op 26. The command list keeps its contents through both resets, and is
+with row hammer on the first traffic after a controller reset waits for RFMs.
+All command slots of every subchannel are invalid from the moment either reset
+is asserted. The AXI ready signals of every port are low from that moment and
+stay low until firmware enables traffic, either by writing ``CTRL.TRAFFIC_EN``
+or by list op 26, so no port accepts a transfer while the logic behind it is in
+reset. The command list keeps its contents through both resets, and is
 undefined after power-up.
 
-Only ``por_n`` drives ``dram_reset_n`` low. A controller reset leaves it at
-the level the command list last gave it, so the DIMM keeps its contents, mode
-registers, refresh state and power state. ``STATUS.DRAM_RESET_N`` tells
-firmware which list to run after a reset: 0 means the DRAM must be brought up
-with the power-up list, and 1 means it was running and needs the recovery
-list below. A controller reset that lands in the cycle in which a list runs op
-24 or 25 leaves ``dram_reset_n`` at its old or its new level. A controller
+Of the two resets only ``por_n`` drives the ``dram_reset_n`` pins low. A
+controller reset leaves each pin at the level the command list last gave it, so
+the DIMMs keep their contents, mode registers, refresh state and power state.
+``STATUS.DRAM_RESET_N`` tells firmware which list to run after a reset: 0 means
+the DRAM must be brought up with the power-up list, and 1 means it was running
+and needs the recovery list below. In the two-channel build ``STATUS`` shows
+the pin of each channel (see the register reference), and firmware runs the
+recovery list only when both read 1, and the power-up list otherwise. A
+controller reset that lands in the cycle in which a list runs op 24 or 25
+leaves each pin that the entry drives at its old or its new level. A controller
 reset during the power-up list can leave ``DRAM_RESET_N`` at 1 with the mode
 registers not yet written, so firmware that resets the controller during
 bring-up runs the power-up list again, which drives the DRAM reset low first.
@@ -1364,12 +1611,12 @@ waits out every timing that a command sent just before the reset can still be
 owed. The longest are tXS after an SRX and tRFC_ab after a REFAB, and tXS is
 the longer one (tRFC_ab + 10 ns). Its DRAM commands then begin with the two
 exits, SRX and PDX, which an awake device treats as NOPs, and the list waits
-tXS before it closes any bank. ``dram_reset_n`` is still high, and the list
-must not pulse it. The recovery list is:
+tXS before it closes any bank. The ``dram_reset_n`` pins are still high, and
+the list must not pulse them. The recovery list is:
 
 1. Wait ceil(max(tXS, tRFC_ab) / 8) + 1 cycles before the first command.
-2. Send SRX and then PDX to both subchannels, and wait tXS.
-3. Send PREA to both subchannels.
+2. Send SRX and then PDX to every subchannel, and wait tXS.
+3. Send PREA to every subchannel.
 4. Send ``POSTPONE`` REFAB commands, tRFC_ab apart.
 5. Enable traffic (op 26) and end.
 
@@ -1394,6 +1641,11 @@ Entry  OP                  SC_MASK  WAIT   Purpose
 7      31 END              0        0
 =====  ==================  =======  =====  ===========================================
 
+In the two-channel build the same list recovers both channels, with every
+``SC_MASK`` of 3 above replaced by 0xF (``SC_MASK_LOW`` and ``SC_MASK_HIGH``
+both 3). A list that still used 3 would leave channel 1 unrecovered, with its
+banks possibly open and its refresh debt unpaid, while traffic is enabled.
+
 The reset keeps DRAM contents when the time from reset assertion to the first
 recovery REFAB is at most (M - L) x tREFI, where L is the programmed
 postponement limit (``REFRESH.POSTPONE``) and M is the number of REFab
@@ -1407,20 +1659,24 @@ Throughput and latency
 
 The targets are measured with refresh on and the reference timing set (DDR5
 16 Gb x4, tCK 0.375 ns) over 50,000 cycles after warm-up. Peak is two lines per
-cycle (42.6 GB/s).
+cycle (42.6 GB/s) for one channel and four lines per cycle (85.3 GB/s) for the
+two-channel build, where eight 256-bit ports carry exactly that. The
+two-channel build is measured with refresh in same-bank mode and patrol scrub
+on.
 
-=========================================  ======================
-Measure                                    Target (server build)
-=========================================  ======================
-Streaming reads from four ports            at least 90% of peak
-Uniformly random 64-byte reads             at least 65% of peak
-Random 2:1 read-write mix                  at least 55% of peak
-Idle page-hit read, AR handshake to first  at most 10 cycles
+=========================================  =====================  =====================
+Measure                                    Server build           Two-channel build
+=========================================  =====================  =====================
+Streaming reads from every port            at least 90% of peak   at least 90% of peak
+Uniformly random 64-byte reads             at least 65% of peak   at least 65% of peak
+Random 2:1 read-write mix                  at least 55% of peak   at least 55% of peak
+Idle page-hit read, AR handshake to first  at most 10 cycles      at most 10 cycles
 R beat, minus ``RD_LAT``
-=========================================  ======================
+=========================================  =====================  =====================
 
-The edge build runs the same tests and reports against its two-port ceiling,
-which is half the channel peak.
+Streaming uses four ports in the server build and eight in the two-channel
+build. The edge build runs the same tests and reports against its two-port
+ceiling, which is half the channel peak.
 
 Reference timing set
 ~~~~~~~~~~~~~~~~~~~~
