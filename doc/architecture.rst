@@ -900,3 +900,132 @@ Data paths with ECC, merge and scrub           28,000        28,000
 Init, power, registers, error log, interrupt   8,000         8,000
 Total                                          180,000       119,000
 =============================================  ============  ==========
+
+Two-channel build
+-----------------
+
+The two-channel build joins two DDR5 channels behind eight AXI4 ports and
+interleaves lines over them, so that one stream uses both. It is the same RTL
+with ``Channels`` = 2 beside ``Edge`` = 0, built from ``rtl/cmb_ddrc_dual.f``,
+and the server and edge builds keep their ports, behaviour and figures. We kept
+the rule that a subchannel is a memory of its own, so a channel is just two
+subchannels and a reset pin. Subchannel s is local subchannel s % 2 of channel
+s / 2, and nothing below the arbiter knows about channels except the data path,
+which takes its PHY delays from its channel.
+
+=============================  ===================  ==========================
+Item                           Server build         Two-channel build
+=============================  ===================  ==========================
+Channels, subchannels          1, 2                 2, 4
+AXI ports                      4                    8
+AXI address, line index        36 bits, 30 bits     37 bits, 31 bits
+Write buffer per port          32 lines             16 lines per channel
+Return banks per port          2 of 32 lines        4 of 32 lines
+Heads per arbiter              8 and the scrubber   16 and the scrubber
+Peak                           2 lines per cycle    4 lines per cycle
+Synthesized cells (no macros)  below 250,000        below 500,000
+=============================  ===================  ==========================
+
+Every subchannel keeps its own address mapper, arbiter, queues, scheduler,
+timing engine, packer, refresh manager and data path, unchanged but for the
+wider port index and a ``ScIndex`` of 0 to 3. What is shared is what was
+shared before: the ports, ``cmb_bw_cap``, the patrol scrubber, the register
+block and ``cmb_init_power``. Both channels hold the same DIMM type, so every
+timing, refresh and row-hammer register is shared, and only ``RD_LAT`` and
+``WR_DLY`` are kept per channel (``PHY_DLY`` and ``PHY_DLY1``), because the two
+PHYs are trained apart.
+
+Interleaving
+~~~~~~~~~~~~
+
+The port works out the channel bit exactly as it works out the subchannel bit,
+as the parity of the line address under a mask folded from ``MAP_CH.CH`` and
+the row selects under ``XOR_CH``. Both masks are built in the same 17 cycles
+after traffic is enabled, so the ports open no later than before. The two bits
+pick one of four FIFO pairs, index 2 x ch + sc. Behind the arbiter each
+subchannel's mapper simply leaves both bits out of the bank, row and column,
+so each subchannel sees a quarter of the capacity. The map is one-to-one as
+long as the selects differ, because the XOR masks only cover row bits, which
+are selected bits themselves. Firmware picks the interleave granularity by its
+choice of bit, and a high channel bit with no XOR gives two channels that are
+not interleaved at all.
+
+The map registers, ``MAP_CH`` and ``XOR_CH`` included, are refused while
+traffic is enabled or the block is busy, as they always were, so the ports,
+the scrubber and the four mappers can never use two different maps. A map
+change in self-refresh with traffic enabled would otherwise leave the ports on
+the old folded mask while the mappers dropped a new bit, and two lines would
+land on one DRAM location (design review, Review of the two-channel build,
+row 23).
+
+Storage in the port
+~~~~~~~~~~~~~~~~~~~
+
+The write buffer is split by channel, 16 lines for each, and each half keeps
+the strobes of its own lines. A write line takes a free line in the buffer of
+its channel, and the request's ``wbuf`` field carries the channel in bit 4 and
+the line in bits 3:0. The fetch rule applies inside each channel unchanged:
+local subchannel s of a channel fetches port p only when cycle + p + s is even.
+The two channels can therefore fetch one port in the same cycle, and they need
+to, because a fetch cannot wait once its WR is on the slots. Each fetch reads
+only its own channel's RAMs and strobes and has a read path of its own toward
+the subchannels of that channel, so the two never meet. A shared strobe table
+would have let one channel's merge take the other channel's strobes and write
+wrong bytes under fresh check symbols (row 20 of the same review).
+
+The return storage grows to one bank of 32 lines per subchannel, and slot s
+keeps its line at entry s of the bank of the subchannel that serves it, as
+before. All four subchannels can then write into one port in the same cycle,
+every returning line goes to its bank entry, and R reads each beat from the
+bank as it does in the other builds. There is no output buffer and no direct
+path that four returning lines could overrun (row 19). A port keeps 32 reads
+outstanding whatever subchannels they go to. We paid for that with two more
+banks per port, because banks of 16 lines with paired slots would have
+stopped a port at 16 reads on one subchannel (row 21).
+
+Arbitration and caps
+~~~~~~~~~~~~~~~~~~~~
+
+Each arbiter picks among sixteen FIFO heads and the scrubber with the same
+single comparison matrix, so the pick only grows by its width. The bandwidth
+caps still live in one place. ``cmb_bw_cap`` adds up a port's grants from all
+four arbiters, and when the port has fewer lines left in its window than
+arbiters that may grant it, only that many arbiters may, chosen by a rotation.
+With L lines left in cycle c, the arbiters of subchannels c mod 4 to
+(c + L - 1) mod 4 may grant the port, and the rest are capped for that cycle.
+The rotation comes from a two-bit cycle counter at the top, whose low bit is
+also the fetch rule's cycle parity, and with two subchannels it is exactly the
+old parity rule.
+
+We let the rotation advance every cycle rather than on each grant. Advancing
+on grants would leave it stuck on a subchannel whose queue is full, and that
+queue would hold a capped port's last lines away from the other three
+subchannels for as long as it stayed full. Advancing every cycle, each
+subchannel gets its turn within four cycles and the window still never
+overshoots.
+
+Scrub, initialization and errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scrubber walks the whole capacity, 2^31 lines at reset, and builds the
+channel mask beside the subchannel mask, so each line goes to the one of four
+arbiters that the map gives it. One command list serves both channels. Its
+subchannel mask grows to four bits, the new high bits taking the two reserved
+bits of the entry, so single-channel lists keep their encoding. A DRAM-reset
+entry drives the pin of each channel that its mask names, and of every channel
+when it names none. Power-down and self-refresh cover the whole block. The
+sequencer waits until every refresh manager allows self-refresh, sends each
+command to all four subchannels, and wakes both channels on any new work, so
+one channel never sleeps while the other serves traffic. The error log and the
+counters record the channel with the subchannel.
+
+Timing and size
+~~~~~~~~~~~~~~~
+
+No pipeline stage is added, so the idle page-hit budget above holds as it is.
+The build must meet 333 MHz on ASAP7 and stay below 500,000 cells, and its
+targets are those of the server build over four subchannels and eight ports,
+measured with same-bank refresh and patrol scrub on. The 512-bit paths between
+the four subchannels and the eight ports cross unit boundaries, so they are
+timed by the static timing of the whole flat netlist, and the port's layout
+constrains its pins with the delays that netlist shows.
