@@ -2,10 +2,11 @@ Design review findings
 ======================
 
 The plan was reviewed twice before and during design work by reviewers who
-worked concrete cases through it. Each row gives the failing case as found,
-its severity, what was done about it, and the test or run that covers it now.
-Tests named ``top:<name>`` are top-level tests of ``make test-top`` and run on
-both builds, ``sched:<name>`` are cases of the scheduler testbench
+worked concrete cases through it. Each row gives the failing case as found, its
+severity, what was done about it, and the test or run that covers it now. Tests
+named ``top:<name>`` are top-level tests of ``make test-top`` and run on the
+server and edge builds, except the ``top:dual_*`` tests of the two-channel
+build. ``sched:<name>`` are cases of the scheduler testbench
 (``make test-sched``), ``ecc:`` the ECC testbench (``make test-ecc``) and
 ``regs:`` the register test (``make test-regs``).
 
@@ -1282,3 +1283,91 @@ kept) whose check asked for ``STARVE_CAP`` + 1 RD and ran it on the server
 build, seed 1. It failed with 12 and 18 short read batches with a read ready
 throughout on subchannels 0 and 1, each reported with its write run, its RD
 count and a read line that was ready in the batch's last cycle.
+
+Review of the two-channel build
+-------------------------------
+
+One reviewer who had no part in the plan of the two-channel build read the
+requirements and that plan, and worked cases through it by hand before its RTL
+was written. The reviewer also recomputed its budgets and found none missed:
+eight ports and four arbiters carry four lines per cycle, the fetch rule leaves
+each subchannel four of the eight ports in every cycle, no pipeline stage is
+added to the idle page-hit read, and the per-unit cell lines with the overruns
+measured so far come to about 450,000 cells, under the limit of 500,000.
+Nothing was run for the review. The tests named below run on the two-channel
+build alone (``make test-top TB_BUILDS=dual TB_TESTS=<name>``) and had not been
+run when this table was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - Port 0 has four one-line reads with four IDs, one on each subchannel.
+       Their RDs go out in one cycle and the four lines come back together.
+       Each heads its chain and finds the two-line R output buffer of the plan
+       empty, so all four take the direct path into it and two are lost.
+       Their slots later return stale bank data with OKAY.
+     - high
+     - Every returning line is written to its entry in its subchannel's return
+       bank. The port reads every R beat from the banks, as in the other
+       builds, and has no direct path. A direct path added later may take no
+       more lines in a cycle than the output buffer has free places, in a
+       fixed subchannel order.
+     - ``top:dual_return_four`` (four lines returning to one port in one
+       cycle)
+   * - 20
+     - Port 1 holds a partial write for each channel, both on local subchannel
+       0, and the two fetches fall in the same cycle, which the per-channel
+       fetch rule allows. With one strobe table per port both read it, one
+       merge takes the other line's strobes, and the line is written with
+       fresh check symbols over wrong bytes.
+     - medium
+     - Each channel's write buffer keeps its own strobes, which only that
+       channel's fetch reads.
+     - ``top:dual_partial_fetch`` (partial writes from one port to both
+       channels, fetched in one cycle)
+   * - 21
+     - With the channel and subchannel bits at line bits 0 and 1, a port sends
+       32 reads at a 256-byte stride, all to one subchannel. With return banks
+       of 16 lines and paired slots the 17th read waits, so the port holds 16
+       reads outstanding instead of the 32 the requirements ask for.
+     - medium
+     - Return banks of 32 lines per subchannel, with slot s at entry s of the
+       bank of its subchannel, as in the other builds.
+     - ``top:dual_outstanding_32`` (one port with 32 reads outstanding on one
+       subchannel)
+   * - 22
+     - Two channels of one-rank RDIMMs with 32 Gb x4 devices hold 2^31 lines.
+       A 36-bit AXI address covers 2^30, so once the channel and subchannel
+       bits are taken each mapper is a row bit short and half of every DIMM
+       cannot be reached.
+     - medium
+     - The two-channel build has a 37-bit AXI address and a 31-bit line
+       index, and the range check and the scrub walk are widened with them.
+     - ``top:dual_map_full`` (the channel map at full capacity, every line on
+       exactly one channel, subchannel, bank, row and column)
+   * - 23
+     - The plan allowed map changes in self-refresh. Firmware moves the
+       channel select bit in self-refresh with traffic enabled. The ports keep
+       their folded masks, the mappers drop the new bit, and two lines land on
+       one DRAM location.
+     - low
+     - The plan now keeps the rule the block already had. A write to a map
+       register, ``MAP_CH`` and ``XOR_CH`` included, is refused while traffic
+       is enabled or the block is busy, in every build and every power state.
+     - ``top:dual_map_refused`` (the register test's refused map write, on the
+       two-channel build)
+
+The reviewer also noted two points that were not faults of the plan but had to
+be written into it. The rotation of a capped port's last lines over the
+arbiters must advance every cycle rather than on each grant, or a full queue
+holds the lines away from the other subchannels. The 512-bit paths between the
+subchannels and the ports are timed only by the static timing of the whole flat
+netlist, because layout runs unit by unit. The architecture and the
+specification now say both.
