@@ -19,7 +19,16 @@ MODEL_STARVATION_EDIT := \
   -e 's/^  LINES: 2;/  LINES: 3;/' \
   -e 's/^  PARTIAL_ONLY: false;/  PARTIAL_ONLY: true;/'
 
-MODEL_RUNS := cmb_port cmb_pipe cmb_pipe_starvation
+# The port model runs a second time as the two-channel build's port: four
+# subchannels, single-port return banks with a two-line output buffer and its
+# direct path, and a third ID so that three heads can return in one cycle.
+MODEL_PORT4_EDIT := \
+  -e 's/^  SUBS: 2;/  SUBS: 4;/' \
+  -e 's/^  IDS: 2;/  IDS: 3;/' \
+  -e 's/^  OUTPUT_BUFFER: false;/  OUTPUT_BUFFER: true;/' \
+  -e 's/^  PLACES: 1;/  PLACES: 2;/'
+
+MODEL_RUNS := cmb_port cmb_port4 cmb_pipe cmb_pipe_starvation
 
 .PHONY: model
 model: $(addprefix model-,$(MODEL_RUNS))
@@ -42,6 +51,11 @@ $(MODEL_BUILD)/cmb_pipe_starvation.m: $(MODEL_DIR)/cmb_pipe.m
 	@mkdir -p $(MODEL_BUILD)
 	sed $(MODEL_STARVATION_EDIT) $< > $@
 	@test $$(grep -cE "^  (READS|WRITES): 3;|^  ENTRIES: 6;|^  LINES: 3;|^  PARTIAL_ONLY: true;" $@) -eq 5
+
+$(MODEL_BUILD)/cmb_port4.m: $(MODEL_DIR)/cmb_port.m
+	@mkdir -p $(MODEL_BUILD)
+	sed $(MODEL_PORT4_EDIT) $< > $@
+	@test $$(grep -cE "^  SUBS: 4;|^  IDS: 3;|^  OUTPUT_BUFFER: true;|^  PLACES: 2;" $@) -eq 4
 
 $(MODEL_BUILD)/cmb_port.m $(MODEL_BUILD)/cmb_pipe.m: $(MODEL_BUILD)/%.m: $(MODEL_DIR)/%.m
 	@mkdir -p $(MODEL_BUILD)

@@ -1,22 +1,51 @@
--- Port return slots and same-ID order (one AXI port, two subchannels)
+-- Port return slots, return banks and same-ID order of one AXI port
 
 const
   SLOTS: 3;
   IDS: 2;
   SUBS: 2;
 
+  -- Without the output buffer, R shows one line at a time and reads it from
+  -- its register-file bank on every beat. With it, the R side reads whole
+  -- lines from single-port banks into PLACES output places, and a returning
+  -- head can go straight into a free place.
+  OUTPUT_BUFFER: false;
+  PLACES: 1;
+
   -- A slot picked for R is left out of the youngest match.
   -- Setting this false gives the chain race counterexample.
   PICKED_EXCLUDED: true;
 
+  -- A line taking the direct path is left out of it as well.
+  -- Setting this false gives the direct path chain race counterexample.
+  DIRECT_EXCLUDED: true;
+
+  -- Only as many returning heads as there are free places take the direct
+  -- path, lowest subchannel first. Setting this false lets every returning
+  -- head that finds the buffer empty take it, which gives the lost line
+  -- counterexample once three heads can return together.
+  DIRECT_LIMITED: true;
+
+  -- bank value left by an earlier line of the slot
+  STALE: SLOTS;
+
 type
   Slot: 0..SLOTS-1;
   SlotOrNone: 0..SLOTS;
-  Id: 0..IDS-1;
+  Id: scalarset(IDS);
   Sub: 0..SUBS-1;
+  SubOrNone: 0..SUBS;
   Depth: 0..SLOTS;
+  Place: 0..PLACES-1;
+  Count: 0..SUBS+PLACES;
 
-  SlotState: enum { Free, Waiting, Ready };
+  -- a line's data is named by the slot it reserved
+  Data: 0..STALE;
+
+  -- slots whose lines return this cycle, one bit per slot
+  ReturnSet: 0..(1 << SLOTS) - 1;
+
+  SlotState: enum { Free, Waiting, Ready, Out };
 
   SlotEntry: record
     state: SlotState;
@@ -24,29 +53,33 @@ type
     head: boolean;
     youngest: boolean;
     next: Slot;
-    data: Slot;
+    decerr: boolean;
+    sub: Sub;
   end;
 
-  -- line request held by a subchannel, returned in any order
-  Request: record
+  PlaceEntry: record
     valid: boolean;
     slot: Slot;
-    address: Slot;
+    data: Data;
   end;
 
-  -- AR input of one cycle: none, a read (ID, subchannel) or a DECERR line (ID)
-  ArInput: 0..6;
-  ArKind: enum { ArNone, ArRead, ArDecerr };
+  -- AR line of one cycle: a read to a subchannel or a DECERR line
+  ArKind: enum { ArRead, ArDecerr };
 
 var
   slots: array[Slot] of SlotEntry;
-  queue: array[Sub] of array[Slot] of Request;
-  r_busy: boolean;
-  r_slot: Slot;
 
-  -- successor of the last picked slot, head from the end of this cycle
-  handoff_pending: boolean;
-  handoff_slot: Slot;
+  -- subchannel b holds the request of slot s and returns it in any order
+  inflight: array[Sub] of array[Slot] of boolean;
+
+  -- return bank of each subchannel, entry s for slot s
+  bank: array[Sub] of array[Slot] of Data;
+
+  -- lines on R in leaving order, place 0 shows its beats
+  places: array[Place] of PlaceEntry;
+
+  -- successors named by last cycle's picks, head from the end of this cycle
+  handoff: array[Slot] of boolean;
 
   -- reference: addresses of accepted lines per ID in AR order
   expected: array[Id] of array[Slot] of Slot;
@@ -54,24 +87,9 @@ var
 
 -- helpers
 
-function KindOf(ar: ArInput): ArKind;
+function InSet(returns: ReturnSet; s: Slot): boolean;
 begin
-  if ar = 0 then return ArNone; end;
-  if ar <= 4 then return ArRead; end;
-  return ArDecerr;
-end;
-
-function IdOf(ar: ArInput): Id;
-begin
-  if ar = 0 then return 0; end;
-  if ar <= 4 then return (ar - 1) / 2; end;
-  return ar - 5;
-end;
-
-function SubOf(ar: ArInput): Sub;
-begin
-  if ar = 0 | ar > 4 then return 0; end;
-  return (ar - 1) % 2;
+  return ((returns >> s) & 1) = 1;
 end;
 
 procedure ClearSlot(s: Slot);
@@ -81,14 +99,18 @@ begin
   undefine slots[s].head;
   undefine slots[s].youngest;
   undefine slots[s].next;
-  undefine slots[s].data;
+  undefine slots[s].decerr;
+  undefine slots[s].sub;
+  for b: Sub do
+    bank[b][s] := STALE;
+  end;
 end;
 
-procedure ClearRequest(b: Sub; k: Slot);
+procedure ClearPlace(p: Place);
 begin
-  queue[b][k].valid := false;
-  undefine queue[b][k].slot;
-  undefine queue[b][k].address;
+  places[p].valid := false;
+  undefine places[p].slot;
+  undefine places[p].data;
 end;
 
 function FirstFree(): SlotOrNone;
@@ -101,14 +123,98 @@ begin
   return SLOTS;
 end;
 
-function FreeRequest(b: Sub): SlotOrNone;
+-- subchannel holding the request of slot s
+function RequestSub(s: Slot): SubOrNone;
 begin
-  for k: Slot do
-    if !queue[b][k].valid then
-      return k;
+  for b: Sub do
+    if inflight[b][s] then
+      return b;
+    end;
+  end;
+  return SUBS;
+end;
+
+-- slot whose line subchannel b returns this cycle
+function Returning(returns: ReturnSet; b: Sub): SlotOrNone;
+begin
+  for s: Slot do
+    if InSet(returns, s) & inflight[b][s] then
+      return s;
     end;
   end;
   return SLOTS;
+end;
+
+function Used(): Count;
+var
+  n: Count;
+begin
+  n := 0;
+  for p: Place do
+    if places[p].valid then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- free places this cycle, counting the place whose line sends its last beat
+function Room(r_last: boolean): Count;
+begin
+  if r_last then
+    return PLACES - Used() + 1;
+  end;
+  return PLACES - Used();
+end;
+
+-- returning line of subchannel b that heads its chain
+function HeadReturns(returns: ReturnSet; b: Sub): boolean;
+var
+  s: SlotOrNone;
+begin
+  s := Returning(returns, b);
+  if s = SLOTS then
+    return false;
+  end;
+  return slots[s].head;
+end;
+
+function HeadsBelow(returns: ReturnSet; b: SubOrNone): Count;
+var
+  n: Count;
+begin
+  n := 0;
+  for c: Sub do
+    if c < b & HeadReturns(returns, c) then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- the returning line of subchannel b goes straight into the output buffer
+function TakesDirect(returns: ReturnSet; r_last: boolean; b: Sub): boolean;
+begin
+  if !OUTPUT_BUFFER | !HeadReturns(returns, b) then
+    return false;
+  end;
+  if DIRECT_LIMITED then
+    return HeadsBelow(returns, b) < Room(r_last);
+  end;
+  return Used() = 0;
+end;
+
+function DirectCount(returns: ReturnSet; r_last: boolean): Count;
+var
+  n: Count;
+begin
+  n := 0;
+  for b: Sub do
+    if TakesDirect(returns, r_last, b) then
+      n := n + 1;
+    end;
+  end;
+  return n;
 end;
 
 procedure PushExpected(i: Id; a: Slot);
@@ -131,63 +237,97 @@ begin
 end;
 
 -- one clock cycle
---   ar_kind, ar_id, ar_sub: the AR line presented this cycle
---   return_pick[b]: which request subchannel b returns (SLOTS for none)
---   r_pick: ready head picked for R, to show its beats from the next cycle
---           (SLOTS for none)
---   r_last: the line on R sends its last beat with RREADY high
+--   ar_valid, ar_kind, ar_id, ar_sub: the AR line presented this cycle
+--   returns: slots whose lines come back this cycle, at most one per
+--            subchannel
+--   r_pick: ready head read from its bank into R (SLOTS for none)
+--   r_last: the line in place 0 sends its last beat with RREADY high
 
-procedure Cycle(ar: ArInput;
-                return_pick0: SlotOrNone; return_pick1: SlotOrNone;
-                r_pick: SlotOrNone; r_last: boolean);
+procedure Cycle(ar_valid: boolean; ar_kind: ArKind; ar_id: Id; ar_sub: Sub;
+                returns: ReturnSet; r_pick: SlotOrNone; r_last: boolean);
 var
-  ar_kind: ArKind;
-  ar_id: Id;
-  ar_sub: Sub;
+  returned: array[Sub] of SlotOrNone;
+  direct: array[Sub] of boolean;
   leave_slot: Slot;
-  pick_youngest: boolean;
-  pick_next: Slot;
+  leave_data: Data;
+  leave_id: Id;
+  entering: array[Count] of Slot;
+  entering_data: array[Count] of Data;
+  entering_count: Count;
+  picked: array[Slot] of boolean;
+  was_youngest: array[Slot] of boolean;
+  successor: array[Slot] of Slot;
   new_slot: SlotOrNone;
   match: SlotOrNone;
-  k: SlotOrNone;
+  used: Count;
   s: Slot;
-  address: Slot;
 begin
-  ar_kind := KindOf(ar);
-  ar_id := IdOf(ar);
-  ar_sub := SubOf(ar);
-
-  -- last beat of the line on R
-  if r_last then
-    leave_slot := r_slot;
-    PopExpected(slots[leave_slot].id);
+  for b: Sub do
+    returned[b] := Returning(returns, b);
+    direct[b] := TakesDirect(returns, r_last, b);
   end;
 
-  -- pick, checked for data and order against the reference
+  -- last beat, checked for data and order against the reference
+  if r_last then
+    leave_slot := places[0].slot;
+    leave_data := places[0].data;
+    leave_id := slots[leave_slot].id;
+    if leave_data = STALE then
+      error "R line sends stale bank data";
+    end;
+    if expected_count[leave_id] = 0 then
+      error "R line for an ID with nothing outstanding";
+    end;
+    assert leave_data = expected[leave_id][0] "R line out of AR order or wrong data";
+    PopExpected(leave_id);
+  end;
+
+  -- lines entering R: direct path in subchannel order, then one bank read
+  for t: Slot do
+    picked[t] := false;
+  end;
+  entering_count := 0;
+  for b: Sub do
+    if direct[b] then
+      s := returned[b];
+      picked[s] := true;
+      entering[entering_count] := s;
+      entering_data[entering_count] := s;
+      entering_count := entering_count + 1;
+    end;
+  end;
   if r_pick != SLOTS then
     s := r_pick;
     if slots[s].state != Ready | !slots[s].head then
       error "pick of a slot that is not a ready head";
     end;
-    if expected_count[slots[s].id] = 0 then
-      error "R line for an ID with nothing outstanding";
+    picked[s] := true;
+    entering[entering_count] := s;
+    if slots[s].decerr then
+      entering_data[entering_count] := s;
+    else
+      entering_data[entering_count] := bank[slots[s].sub][s];
     end;
-    assert slots[s].data = expected[slots[s].id][0] "R line out of AR order or wrong data";
-    pick_youngest := slots[s].youngest;
-    if !pick_youngest then
-      pick_next := slots[s].next;
+    entering_count := entering_count + 1;
+  end;
+  for t: Slot do
+    if picked[t] then
+      was_youngest[t] := slots[t].youngest;
+      if !slots[t].youngest then
+        successor[t] := slots[t].next;
+      end;
     end;
   end;
 
   -- AR acceptance reserves a slot and links behind the youngest match
   new_slot := SLOTS;
-  if ar_kind != ArNone then
+  if ar_valid then
     new_slot := FirstFree();
     assert new_slot != SLOTS "AR accepted without a free slot";
     match := SLOTS;
     for t: Slot do
       if slots[t].state != Free & slots[t].id = ar_id & slots[t].youngest then
-        if !(PICKED_EXCLUDED & r_pick = t) then
+        if !(PICKED_EXCLUDED & picked[t] & (DIRECT_EXCLUDED | r_pick = t)) then
           if match != SLOTS then
             error "two youngest slots for one ID";
           end;
@@ -197,30 +337,22 @@ begin
     end;
   end;
 
-  -- returned lines land in their slots
-  if return_pick0 != SLOTS then
-    s := queue[0][return_pick0].slot;
-    if slots[s].state != Waiting then
-      error "line returned to a slot that is not waiting";
+  -- every returned line is written to its bank entry
+  for b: Sub do
+    if returned[b] != SLOTS then
+      s := returned[b];
+      if slots[s].state != Waiting then
+        error "line returned to a slot that is not waiting";
+      end;
+      slots[s].state := Ready;
+      bank[b][s] := s;
+      inflight[b][s] := false;
     end;
-    slots[s].state := Ready;
-    slots[s].data := queue[0][return_pick0].address;
-    ClearRequest(0, return_pick0);
-  end;
-  if return_pick1 != SLOTS then
-    s := queue[1][return_pick1].slot;
-    if slots[s].state != Waiting then
-      error "line returned to a slot that is not waiting";
-    end;
-    slots[s].state := Ready;
-    slots[s].data := queue[1][return_pick1].address;
-    ClearRequest(1, return_pick1);
   end;
 
   -- new slot written
-  if ar_kind != ArNone then
+  if ar_valid then
     s := new_slot;
-    address := s;
     slots[s].id := ar_id;
     slots[s].youngest := true;
     undefine slots[s].next;
@@ -233,69 +365,92 @@ begin
     end;
     if ar_kind = ArDecerr then
       slots[s].state := Ready;
-      slots[s].data := address;
+      slots[s].decerr := true;
+      undefine slots[s].sub;
     else
       slots[s].state := Waiting;
-      undefine slots[s].data;
-      k := FreeRequest(ar_sub);
-      assert k != SLOTS "subchannel request overflow";
-      queue[ar_sub][k].valid := true;
-      queue[ar_sub][k].slot := s;
-      queue[ar_sub][k].address := address;
+      slots[s].decerr := false;
+      slots[s].sub := ar_sub;
+      inflight[ar_sub][s] := true;
     end;
-    PushExpected(ar_id, address);
+    PushExpected(ar_id, s);
   end;
 
-  -- the successor read last cycle takes the head
-  if handoff_pending then
-    slots[handoff_slot].head := true;
-    handoff_pending := false;
-    undefine handoff_slot;
+  -- successors named last cycle take the head
+  for t: Slot do
+    if handoff[t] then
+      slots[t].head := true;
+      handoff[t] := false;
+    end;
   end;
 
-  -- R side state. A finished line frees its slot. A picked line gives up the
-  -- head and the youngest flag at once and names its successor, if any, for
-  -- the next cycle.
+  -- R side. A finished line frees its slot. A picked line gives up the head
+  -- and the youngest flag at once and names its successor, if any, for the
+  -- next cycle.
   if r_last then
-    r_busy := false;
-    undefine r_slot;
+    for p: Place do
+      if p < PLACES - 1 then
+        places[p] := places[p + 1];
+      end;
+    end;
+    ClearPlace(PLACES - 1);
     ClearSlot(leave_slot);
   end;
-  if r_pick != SLOTS then
-    r_busy := true;
-    r_slot := r_pick;
-    slots[r_pick].head := false;
-    slots[r_pick].youngest := false;
-    undefine slots[r_pick].next;
-    if !pick_youngest then
-      handoff_pending := true;
-      handoff_slot := pick_next;
+  for k: Count do
+    if k < entering_count then
+      s := entering[k];
+      slots[s].state := Out;
+      slots[s].head := false;
+      slots[s].youngest := false;
+      undefine slots[s].next;
+      if !was_youngest[s] then
+        handoff[successor[s]] := true;
+      end;
+
+      -- a line with no place left is lost, which only the unlimited direct
+      -- path can cause
+      used := Used();
+      if used < PLACES then
+        places[used].valid := true;
+        places[used].slot := s;
+        places[used].data := entering_data[k];
+      end;
     end;
   end;
 end;
 
-function CycleAllowed(ar: ArInput;
-                      return_pick0: SlotOrNone; return_pick1: SlotOrNone;
-                      r_pick: SlotOrNone; r_last: boolean): boolean;
+function CycleAllowed(ar_valid: boolean;
+                      returns: ReturnSet; r_pick: SlotOrNone; r_last: boolean): boolean;
 begin
-  if return_pick0 != SLOTS then
-    if !queue[0][return_pick0].valid then return false; end;
-  end;
-  if return_pick1 != SLOTS then
-    if !queue[1][return_pick1].valid then return false; end;
-  end;
+  -- AR is taken only with a free slot
+  if ar_valid & FirstFree() = SLOTS then return false; end;
 
-  -- one line on R at a time, the next picked as the last beat goes
-  if r_last & !r_busy then return false; end;
+  if r_last & !places[0].valid then return false; end;
   if r_pick != SLOTS then
-    if r_busy & !r_last then return false; end;
     if slots[r_pick].state != Ready then return false; end;
     if !slots[r_pick].head then return false; end;
   end;
 
-  -- AR is taken only with a free slot
-  if ar != 0 & FirstFree() = SLOTS then return false; end;
-  if KindOf(ar) = ArRead & FreeRequest(SubOf(ar)) = SLOTS then return false; end;
+  -- a returned line is in flight, and a subchannel returns one line a cycle
+  for s: Slot do
+    if InSet(returns, s) then
+      if RequestSub(s) = SUBS then return false; end;
+      for t: Slot do
+        if t < s & InSet(returns, t) then
+          if RequestSub(t) = RequestSub(s) then return false; end;
+        end;
+      end;
+    end;
+  end;
+
+  -- a bank read needs a place left after the direct path, and a single-port
+  -- bank is not read in a cycle it is written
+  if r_pick != SLOTS then
+    if DirectCount(returns, r_last) >= Room(r_last) then return false; end;
+    if OUTPUT_BUFFER & !slots[r_pick].decerr then
+      if Returning(returns, slots[r_pick].sub) != SLOTS then return false; end;
+    end;
+  end;
   return true;
 end;
 
@@ -314,14 +469,14 @@ begin
   return n;
 end;
 
-function OnR(s: Slot): boolean;
+function InChain(s: Slot): boolean;
 begin
-  return r_busy & r_slot = s;
+  return slots[s].state = Waiting | slots[s].state = Ready;
 end;
 
 function Leads(s: Slot): boolean;
 begin
-  return slots[s].head | (handoff_pending & handoff_slot = s);
+  return slots[s].head | handoff[s];
 end;
 
 function CountWaiting(i: Id): Depth;
@@ -330,15 +485,15 @@ var
 begin
   n := 0;
   for s: Slot do
-    if slots[s].state != Free & slots[s].id = i & !OnR(s) then
+    if InChain(s) & slots[s].id = i then
       n := n + 1;
     end;
   end;
   return n;
 end;
 
--- the line on R has left its chain, and a successor named by the last pick
--- counts as head
+-- lines on R have left their chains, and a successor named by a pick counts
+-- as head
 function ChainIntact(i: Id): boolean;
 var
   heads: Depth;
@@ -350,7 +505,7 @@ begin
   heads := 0;
   youngest := 0;
   for s: Slot do
-    if slots[s].state != Free & slots[s].id = i & !OnR(s) then
+    if InChain(s) & slots[s].id = i then
       if Leads(s) then
         heads := heads + 1;
         at := s;
@@ -367,12 +522,12 @@ begin
     return false;
   end;
 
-  -- walk from the head, every busy slot of the ID is met once
+  -- walk from the head, every chained slot of the ID is met once
   walked := 1;
   done := slots[at].youngest;
   while !done do
     at := slots[at].next;
-    if slots[at].state = Free | slots[at].id != i | Leads(at) | OnR(at) | walked = SLOTS then
+    if !InChain(at) | slots[at].id != i | Leads(at) | walked = SLOTS then
       return false;
     end;
     walked := walked + 1;
@@ -385,16 +540,16 @@ startstate
 begin
   for s: Slot do
     ClearSlot(s);
+    handoff[s] := false;
   end;
   for b: Sub do
-    for k: Slot do
-      ClearRequest(b, k);
+    for s: Slot do
+      inflight[b][s] := false;
     end;
   end;
-  r_busy := false;
-  undefine r_slot;
-  handoff_pending := false;
-  undefine handoff_slot;
+  for p: Place do
+    ClearPlace(p);
+  end;
   for i: Id do
     expected_count[i] := 0;
     for k: Slot do
@@ -403,29 +558,72 @@ begin
   end;
 end;
 
-ruleset ar: ArInput;
-        return_pick0: SlotOrNone; return_pick1: SlotOrNone;
-        r_pick: SlotOrNone; r_last: boolean do
+-- A cycle without an AR line names no ID, so IDs stay symmetric.
+
+ruleset returns: ReturnSet; r_pick: SlotOrNone; r_last: boolean do
   rule "cycle"
-    CycleAllowed(ar, return_pick0, return_pick1, r_pick, r_last)
+    CycleAllowed(false, returns, r_pick, r_last)
+  ==>
+  var
+    no_id: Id;
+  begin
+    undefine no_id;
+    Cycle(false, ArRead, no_id, 0, returns, r_pick, r_last);
+  end;
+end;
+
+ruleset ar_kind: ArKind; ar_id: Id; ar_sub: Sub;
+        returns: ReturnSet; r_pick: SlotOrNone; r_last: boolean do
+  rule "cycle with AR"
+    (ar_kind = ArRead | ar_sub = 0)
+    & CycleAllowed(true, returns, r_pick, r_last)
   ==>
   begin
-    Cycle(ar, return_pick0, return_pick1, r_pick, r_last);
+    Cycle(true, ar_kind, ar_id, ar_sub, returns, r_pick, r_last);
   end;
 end;
 
 -- ownership
 
-invariant "every waiting slot has exactly one request in flight"
+invariant "one R place without the output buffer"
+  OUTPUT_BUFFER | PLACES = 1;
+
+invariant "every waiting slot has exactly one request in flight, on its subchannel"
   forall s: Slot do
-    (exists b: Sub do exists k: Slot do
-       queue[b][k].valid & queue[b][k].slot = s end end)
-    = (slots[s].state = Waiting)
+    (RequestSub(s) != SUBS) = (slots[s].state = Waiting)
     &
-    forall b: Sub do forall k: Slot do forall c: Sub do forall m: Slot do
-      (queue[b][k].valid & queue[c][m].valid & queue[b][k].slot = queue[c][m].slot)
-        -> (b = c & k = m)
-    end end end end
+    (slots[s].state = Waiting -> inflight[slots[s].sub][s])
+    &
+    forall b: Sub do forall c: Sub do
+      (inflight[b][s] & inflight[c][s]) -> b = c
+    end end
+  end;
+
+invariant "bank entries hold only the current line of their slot"
+  forall b: Sub do forall s: Slot do
+    bank[b][s] != STALE ->
+      ((slots[s].state = Ready | slots[s].state = Out)
+       & !slots[s].decerr & slots[s].sub = b & bank[b][s] = s)
+  end end;
+
+invariant "a returned line is in its bank"
+  forall s: Slot do
+    (slots[s].state = Ready & !slots[s].decerr) -> bank[slots[s].sub][s] = s
+  end;
+
+invariant "every line on R has exactly one place"
+  forall s: Slot do
+    (slots[s].state = Out) =
+      (exists p: Place do places[p].valid & places[p].slot = s end)
+  end
+  &
+  forall p: Place do forall q: Place do
+    (places[p].valid & places[q].valid & places[p].slot = places[q].slot) -> p = q
+  end end;
+
+invariant "places fill from place 0"
+  forall p: Place do
+    p = 0 | !places[p].valid | places[p - 1].valid
   end;
 
 invariant "slot count matches the reference"
@@ -440,26 +638,28 @@ invariant "each busy ID chain runs from one head to one youngest"
 
 invariant "links stay inside one busy ID chain"
   forall s: Slot do
-    (slots[s].state != Free & !slots[s].youngest & !OnR(s)) ->
-      (slots[slots[s].next].state != Free
+    (InChain(s) & !slots[s].youngest) ->
+      (InChain(slots[s].next)
        & slots[slots[s].next].id = slots[s].id
        & !Leads(slots[s].next)
        & slots[s].next != s
        & forall t: Slot do
-           (t != s & slots[t].state != Free & !slots[t].youngest & !OnR(t)) ->
+           (t != s & InChain(t) & !slots[t].youngest) ->
              slots[t].next != slots[s].next
          end)
   end;
 
-invariant "R line in progress has left its chain"
-  r_busy -> (slots[r_slot].state = Ready & !slots[r_slot].head & !slots[r_slot].youngest);
+invariant "lines on R have left their chains"
+  forall s: Slot do
+    slots[s].state = Out -> (!slots[s].head & !slots[s].youngest & !handoff[s])
+  end;
 
 invariant "a named successor waits and is not yet head"
-  handoff_pending ->
-    (slots[handoff_slot].state != Free & !slots[handoff_slot].head & !OnR(handoff_slot));
+  forall s: Slot do
+    handoff[s] -> (InChain(s) & !slots[s].head)
+  end;
 
 -- deadlock
 
-ruleset s: Slot do
-  liveness "every accepted read leaves" slots[s].state = Free
-end;
+liveness "every accepted read leaves"
+  forall s: Slot do slots[s].state = Free end;
