@@ -28,7 +28,14 @@ MODEL_PORT4_EDIT := \
   -e 's/^  OUTPUT_BUFFER: false;/  OUTPUT_BUFFER: true;/' \
   -e 's/^  PLACES: 1;/  PLACES: 2;/'
 
-MODEL_RUNS := cmb_port cmb_port4 cmb_pipe cmb_pipe_starvation
+# The third run is the two-channel port as built: four subchannels and three IDs
+# with register-file return banks, which R reads in any cycle, so no line takes a
+# direct path.
+MODEL_PORT4_RF_EDIT := \
+  -e 's/^  SUBS: 2;/  SUBS: 4;/' \
+  -e 's/^  IDS: 2;/  IDS: 3;/'
+
+MODEL_RUNS := cmb_port cmb_port4 cmb_port4_rf cmb_pipe cmb_pipe_starvation
 
 .PHONY: model
 model: $(addprefix model-,$(MODEL_RUNS))
@@ -56,6 +63,11 @@ $(MODEL_BUILD)/cmb_port4.m: $(MODEL_DIR)/cmb_port.m
 	@mkdir -p $(MODEL_BUILD)
 	sed $(MODEL_PORT4_EDIT) $< > $@
 	@test $$(grep -cE "^  SUBS: 4;|^  IDS: 3;|^  OUTPUT_BUFFER: true;|^  PLACES: 2;" $@) -eq 4
+
+$(MODEL_BUILD)/cmb_port4_rf.m: $(MODEL_DIR)/cmb_port.m
+	@mkdir -p $(MODEL_BUILD)
+	sed $(MODEL_PORT4_RF_EDIT) $< > $@
+	@test $$(grep -cE "^  SUBS: 4;|^  IDS: 3;|^  OUTPUT_BUFFER: false;" $@) -eq 3
 
 $(MODEL_BUILD)/cmb_port.m $(MODEL_BUILD)/cmb_pipe.m: $(MODEL_BUILD)/%.m: $(MODEL_DIR)/%.m
 	@mkdir -p $(MODEL_BUILD)
