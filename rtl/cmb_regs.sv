@@ -60,8 +60,11 @@ module cmb_regs
 
   localparam int unsigned ErrKinds = 4;
   localparam int unsigned ErrCountW = 16;
+  localparam int unsigned ErrEventW = $clog2(NumSc + 1);
+  localparam int unsigned BuildLineAddrW = build_axi_addr_w(Channels) - LineOffsetW;
   localparam logic [15:0] IdCode = 16'h0DD5;
   localparam logic [7:0] IdVersion = 8'h01;
+  localparam logic [31:0] IdWord = {IdCode, IdVersion, 4'(NumPorts), 1'b0, 2'(Channels - 1), Edge};
 
   // ---------------------------------------------------------------------------
   // Plain read-write registers
@@ -71,7 +74,8 @@ module cmb_regs
   // cmb_timing_cfg_t order from rcd.
   localparam int unsigned RwOcc0 = NumTimingRegs;
   localparam int unsigned RwPhyDly = RwOcc0 + 3;
-  localparam int unsigned RwMapSel0 = RwPhyDly + 1;
+  localparam int unsigned RwPhyDly1 = RwPhyDly + 1;
+  localparam int unsigned RwMapSel0 = RwPhyDly1 + 1;
   localparam int unsigned RwMapSel1 = RwMapSel0 + 1;
   localparam int unsigned RwMapCol0 = RwMapSel1 + 1;
   localparam int unsigned RwMapCol1 = RwMapCol0 + 1;
@@ -80,7 +84,9 @@ module cmb_regs
   localparam int unsigned RwXorSc = RwMapRow0 + MapRowWords;
   localparam int unsigned RwXorBg0 = RwXorSc + 1;
   localparam int unsigned RwXorBa0 = RwXorBg0 + BgW;
-  localparam int unsigned RwCapacity = RwXorBa0 + BaW;
+  localparam int unsigned RwMapCh = RwXorBa0 + BaW;
+  localparam int unsigned RwXorCh = RwMapCh + 1;
+  localparam int unsigned RwCapacity = RwXorCh + 1;
   localparam int unsigned RwSched = RwCapacity + 1;
   localparam int unsigned RwPage = RwSched + 1;
   localparam int unsigned RwRefresh = RwPage + 1;
@@ -90,7 +96,8 @@ module cmb_regs
   localparam int unsigned RwArbAge = RwRowHammer1 + 1;
   localparam int unsigned RwCapWindow = RwArbAge + 1;
   localparam int unsigned RwCapLines = RwCapWindow + 1;
-  localparam int unsigned RwScrubCtrl = RwCapLines + 1;
+  localparam int unsigned RwCapLines1 = RwCapLines + 1;
+  localparam int unsigned RwScrubCtrl = RwCapLines1 + 1;
   localparam int unsigned RwPdIdle = RwScrubCtrl + 1;
   localparam int unsigned RwSrIdle = RwPdIdle + 1;
   localparam int unsigned RwPowerTim = RwSrIdle + 1;
@@ -107,6 +114,7 @@ module cmb_regs
     if (i == RwOcc0 + 1) return RegOcc1;
     if (i == RwOcc0 + 2) return RegOcc2;
     if (i == RwPhyDly) return RegPhyDly;
+    if (i == RwPhyDly1) return RegPhyDly1;
     if (i == RwMapSel0) return RegMapSel0;
     if (i == RwMapSel1) return RegMapSel1;
     if (i == RwMapCol0) return RegMapCol0;
@@ -114,7 +122,9 @@ module cmb_regs
     if (i < RwXorSc) return RegMapRow0 + ApbAddrW'(4 * (i - RwMapRow0));
     if (i == RwXorSc) return RegXorSc;
     if (i < RwXorBa0) return RegXorBg0 + ApbAddrW'(4 * (i - RwXorBg0));
-    if (i < RwCapacity) return RegXorBa0 + ApbAddrW'(4 * (i - RwXorBa0));
+    if (i < RwMapCh) return RegXorBa0 + ApbAddrW'(4 * (i - RwXorBa0));
+    if (i == RwMapCh) return RegMapCh;
+    if (i == RwXorCh) return RegXorCh;
     if (i == RwCapacity) return RegCapacity;
     if (i == RwSched) return RegSched;
     if (i == RwPage) return RegPage;
@@ -125,6 +135,7 @@ module cmb_regs
     if (i == RwArbAge) return RegArbAge;
     if (i == RwCapWindow) return RegCapWindow;
     if (i == RwCapLines) return RegCapLines;
+    if (i == RwCapLines1) return RegCapLines1;
     if (i == RwScrubCtrl) return RegScrubCtrl;
     if (i == RwPdIdle) return RegPdIdle;
     if (i == RwSrIdle) return RegSrIdle;
@@ -133,17 +144,32 @@ module cmb_regs
     return RegCorrThresh;
   endfunction
 
+  // The second channel's registers exist only in the two-channel build
+  function automatic bit rw_exists(int unsigned i);
+    if ((i == RwPhyDly1) || (i == RwMapCh) || (i == RwXorCh) || (i == RwCapLines1)) begin
+      return Channels > 1;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic cmb_reg_word_t cap_lines_mask(int unsigned ports);
+    if (ports >= 4) return '1;
+    return cmb_reg_word_t'((1 << (CapLinesW * ports)) - 1);
+  endfunction
+
   function automatic cmb_reg_word_t rw_mask(int unsigned i);
+    if (!rw_exists(i)) return '0;
     if (i < NumTimingRegs) return cmb_reg_word_t'((1 << timing_width(i)) - 1);
     if (i < RwOcc0 + 2) return '1;
     if (i == RwOcc0 + 2) return cmb_reg_word_t'((1 << OccW) - 1);
-    if (i == RwPhyDly) return 32'h0000_3F3F;
+    if ((i == RwPhyDly) || (i == RwPhyDly1)) return 32'h0000_3F3F;
     if (i == RwMapSel1) return 32'h0000_1F1F;
     if (i == RwMapCol1) return 32'h001F_1F1F;
     if (i == RwMapRow0 + MapRowWords - 1) return 32'h0000_001F;
     if (i < RwXorSc) return 32'h1F1F_1F1F;
+    if (i == RwMapCh) return cmb_reg_word_t'((1 << MapSelW) - 1);
     if (i < RwCapacity) return cmb_reg_word_t'((1 << RowW) - 1);
-    if (i == RwCapacity) return 32'h7FFF_FFFF;
+    if (i == RwCapacity) return cmb_reg_word_t'((64'd1 << (BuildLineAddrW + 1)) - 1);
     if (i == RwSched) return 32'h00FF_3F3F;
     if (i == RwPage) return 32'h01FF_FFFF;
     if (i == RwRefresh) return 32'h0000_0FF3;
@@ -152,7 +178,8 @@ module cmb_regs
     if (i == RwRowHammer1) return 32'h01FF_01FF;
     if (i == RwArbAge) return cmb_reg_word_t'((1 << AgeW) - 1);
     if (i == RwCapWindow) return cmb_reg_word_t'((1 << CapWindowW) - 1);
-    if (i == RwCapLines) return cmb_reg_word_t'((64'd1 << (CapLinesW * NumPorts)) - 1);
+    if (i == RwCapLines) return cap_lines_mask(NumPorts);
+    if (i == RwCapLines1) return (NumPorts > 4) ? cap_lines_mask(NumPorts - 4) : '0;
     if (i == RwScrubCtrl) return 32'hFFFF_0001;
     if (i == RwPdIdle) return cmb_reg_word_t'((1 << PdIdleW) - 1);
     if (i == RwSrIdle) return cmb_reg_word_t'((1 << SrIdleW) - 1);
@@ -162,22 +189,25 @@ module cmb_regs
   endfunction
 
   // Line address bit feeding each mapped bit after reset. Select 31 reads zero.
-  function automatic logic [MapSelW-1:0] map_row_reset(bit edge_build, int unsigned row);
+  // The two-channel build maps all 17 row bits, up to line address bit 30.
+  function automatic logic [MapSelW-1:0] map_row_reset(bit edge_build, bit dual_build,
+                                                       int unsigned row);
+    if (dual_build) return MapSelW'(row + 14);
     if (row >= 16) return MapSelW'(31);
     return MapSelW'(row + (edge_build ? 12 : 13));
   endfunction
 
-  function automatic cmb_reg_word_t map_row_word(bit edge_build, int unsigned word);
+  function automatic cmb_reg_word_t map_row_word(bit edge_build, bit dual_build, int unsigned word);
     cmb_reg_word_t value = '0;
     for (int unsigned j = 0; j < 4; j++) begin
       if (4 * word + j < RowW) begin
-        value[8*j+:MapSelW] = map_row_reset(edge_build, 4 * word + j);
+        value[8*j+:MapSelW] = map_row_reset(edge_build, dual_build, 4 * word + j);
       end
     end
     return value;
   endfunction
 
-  function automatic cmb_reg_table_t rw_reset(bit edge_build);
+  function automatic cmb_reg_table_t rw_reset(bit edge_build, bit dual_build);
     cmb_reg_table_t value = '0;
 
     // Reference timing set in tCK at 0.375 ns, rounded up
@@ -207,16 +237,27 @@ module cmb_regs
     value[RwOcc0+1]  = 32'h1111_2111;
     value[RwOcc0+2]  = 32'h0000_0001;
     value[RwPhyDly]  = 32'h0000_0608;
+    value[RwPhyDly1] = dual_build ? 32'h0000_0608 : '0;
 
-    // Address map
-    value[RwMapSel0] = edge_build ? 32'h0908_0700 : 32'h0A09_0800;
-    value[RwMapSel1] = edge_build ? 32'h0000_0B0A : 32'h0000_0C0B;
-    value[RwMapCol0] = 32'h0403_0201;
-    value[RwMapCol1] = edge_build ? 32'h001F_0605 : 32'h0007_0605;
-    for (int unsigned w = 0; w < MapRowWords; w++) begin
-      value[RwMapRow0+w] = map_row_word(edge_build, w);
+    // Address map. The two-channel build puts the channel bit above the
+    // subchannel bit and shifts every other bit up by one.
+    if (dual_build) begin
+      value[RwMapSel0] = 32'h0B0A_0900;
+      value[RwMapSel1] = 32'h0000_0D0C;
+      value[RwMapCol0] = 32'h0504_0302;
+      value[RwMapCol1] = 32'h0008_0706;
+      value[RwMapCh]   = 32'h0000_0001;
+    end else begin
+      value[RwMapSel0] = edge_build ? 32'h0908_0700 : 32'h0A09_0800;
+      value[RwMapSel1] = edge_build ? 32'h0000_0B0A : 32'h0000_0C0B;
+      value[RwMapCol0] = 32'h0403_0201;
+      value[RwMapCol1] = edge_build ? 32'h001F_0605 : 32'h0007_0605;
     end
-    value[RwCapacity]    = edge_build ? 32'h1000_0000 : 32'h2000_0000;
+    for (int unsigned w = 0; w < MapRowWords; w++) begin
+      value[RwMapRow0+w] = map_row_word(edge_build, dual_build, w);
+    end
+    if (dual_build) value[RwCapacity] = 32'h8000_0000;
+    else value[RwCapacity] = edge_build ? 32'h1000_0000 : 32'h2000_0000;
 
     // Scheduler, page policy and refresh
     value[RwSched]       = edge_build ? 32'h0020_040C : 32'h0020_0818;
@@ -226,7 +267,7 @@ module cmb_regs
     return value;
   endfunction
 
-  localparam cmb_reg_table_t RwReset = rw_reset(Edge);
+  localparam cmb_reg_table_t RwReset = rw_reset(Edge, Channels > 1);
 
   // ---------------------------------------------------------------------------
   // APB phases and address decode
@@ -259,7 +300,7 @@ module cmb_regs
 
   always_comb begin
     for (int unsigned i = 0; i < NumRw; i++) begin
-      rw_hit[i] = (paddr == rw_addr(i));
+      rw_hit[i] = rw_exists(i) && (paddr == rw_addr(i));
     end
   end
 
@@ -329,7 +370,10 @@ module cmb_regs
     localparam bit MapReg = (i >= RwMapSel0) && (i <= RwCapacity);
     localparam bit TimingReg = (i < RwPhyDly) || (i == RwPowerTim);
 
+    // A word the build lacks has no flops, so nothing reads its write
+    /* verilator lint_off UNUSEDSIGNAL */
     logic word_write;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign word_write = apb_write && rw_hit[i] && !(MapReg && map_locked) &&
         !(TimingReg && timing_locked);
@@ -364,37 +408,39 @@ module cmb_regs
 
   // Configuration struct
   always_comb begin
-    regs_cfg            = '0;
+    regs_cfg             = '0;
 
-    regs_cfg.tim.rcd    = rw_q[0][TimRcdW-1:0];
-    regs_cfg.tim.rp     = rw_q[1][TimRpW-1:0];
-    regs_cfg.tim.ras    = rw_q[2][TimRasW-1:0];
-    regs_cfg.tim.rc     = rw_q[3][TimRcW-1:0];
-    regs_cfg.tim.rrd_s  = rw_q[4][TimRrdSW-1:0];
-    regs_cfg.tim.rrd_l  = rw_q[5][TimRrdLW-1:0];
-    regs_cfg.tim.ccd_s  = rw_q[6][TimCcdSW-1:0];
-    regs_cfg.tim.ccd_l  = rw_q[7][TimCcdLW-1:0];
-    regs_cfg.tim.wtr_s  = rw_q[8][TimWtrSW-1:0];
-    regs_cfg.tim.wtr_l  = rw_q[9][TimWtrLW-1:0];
-    regs_cfg.tim.faw    = rw_q[10][TimFawW-1:0];
-    regs_cfg.tim.rtp    = rw_q[11][TimRtpW-1:0];
-    regs_cfg.tim.wr     = rw_q[12][TimWrW-1:0];
-    regs_cfg.tim.rfc_ab = rw_q[13][TimRfcAbW-1:0];
-    regs_cfg.tim.rfc_sb = rw_q[14][TimRfcSbW-1:0];
-    regs_cfg.tim.rtw    = rw_q[15][TimRtwW-1:0];
-    regs_cfg.tim.cwl    = rw_q[16][TimCwlW-1:0];
-    regs_cfg.tim.xs     = rw_q[17][TimXsW-1:0];
-    regs_cfg.tim.xp     = rw_q[18][TimXpW-1:0];
+    regs_cfg.tim.rcd     = rw_q[0][TimRcdW-1:0];
+    regs_cfg.tim.rp      = rw_q[1][TimRpW-1:0];
+    regs_cfg.tim.ras     = rw_q[2][TimRasW-1:0];
+    regs_cfg.tim.rc      = rw_q[3][TimRcW-1:0];
+    regs_cfg.tim.rrd_s   = rw_q[4][TimRrdSW-1:0];
+    regs_cfg.tim.rrd_l   = rw_q[5][TimRrdLW-1:0];
+    regs_cfg.tim.ccd_s   = rw_q[6][TimCcdSW-1:0];
+    regs_cfg.tim.ccd_l   = rw_q[7][TimCcdLW-1:0];
+    regs_cfg.tim.wtr_s   = rw_q[8][TimWtrSW-1:0];
+    regs_cfg.tim.wtr_l   = rw_q[9][TimWtrLW-1:0];
+    regs_cfg.tim.faw     = rw_q[10][TimFawW-1:0];
+    regs_cfg.tim.rtp     = rw_q[11][TimRtpW-1:0];
+    regs_cfg.tim.wr      = rw_q[12][TimWrW-1:0];
+    regs_cfg.tim.rfc_ab  = rw_q[13][TimRfcAbW-1:0];
+    regs_cfg.tim.rfc_sb  = rw_q[14][TimRfcSbW-1:0];
+    regs_cfg.tim.rtw     = rw_q[15][TimRtwW-1:0];
+    regs_cfg.tim.cwl     = rw_q[16][TimCwlW-1:0];
+    regs_cfg.tim.xs      = rw_q[17][TimXsW-1:0];
+    regs_cfg.tim.xp      = rw_q[18][TimXpW-1:0];
     regs_cfg.tim.refsbrd = rw_q[19][TimRefSbRdW-1:0];
 
     for (int unsigned c = 0; c < NumCmdCodes; c++) begin
       regs_cfg.occ[c] = rw_q[RwOcc0+c/8][4*(c%8)+:OccW];
     end
 
-    regs_cfg.rd_lat    = '0;
-    regs_cfg.wr_dly    = '0;
-    regs_cfg.rd_lat[0] = rw_q[RwPhyDly][DelayW-1:0];
-    regs_cfg.wr_dly[0] = rw_q[RwPhyDly][8+:DelayW];
+    regs_cfg.rd_lat = '0;
+    regs_cfg.wr_dly = '0;
+    for (int unsigned c = 0; c < Channels; c++) begin
+      regs_cfg.rd_lat[c] = rw_q[RwPhyDly+c][DelayW-1:0];
+      regs_cfg.wr_dly[c] = rw_q[RwPhyDly+c][8+:DelayW];
+    end
 
     regs_cfg.map.sc_sel = rw_q[RwMapSel0][MapSelW-1:0];
     for (int unsigned g = 0; g < BgW; g++) begin
@@ -415,6 +461,15 @@ module cmb_regs
     end
     for (int unsigned a = 0; a < BaW; a++) begin
       regs_cfg.map.ba_xor[a] = rw_q[RwXorBa0+a][RowW-1:0];
+    end
+
+    // One channel has no channel bit, so its select stays on the zero input
+    if (Channels > 1) begin
+      regs_cfg.map.ch_sel = rw_q[RwMapCh][MapSelW-1:0];
+      regs_cfg.map.ch_xor = rw_q[RwXorCh][RowW-1:0];
+    end else begin
+      regs_cfg.map.ch_sel = MapSelW'(31);
+      regs_cfg.map.ch_xor = '0;
     end
     regs_cfg.capacity         = rw_q[RwCapacity][LineAddrW:0];
 
@@ -439,7 +494,7 @@ module cmb_regs
     regs_cfg.arb_age_limit    = rw_q[RwArbAge][AgeW-1:0];
     regs_cfg.cap_window       = rw_q[RwCapWindow][CapWindowW-1:0];
     for (int unsigned p = 0; p < MaxPorts; p++) begin
-      regs_cfg.cap_lines[p] = rw_q[RwCapLines][CapLinesW*p+:CapLinesW];
+      regs_cfg.cap_lines[p] = rw_q[RwCapLines+p/4][CapLinesW*(p%4)+:CapLinesW];
     end
 
     regs_cfg.scrub_enable   = rw_q[RwScrubCtrl][0];
@@ -459,7 +514,7 @@ module cmb_regs
   // ---------------------------------------------------------------------------
 
   logic [ErrKinds-1:0]                err_seen;
-  logic [ErrKinds-1:0][          1:0] err_events;
+  logic [ErrKinds-1:0][ErrEventW-1:0] err_events;
   logic [ErrKinds-1:0]                err_status_q;
   logic [ErrKinds-1:0][ErrCountW-1:0] err_count_q;
   logic [ErrKinds-1:0]                err_count_clear;
@@ -469,10 +524,10 @@ module cmb_regs
       err_events[k] = '0;
       for (int s = 0; s < NumSc; s++) begin
         if (dp_regs_err[s].valid && (dp_regs_err[s].kind == cmb_err_kind_e'(k))) begin
-          err_events[k] = err_events[k] + 2'd1;
+          err_events[k] = err_events[k] + ErrEventW'(1);
         end
       end
-      err_seen[k] = (err_events[k] != 2'd0);
+      err_seen[k] = (err_events[k] != '0);
     end
   end
 
@@ -504,23 +559,38 @@ module cmb_regs
     end
   end
 
-  // First event since the log was cleared. Subchannel 0 wins a tie, and the
-  // event it beats counts as an overflow.
-  cmb_err_event_t log_event_q;
-  logic           log_valid_q;
-  logic           log_overflow_q;
-  logic           log_sc_q;
-  logic           log_clear;
-  logic           log_capture;
-  logic           log_capture_sc;
-  logic           log_event;
-  logic           log_lost;
+  // First event since the log was cleared. The lowest subchannel wins a tie,
+  // and every event it beats counts as an overflow.
+  cmb_err_event_t              log_event_q;
+  logic                        log_valid_q;
+  logic                        log_overflow_q;
+  logic           [ScIdxW-1:0] log_sc_q;
+  logic           [ NumSc-1:0] log_valid_sc;
+  cmb_err_event_t              log_capture_event;
+  logic           [ScIdxW-1:0] log_capture_sc;
+  logic                        log_clear;
+  logic                        log_capture;
+  logic                        log_event;
+  logic                        log_several;
+  logic                        log_lost;
 
-  assign log_event = dp_regs_err[0].valid || dp_regs_err[NumSc-1].valid;
+  always_comb begin
+    log_capture_event = '0;
+    log_capture_sc    = '0;
+    for (int s = NumSc - 1; s >= 0; s--) begin
+      log_valid_sc[s] = dp_regs_err[s].valid;
+      if (dp_regs_err[s].valid) begin
+        log_capture_event = dp_regs_err[s];
+        log_capture_sc    = ScIdxW'(s);
+      end
+    end
+  end
+
+  assign log_event = |log_valid_sc;
+  assign log_several = |(log_valid_sc & (log_valid_sc - NumSc'(1)));
   assign log_clear = apb_write && (paddr == RegErrLog0);
   assign log_capture = (!log_valid_q || log_clear) && log_event;
-  assign log_capture_sc = !dp_regs_err[0].valid;
-  assign log_lost = log_capture ? (dp_regs_err[0].valid && dp_regs_err[NumSc-1].valid) : log_event;
+  assign log_lost = log_capture ? log_several : log_event;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -541,9 +611,9 @@ module cmb_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       log_event_q <= '0;
-      log_sc_q    <= 1'b0;
+      log_sc_q    <= '0;
     end else if (log_capture) begin
-      log_event_q <= dp_regs_err[log_capture_sc];
+      log_event_q <= log_capture_event;
       log_sc_q    <= log_capture_sc;
     end
   end
@@ -613,7 +683,10 @@ module cmb_regs
   // Read data
   // ---------------------------------------------------------------------------
 
-  logic [ApbDataW-1:0] read_word;
+  logic [      ApbDataW-1:0] read_word;
+  logic [BuildLineAddrW-1:0] scrub_line;
+
+  assign scrub_line = scrub_regs_addr[BuildLineAddrW-1:0];
   logic [ApbDataW-1:0] prdata_q;
   logic                pslverr_q;
 
@@ -626,7 +699,7 @@ module cmb_regs
     end
 
     unique case (paddr)
-      RegId:             read_word = {IdCode, IdVersion, 4'(NumPorts), 3'b000, Edge};
+      RegId:             read_word = IdWord;
       RegCtrl:           read_word[0] = traffic_en_q;
       RegStatus: begin
         read_word[0]     = init_regs_busy;
@@ -638,8 +711,16 @@ module cmb_regs
         read_word[15:12] = ref_regs_debt[1];
         read_word[17:16] = init_regs_power;
         read_word[18]    = init_regs_sr_pending;
+
+        // Second channel
+        for (int c = 1; c < Channels; c++) begin
+          read_word[4+c] = dram_reset_n[c];
+        end
+        for (int s = 2; s < NumSc; s++) begin
+          read_word[20+4*(s-2)+:RefDebtW] = ref_regs_debt[s];
+        end
       end
-      RegScrubAddr:      read_word[LineAddrW-1:0] = scrub_regs_addr;
+      RegScrubAddr:      read_word[BuildLineAddrW-1:0] = scrub_line;
       RegScrubPass:      read_word[ScrubPassW-1:0] = scrub_regs_pass;
       RegErrStatus:      read_word[ErrKinds-1:0] = err_status_q;
       RegErrCountCorr:   read_word = ApbDataW'(err_count_q[ERR_CORRECTED]);
@@ -650,7 +731,7 @@ module cmb_regs
         read_word[31]    = log_valid_q;
         read_word[30]    = log_overflow_q;
         read_word[29:28] = log_event_q.kind;
-        read_word[24]    = log_sc_q;
+        read_word[25:24] = log_sc_q;
         read_word[19:16] = log_event_q.device;
         read_word[12:10] = log_event_q.bg;
         read_word[9:8]   = log_event_q.ba;
@@ -708,6 +789,7 @@ module cmb_regs
   assign regs_init_sr_exit = apb_write && (paddr == RegPowerCmd) && pstrb[0] && pwdata[1];
 
   logic unused_inputs;
-  assign unused_inputs = ^{pprot, log_event_q.valid};
+  // The single-channel builds have one line address bit fewer
+  assign unused_inputs = ^{pprot, log_event_q.valid, scrub_regs_addr[LineAddrW-1]};
 
 endmodule
