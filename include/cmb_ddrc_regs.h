@@ -6,6 +6,8 @@
 #define CMB_REG_ID                    0x000u
 #define CMB_ID_EDGE_SHIFT             0u
 #define CMB_ID_EDGE_MASK              0x00000001u
+#define CMB_ID_CHANNELS_SHIFT         1u          /* channels minus one */
+#define CMB_ID_CHANNELS_MASK          0x00000006u
 #define CMB_ID_PORTS_SHIFT            4u
 #define CMB_ID_PORTS_MASK             0x000000F0u
 #define CMB_ID_VERSION_SHIFT          8u
@@ -16,6 +18,7 @@
 #define CMB_ID_VERSION                0x01u
 #define CMB_ID_RESET_SERVER           0x0DD50140u
 #define CMB_ID_RESET_EDGE             0x0DD50121u
+#define CMB_ID_RESET_DUAL             0x0DD50182u
 
 /* Control */
 #define CMB_REG_CTRL                  0x004u
@@ -35,6 +38,8 @@
 #define CMB_STATUS_TRAFFIC_EN_MASK    0x00000008u
 #define CMB_STATUS_IDLE_SHIFT         4u
 #define CMB_STATUS_IDLE_MASK          0x00000010u
+#define CMB_STATUS_DRAM_RESET_N1_SHIFT 5u         /* two-channel build */
+#define CMB_STATUS_DRAM_RESET_N1_MASK 0x00000020u
 #define CMB_STATUS_REF_DEBT0_SHIFT    8u
 #define CMB_STATUS_REF_DEBT0_MASK     0x00000F00u
 #define CMB_STATUS_REF_DEBT1_SHIFT    12u
@@ -43,6 +48,10 @@
 #define CMB_STATUS_POWER_MASK         0x00030000u
 #define CMB_STATUS_SR_PENDING_SHIFT   18u
 #define CMB_STATUS_SR_PENDING_MASK    0x00040000u
+#define CMB_STATUS_REF_DEBT2_SHIFT    20u         /* two-channel build */
+#define CMB_STATUS_REF_DEBT2_MASK     0x00F00000u
+#define CMB_STATUS_REF_DEBT3_SHIFT    24u         /* two-channel build */
+#define CMB_STATUS_REF_DEBT3_MASK     0x0F000000u
 
 /* STATUS.POWER values */
 #define CMB_POWER_ACTIVE              0u
@@ -187,6 +196,9 @@
 #define CMB_PHY_DLY_WR_DLY_MASK       0x00003F00u
 #define CMB_PHY_DLY_RESET             0x00000608u
 
+/* Channel 1's delays, two-channel build, same fields as PHY_DLY */
+#define CMB_REG_PHY_DLY1              0x0B4u
+
 /* Address map: a 5-bit line address bit select per byte lane, 31 reads zero */
 #define CMB_MAP_LANE_SHIFT(lane)      (8u * (unsigned)(lane))
 #define CMB_MAP_LANE_MASK(lane)       (0x1Fu << CMB_MAP_LANE_SHIFT(lane))
@@ -203,6 +215,7 @@
 #define CMB_MAP_SEL0_BG2_MASK         0x1F000000u
 #define CMB_MAP_SEL0_RESET_SERVER     0x0A090800u
 #define CMB_MAP_SEL0_RESET_EDGE       0x09080700u
+#define CMB_MAP_SEL0_RESET_DUAL       0x0B0A0900u
 
 #define CMB_REG_MAP_SEL1              0x104u
 #define CMB_MAP_SEL1_BA0_SHIFT        0u
@@ -211,6 +224,7 @@
 #define CMB_MAP_SEL1_BA1_MASK         0x00001F00u
 #define CMB_MAP_SEL1_RESET_SERVER     0x00000C0Bu
 #define CMB_MAP_SEL1_RESET_EDGE       0x00000B0Au
+#define CMB_MAP_SEL1_RESET_DUAL       0x00000D0Cu
 
 /* Column bits 0..3 in COL0, 4..6 in COL1, lane = bit % 4 */
 #define CMB_REG_MAP_COL0              0x108u
@@ -219,6 +233,8 @@
 #define CMB_MAP_COL0_RESET            0x04030201u
 #define CMB_MAP_COL1_RESET_SERVER     0x00070605u
 #define CMB_MAP_COL1_RESET_EDGE       0x001F0605u
+#define CMB_MAP_COL0_RESET_DUAL       0x05040302u
+#define CMB_MAP_COL1_RESET_DUAL       0x00080706u
 #define CMB_MAP_COL0_WRITABLE         0x1F1F1F1Fu
 #define CMB_MAP_COL1_WRITABLE         0x001F1F1Fu
 
@@ -237,6 +253,11 @@
 #define CMB_MAP_ROW2_RESET_EDGE       0x17161514u
 #define CMB_MAP_ROW3_RESET_EDGE       0x1B1A1918u
 #define CMB_MAP_ROW4_RESET_EDGE       0x0000001Fu
+#define CMB_MAP_ROW0_RESET_DUAL       0x11100F0Eu
+#define CMB_MAP_ROW1_RESET_DUAL       0x15141312u
+#define CMB_MAP_ROW2_RESET_DUAL       0x19181716u
+#define CMB_MAP_ROW3_RESET_DUAL       0x1D1C1B1Au
+#define CMB_MAP_ROW4_RESET_DUAL       0x0000001Eu
 #define CMB_MAP_ROW_WRITABLE          0x1F1F1F1Fu
 #define CMB_MAP_ROW4_WRITABLE         0x0000001Fu
 
@@ -248,12 +269,21 @@
 #define CMB_XOR_ROW_MASK              0x0001FFFFu
 #define CMB_XOR_RESET                 0x00000000u
 
+/* Channel bit select and hash, two-channel build */
+#define CMB_REG_MAP_CH                0x148u
+#define CMB_MAP_CH_SHIFT              0u
+#define CMB_MAP_CH_MASK               0x0000001Fu
+#define CMB_MAP_CH_RESET_DUAL         0x00000001u
+#define CMB_REG_XOR_CH                0x14Cu
+
 /* Capacity in lines */
 #define CMB_REG_CAPACITY              0x150u
 #define CMB_CAPACITY_LINES_SHIFT      0u
 #define CMB_CAPACITY_LINES_MASK       0x7FFFFFFFu
 #define CMB_CAPACITY_RESET_SERVER     0x20000000u
 #define CMB_CAPACITY_RESET_EDGE       0x10000000u
+#define CMB_CAPACITY_LINES_MASK_DUAL  0xFFFFFFFFu
+#define CMB_CAPACITY_RESET_DUAL       0x80000000u
 
 /* Write batching */
 #define CMB_REG_SCHED                 0x160u
@@ -329,6 +359,15 @@
 #define CMB_CAP_LINES_RESET                 0x00000000u
 #define CMB_CAP_LINES_WRITABLE_SERVER       0xFFFFFFFFu
 #define CMB_CAP_LINES_WRITABLE_EDGE         0x0000FFFFu
+#define CMB_CAP_LINES_WRITABLE_DUAL         0xFFFFFFFFu
+
+/* Ports 4 to 7, two-channel build */
+#define CMB_REG_CAP_LINES1                  0x18Cu
+#define CMB_REG_CAP_LINES_FOR_PORT(port)    (CMB_REG_CAP_LINES + 4u * ((unsigned)(port) / 4u))
+#define CMB_CAP_LINES1_SHIFT(port)          (8u * ((unsigned)(port) - 4u))
+#define CMB_CAP_LINES1_MASK(port)           (0xFFu << CMB_CAP_LINES1_SHIFT(port))
+#define CMB_CAP_LINES1_RESET                0x00000000u
+#define CMB_CAP_LINES1_WRITABLE_DUAL        0xFFFFFFFFu
 
 /* Patrol scrub */
 #define CMB_REG_SCRUB_CTRL                  0x190u
@@ -341,6 +380,7 @@
 #define CMB_REG_SCRUB_ADDR                  0x194u
 #define CMB_SCRUB_ADDR_LINE_SHIFT           0u
 #define CMB_SCRUB_ADDR_LINE_MASK            0x3FFFFFFFu
+#define CMB_SCRUB_ADDR_LINE_MASK_DUAL       0x7FFFFFFFu
 #define CMB_SCRUB_ADDR_RESET                0x00000000u
 
 #define CMB_REG_SCRUB_PASS                  0x198u
@@ -408,6 +448,8 @@
 #define CMB_ERR_LOG0_DEVICE_MASK      0x000F0000u
 #define CMB_ERR_LOG0_SC_SHIFT         24u
 #define CMB_ERR_LOG0_SC_MASK          0x01000000u
+#define CMB_ERR_LOG0_CH_SHIFT         25u         /* zero with one channel */
+#define CMB_ERR_LOG0_CH_MASK          0x02000000u
 #define CMB_ERR_LOG0_KIND_SHIFT       28u
 #define CMB_ERR_LOG0_KIND_MASK        0x30000000u
 #define CMB_ERR_LOG0_OVERFLOW_SHIFT   30u
@@ -457,6 +499,8 @@
 #define CMB_LIST_BA_MASK              0x00001800u
 #define CMB_LIST_RANK_SHIFT           13u
 #define CMB_LIST_RANK_MASK            0x00002000u
+#define CMB_LIST_SC_MASK_HIGH_SHIFT   14u         /* subchannels 2 and 3, two-channel build */
+#define CMB_LIST_SC_MASK_HIGH_MASK    0x0000C000u
 #define CMB_LIST_WAIT_SHIFT           16u
 #define CMB_LIST_WAIT_MASK            0xFFFF0000u
 #define CMB_LIST_ADDR_SHIFT           0u
@@ -469,7 +513,7 @@
 #define CMB_LIST_OP_TRAFFIC_ON        26u
 #define CMB_LIST_OP_END               31u
 
-/* Word 0 of a list entry */
+/* Word 0 of a list entry. sc_mask has one bit per subchannel (3 to 0) */
 #define CMB_LIST_WORD0(op, sc_mask, ap, bg, ba, rank, wait)                          \
   ((((unsigned)(op) << CMB_LIST_OP_SHIFT) & CMB_LIST_OP_MASK) |                     \
    (((unsigned)(sc_mask) << CMB_LIST_SC_MASK_SHIFT) & CMB_LIST_SC_MASK_MASK) |      \
@@ -477,6 +521,8 @@
    (((unsigned)(bg) << CMB_LIST_BG_SHIFT) & CMB_LIST_BG_MASK) |                     \
    (((unsigned)(ba) << CMB_LIST_BA_SHIFT) & CMB_LIST_BA_MASK) |                     \
    (((unsigned)(rank) << CMB_LIST_RANK_SHIFT) & CMB_LIST_RANK_MASK) |               \
+   ((((unsigned)(sc_mask) >> 2) << CMB_LIST_SC_MASK_HIGH_SHIFT) &                    \
+    CMB_LIST_SC_MASK_HIGH_MASK) |                                                    \
    (((unsigned)(wait) << CMB_LIST_WAIT_SHIFT) & CMB_LIST_WAIT_MASK))
 
 #endif /* CMB_DDRC_REGS_H */

@@ -7,24 +7,25 @@ REGS_DEPS  := $(REGS_TB) include/cmb_ddrc_regs.h
 REGS_FLAGS := --binary --timing --assert -j $(JOBS) --top-module regs_tb --timescale 1ns/1ps \
               -Wno-fatal -CFLAGS "-I$(TOP)/include"
 
-.PHONY: test-regs test-regs-server test-regs-edge test-regs-top
+.PHONY: test-regs test-regs-server test-regs-edge test-regs-dual test-regs-top
 
-# The unit harness runs in CI for both builds. test-regs-top runs the same
+# The unit harness runs in CI for the three builds. test-regs-top runs the same
 # program against the whole server build and takes several minutes to compile.
-test-regs: test-regs-server test-regs-edge
+test-regs: test-regs-server test-regs-edge test-regs-dual
 
-test-regs-server: REGS_EDGE := 0
-test-regs-edge: REGS_EDGE := 1
+REGS_PARAMS_server := -GEdge=0 -GChannels=1
+REGS_PARAMS_edge   := -GEdge=1 -GChannels=1
+REGS_PARAMS_dual   := -GEdge=0 -GChannels=2
 
-test-regs-server test-regs-edge test-regs-top: test-regs-%: $(REGS_BUILD)/%/Vregs_tb
+test-regs-server test-regs-edge test-regs-dual test-regs-top: test-regs-%: $(REGS_BUILD)/%/Vregs_tb
 	@$(REGS_BUILD)/$*/Vregs_tb > $(REGS_BUILD)/$*/run.log 2>&1; status=$$?; \
 	  grep -E "^FAIL|^regs:|Assertion failed" $(REGS_BUILD)/$*/run.log | sed 's/^/$*: /'; \
 	  grep -q "^regs: [0-9]* passed, 0 failed" $(REGS_BUILD)/$*/run.log && [ $$status -eq 0 ] || \
 	  { tail -n 20 $(REGS_BUILD)/$*/run.log; echo "test-regs-$* FAILED"; exit 1; }
 
-$(REGS_BUILD)/server/Vregs_tb $(REGS_BUILD)/edge/Vregs_tb: $(REGS_BUILD)/%/Vregs_tb: $(REGS_RTL) $(REGS_DEPS)
+$(REGS_BUILD)/server/Vregs_tb $(REGS_BUILD)/edge/Vregs_tb $(REGS_BUILD)/dual/Vregs_tb: $(REGS_BUILD)/%/Vregs_tb: $(REGS_RTL) $(REGS_DEPS)
 	@mkdir -p $(REGS_BUILD)/$*
-	$(VERILATOR) $(REGS_FLAGS) -GEdge=$(REGS_EDGE) -Mdir $(REGS_BUILD)/$*/obj -o ../Vregs_tb \
+	$(VERILATOR) $(REGS_FLAGS) $(REGS_PARAMS_$*) -Mdir $(REGS_BUILD)/$*/obj -o ../Vregs_tb \
 	  $(REGS_RTL) $(REGS_TB) > $(REGS_BUILD)/$*/build.log 2>&1 || \
 	  { tail -n 40 $(REGS_BUILD)/$*/build.log; exit 1; }
 

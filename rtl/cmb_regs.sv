@@ -684,11 +684,11 @@ module cmb_regs
   // ---------------------------------------------------------------------------
 
   logic [      ApbDataW-1:0] read_word;
+  logic [      ApbDataW-1:0] prdata_q;
+  logic                      pslverr_q;
   logic [BuildLineAddrW-1:0] scrub_line;
 
   assign scrub_line = scrub_regs_addr[BuildLineAddrW-1:0];
-  logic [ApbDataW-1:0] prdata_q;
-  logic                pslverr_q;
 
   // The register hits are one-hot, so an AND-OR select replaces the priority
   // chain, which cost about 900 cells.

@@ -19,20 +19,22 @@ enum {
 
 /* Testbench observations, matched by regs_tb.sv */
 enum {
-  OBS_RESET_RISE = 0,
+  OBS_RESET_RISE = 0,  /* dram_reset_n of channel 0 */
   OBS_RESET_FALL = 1,
-  OBS_CMD_COUNT = 2, /* + subchannel */
+  OBS_RESET_RISE1 = 2, /* dram_reset_n of channel 1, two-channel build */
+  OBS_RESET_FALL1 = 3,
   OBS_CMD_OUTSIDE_HOLD = 4,
   OBS_HOLD_CYCLES = 5,
   OBS_FREEZE = 6,
   OBS_IRQ = 7,
-  OBS_LAST_CMD = 8, /* + subchannel */
   OBS_HOLD = 10,
   OBS_SCRUB_PAUSE = 11,
-  OBS_PREV_CMD = 12, /* + subchannel */
   OBS_CMD_FIELDS = 16, /* + 8 * subchannel + n */
   OBS_CMD_ADDR = 48,   /* + 8 * subchannel + n */
-  OBS_CFG = 80         /* + configuration field, see check_config_fields */
+  OBS_CFG = 80,        /* + configuration field, see check_config_fields */
+  OBS_CMD_COUNT = 200, /* + subchannel */
+  OBS_LAST_CMD = 210,  /* + subchannel */
+  OBS_PREV_CMD = 220   /* + subchannel */
 };
 
 /* Configuration fields the testbench reads from the block's cfg output */
@@ -65,7 +67,12 @@ enum {
   CFG_SR_IDLE = 28,
   CFG_IRQ_ENABLE = 29,
   CFG_CORR_THRESHOLD = 30,
-  CFG_FIELDS = 31
+  CFG_CAP_LINES4 = 31, /* + port - 4 */
+  CFG_RD_LAT1 = 35,
+  CFG_WR_DLY1 = 36,
+  CFG_CH_SEL = 37,
+  CFG_CH_XOR = 38,
+  CFG_FIELDS = 39
 };
 
 /* Stand-ins the testbench drives in place of the rest of the controller */
@@ -78,17 +85,28 @@ enum {
   DRV_DEBT1 = 5,
   DRV_SCRUB_ADDR = 6,
   DRV_SCRUB_PASS = 7,
-  DRV_TIMING_QUIET = 8 /* bit per subchannel */
+  DRV_TIMING_QUIET = 8, /* bit per subchannel */
+  DRV_DEBT2 = 9,
+  DRV_DEBT3 = 10
 };
 
 /* Refresh debt and idle levels the testbench drives, or those of the idle
    controller when the whole top is tested */
 #define TB_DEBT0 3u
 #define TB_DEBT1 5u
+#define TB_DEBT2 1u
+#define TB_DEBT3 4u
 #define TB_IDLE 1u
 static unsigned tb_debt0;
 static unsigned tb_debt1;
+static unsigned tb_debt2;
+static unsigned tb_debt3;
 static int tb_whole_top;
+
+/* Build under test: the two-channel build has four subchannels and eight ports */
+static int tb_dual;
+static unsigned tb_subchannels;
+static unsigned tb_all_sc; /* one bit per subchannel */
 
 typedef struct {
   int kind;
@@ -184,6 +202,21 @@ static unsigned log0(unsigned kind, unsigned sc, unsigned device, unsigned bg, u
          (col << CMB_ERR_LOG0_COL_SHIFT);
 }
 
+static unsigned id_reset(int edge, int dual) {
+  if (dual) return CMB_ID_RESET_DUAL;
+  return edge ? CMB_ID_RESET_EDGE : CMB_ID_RESET_SERVER;
+}
+
+static unsigned map_sel0_reset(int edge, int dual) {
+  if (dual) return CMB_MAP_SEL0_RESET_DUAL;
+  return edge ? CMB_MAP_SEL0_RESET_EDGE : CMB_MAP_SEL0_RESET_SERVER;
+}
+
+static unsigned capacity_reset(int edge, int dual) {
+  if (dual) return CMB_CAPACITY_RESET_DUAL;
+  return edge ? CMB_CAPACITY_RESET_EDGE : CMB_CAPACITY_RESET_SERVER;
+}
+
 /* Every register with its reset value and writable bits (0 for read-only) */
 typedef struct {
   const char *name;
@@ -192,7 +225,7 @@ typedef struct {
   unsigned writable;
 } reg_t;
 
-static reg_t regs[96];
+static reg_t regs[112];
 static int num_regs;
 
 static void reg(const char *name, unsigned addr, unsigned reset, unsigned writable) {
@@ -203,7 +236,7 @@ static void reg(const char *name, unsigned addr, unsigned reset, unsigned writab
   r->writable = writable;
 }
 
-static void build_reg_table(int edge) {
+static void build_reg_table(int edge, int dual) {
   static const char *tim_names[CMB_TIM_COUNT] = {
       "TIM_RCD",   "TIM_RP",    "TIM_RAS",   "TIM_RC",     "TIM_RRD_S",
       "TIM_RRD_L", "TIM_CCD_S", "TIM_CCD_L", "TIM_WTR_S",  "TIM_WTR_L",
@@ -227,6 +260,9 @@ static void build_reg_table(int edge) {
   static const unsigned row_edge[CMB_MAP_ROW_COUNT] = {
       CMB_MAP_ROW0_RESET_EDGE, CMB_MAP_ROW1_RESET_EDGE, CMB_MAP_ROW2_RESET_EDGE,
       CMB_MAP_ROW3_RESET_EDGE, CMB_MAP_ROW4_RESET_EDGE};
+  static const unsigned row_dual[CMB_MAP_ROW_COUNT] = {
+      CMB_MAP_ROW0_RESET_DUAL, CMB_MAP_ROW1_RESET_DUAL, CMB_MAP_ROW2_RESET_DUAL,
+      CMB_MAP_ROW3_RESET_DUAL, CMB_MAP_ROW4_RESET_DUAL};
   static const char *row_names[CMB_MAP_ROW_COUNT] = {"MAP_ROW0", "MAP_ROW1", "MAP_ROW2",
                                                      "MAP_ROW3", "MAP_ROW4"};
   static const char *xor_bg_names[3] = {"XOR_BG0", "XOR_BG1", "XOR_BG2"};
@@ -234,7 +270,7 @@ static void build_reg_table(int edge) {
   unsigned i;
 
   num_regs = 0;
-  reg("ID", CMB_REG_ID, edge ? CMB_ID_RESET_EDGE : CMB_ID_RESET_SERVER, 0);
+  reg("ID", CMB_REG_ID, id_reset(edge, dual), 0);
   reg("CTRL", CMB_REG_CTRL, CMB_CTRL_RESET, CMB_CTRL_TRAFFIC_EN_MASK);
   reg("LIST_CTRL", CMB_REG_LIST_CTRL, CMB_LIST_CTRL_RESET, 0);
   for (i = 0; i < CMB_TIM_COUNT; i++) {
@@ -245,22 +281,35 @@ static void build_reg_table(int edge) {
   reg("OCC2", CMB_REG_OCC2, CMB_OCC2_RESET, CMB_OCC_MASK(CMB_CMD_PDX));
   reg("PHY_DLY", CMB_REG_PHY_DLY, CMB_PHY_DLY_RESET,
       CMB_PHY_DLY_RD_LAT_MASK | CMB_PHY_DLY_WR_DLY_MASK);
-  reg("MAP_SEL0", CMB_REG_MAP_SEL0, edge ? CMB_MAP_SEL0_RESET_EDGE : CMB_MAP_SEL0_RESET_SERVER,
+  if (dual) {
+    reg("PHY_DLY1", CMB_REG_PHY_DLY1, CMB_PHY_DLY_RESET,
+        CMB_PHY_DLY_RD_LAT_MASK | CMB_PHY_DLY_WR_DLY_MASK);
+  }
+  reg("MAP_SEL0", CMB_REG_MAP_SEL0, map_sel0_reset(edge, dual),
       CMB_MAP_SEL0_SC_MASK | CMB_MAP_SEL0_BG0_MASK | CMB_MAP_SEL0_BG1_MASK | CMB_MAP_SEL0_BG2_MASK);
-  reg("MAP_SEL1", CMB_REG_MAP_SEL1, edge ? CMB_MAP_SEL1_RESET_EDGE : CMB_MAP_SEL1_RESET_SERVER,
+  reg("MAP_SEL1", CMB_REG_MAP_SEL1,
+      dual ? CMB_MAP_SEL1_RESET_DUAL
+           : (edge ? CMB_MAP_SEL1_RESET_EDGE : CMB_MAP_SEL1_RESET_SERVER),
       CMB_MAP_SEL1_BA0_MASK | CMB_MAP_SEL1_BA1_MASK);
-  reg("MAP_COL0", CMB_REG_MAP_COL0, CMB_MAP_COL0_RESET, CMB_MAP_COL0_WRITABLE);
-  reg("MAP_COL1", CMB_REG_MAP_COL1, edge ? CMB_MAP_COL1_RESET_EDGE : CMB_MAP_COL1_RESET_SERVER,
+  reg("MAP_COL0", CMB_REG_MAP_COL0, dual ? CMB_MAP_COL0_RESET_DUAL : CMB_MAP_COL0_RESET,
+      CMB_MAP_COL0_WRITABLE);
+  reg("MAP_COL1", CMB_REG_MAP_COL1,
+      dual ? CMB_MAP_COL1_RESET_DUAL
+           : (edge ? CMB_MAP_COL1_RESET_EDGE : CMB_MAP_COL1_RESET_SERVER),
       CMB_MAP_COL1_WRITABLE);
   for (i = 0; i < CMB_MAP_ROW_COUNT; i++) {
-    reg(row_names[i], CMB_REG_MAP_ROW(i), edge ? row_edge[i] : row_server[i],
+    reg(row_names[i], CMB_REG_MAP_ROW(i), dual ? row_dual[i] : (edge ? row_edge[i] : row_server[i]),
         i == 4 ? CMB_MAP_ROW4_WRITABLE : CMB_MAP_ROW_WRITABLE);
   }
   reg("XOR_SC", CMB_REG_XOR_SC, CMB_XOR_RESET, CMB_XOR_ROW_MASK);
   for (i = 0; i < 3; i++) reg(xor_bg_names[i], CMB_REG_XOR_BG(i), CMB_XOR_RESET, CMB_XOR_ROW_MASK);
   for (i = 0; i < 2; i++) reg(xor_ba_names[i], CMB_REG_XOR_BA(i), CMB_XOR_RESET, CMB_XOR_ROW_MASK);
-  reg("CAPACITY", CMB_REG_CAPACITY, edge ? CMB_CAPACITY_RESET_EDGE : CMB_CAPACITY_RESET_SERVER,
-      CMB_CAPACITY_LINES_MASK);
+  if (dual) {
+    reg("MAP_CH", CMB_REG_MAP_CH, CMB_MAP_CH_RESET_DUAL, CMB_MAP_CH_MASK);
+    reg("XOR_CH", CMB_REG_XOR_CH, CMB_XOR_RESET, CMB_XOR_ROW_MASK);
+  }
+  reg("CAPACITY", CMB_REG_CAPACITY, capacity_reset(edge, dual),
+      dual ? CMB_CAPACITY_LINES_MASK_DUAL : CMB_CAPACITY_LINES_MASK);
   reg("SCHED", CMB_REG_SCHED, edge ? CMB_SCHED_RESET_EDGE : CMB_SCHED_RESET_SERVER,
       CMB_SCHED_WQ_HIGH_MASK | CMB_SCHED_WQ_LOW_MASK | CMB_SCHED_STARVE_CAP_MASK);
   reg("PAGE", CMB_REG_PAGE, CMB_PAGE_RESET,
@@ -277,7 +326,11 @@ static void build_reg_table(int edge) {
   reg("ARB_AGE", CMB_REG_ARB_AGE, CMB_ARB_AGE_RESET, CMB_ARB_AGE_LIMIT_MASK);
   reg("CAP_WINDOW", CMB_REG_CAP_WINDOW, CMB_CAP_WINDOW_RESET, CMB_CAP_WINDOW_MASK);
   reg("CAP_LINES", CMB_REG_CAP_LINES, CMB_CAP_LINES_RESET,
-      edge ? CMB_CAP_LINES_WRITABLE_EDGE : CMB_CAP_LINES_WRITABLE_SERVER);
+      dual ? CMB_CAP_LINES_WRITABLE_DUAL
+           : (edge ? CMB_CAP_LINES_WRITABLE_EDGE : CMB_CAP_LINES_WRITABLE_SERVER));
+  if (dual) {
+    reg("CAP_LINES1", CMB_REG_CAP_LINES1, CMB_CAP_LINES1_RESET, CMB_CAP_LINES1_WRITABLE_DUAL);
+  }
   reg("SCRUB_CTRL", CMB_REG_SCRUB_CTRL, CMB_SCRUB_CTRL_RESET,
       CMB_SCRUB_CTRL_EN_MASK | CMB_SCRUB_CTRL_INTERVAL_MASK);
   reg("SCRUB_ADDR", CMB_REG_SCRUB_ADDR, CMB_SCRUB_ADDR_RESET, 0);
@@ -306,7 +359,8 @@ static void check_reset_values(const char *when) {
   snprintf(what, sizeof(what), "%s reset STATUS", when);
   rd(CMB_REG_STATUS,
      (TB_IDLE << CMB_STATUS_IDLE_SHIFT) | (tb_debt0 << CMB_STATUS_REF_DEBT0_SHIFT) |
-         (tb_debt1 << CMB_STATUS_REF_DEBT1_SHIFT),
+         (tb_debt1 << CMB_STATUS_REF_DEBT1_SHIFT) | (tb_debt2 << CMB_STATUS_REF_DEBT2_SHIFT) |
+         (tb_debt3 << CMB_STATUS_REF_DEBT3_SHIFT),
      0xFFFFFFFFu, what);
 
   /* The stand-in debts are at the limit of 2, so the refresh source is set */
@@ -352,13 +406,21 @@ static void check_read_write(void) {
 
 /* Map and capacity writes need traffic off and an idle block */
 static void check_map_lock(int edge) {
-  unsigned capacity = 0x00123456u;
+  unsigned capacity = tb_dual ? 0x87654321u : 0x00123456u;
   unsigned sel0 = 0x00010203u;
+  unsigned ch_sel = 0x17u;
+  unsigned ch_xor = 0x1A5A5u;
 
   rd(CMB_REG_STATUS, CMB_STATUS_IDLE_MASK, CMB_STATUS_IDLE_MASK | CMB_STATUS_TRAFFIC_EN_MASK,
      "map lock starts idle with traffic off");
   wr(CMB_REG_CAPACITY, capacity, "capacity written with traffic off");
   wr(CMB_REG_MAP_SEL0, sel0, "map written with traffic off");
+  if (tb_dual) {
+    wr(CMB_REG_MAP_CH, ch_sel, "channel select written with traffic off");
+    wr(CMB_REG_XOR_CH, ch_xor, "channel XOR written with traffic off");
+    observe(OBS_CFG + CFG_CH_SEL, ch_sel, "channel select to the units");
+    observe(OBS_CFG + CFG_CH_XOR, ch_xor, "channel XOR to the units");
+  }
   wr(CMB_REG_CTRL, CMB_CTRL_TRAFFIC_EN_MASK, "map lock traffic on");
   wr_err(CMB_REG_CAPACITY, 0x00000010u, "capacity refused with traffic on");
   wr_err(CMB_REG_MAP_SEL0, 0, "map select refused with traffic on");
@@ -366,6 +428,15 @@ static void check_map_lock(int edge) {
   wr_err(CMB_REG_XOR_SC, 1, "map XOR refused with traffic on");
   rd(CMB_REG_CAPACITY, capacity, 0xFFFFFFFFu, "capacity kept after refusal");
   rd(CMB_REG_MAP_SEL0, sel0, 0x001F1F1Fu, "map kept after refusal");
+  if (tb_dual) {
+    wr_err(CMB_REG_MAP_CH, 9, "channel select refused with traffic on");
+    wr_err(CMB_REG_XOR_CH, 0x10001u, "channel XOR refused with traffic on");
+    rd(CMB_REG_MAP_CH, ch_sel, 0xFFFFFFFFu, "channel select kept after refusal");
+    rd(CMB_REG_XOR_CH, ch_xor, 0xFFFFFFFFu, "channel XOR kept after refusal");
+    observe(OBS_CFG + CFG_CH_SEL, ch_sel, "channel select to the units kept");
+    observe(OBS_CFG + CFG_CH_XOR, ch_xor, "channel XOR to the units kept");
+    observe(OBS_CFG + CFG_CAPACITY, capacity, "capacity to the units kept");
+  }
   wr(CMB_REG_SR_IDLE, 0, "other registers written with traffic on");
   wr(CMB_REG_CTRL, 0, "map lock traffic off");
   if (!tb_whole_top) {
@@ -374,12 +445,25 @@ static void check_map_lock(int edge) {
     drive(DRV_SCHED_IDLE, 1);
     drive(DRV_PORT_IDLE, 0);
     wr_err(CMB_REG_MAP_COL0, 0, "map refused with work in a port");
+    if (tb_dual) {
+      wr_err(CMB_REG_MAP_CH, 0, "channel select refused with work in a port");
+      drive(DRV_PORT_IDLE, 1);
+      drive(DRV_SCHED_IDLE, 0);
+      wr_err(CMB_REG_XOR_CH, 0, "channel XOR refused with work in a subchannel");
+      drive(DRV_SCHED_IDLE, 1);
+      rd(CMB_REG_MAP_CH, ch_sel, 0xFFFFFFFFu, "channel select kept while busy");
+      rd(CMB_REG_XOR_CH, ch_xor, 0xFFFFFFFFu, "channel XOR kept while busy");
+    }
     drive(DRV_PORT_IDLE, 1);
     rd(CMB_REG_CAPACITY, capacity, 0xFFFFFFFFu, "capacity kept while busy");
   }
-  wr(CMB_REG_CAPACITY, edge ? CMB_CAPACITY_RESET_EDGE : CMB_CAPACITY_RESET_SERVER,
-     "capacity restored");
-  wr(CMB_REG_MAP_SEL0, edge ? CMB_MAP_SEL0_RESET_EDGE : CMB_MAP_SEL0_RESET_SERVER, "map restored");
+  wr(CMB_REG_CAPACITY, capacity_reset(edge, tb_dual), "capacity restored");
+  wr(CMB_REG_MAP_SEL0, map_sel0_reset(edge, tb_dual), "map restored");
+  if (tb_dual) {
+    wr(CMB_REG_MAP_CH, CMB_MAP_CH_RESET_DUAL, "channel select restored");
+    wr(CMB_REG_XOR_CH, CMB_XOR_RESET, "channel XOR restored");
+    rd(CMB_REG_MAP_CH, CMB_MAP_CH_RESET_DUAL, 0xFFFFFFFFu, "channel select after restore");
+  }
 }
 
 /* Timing, occupancy and POWER_TIM writes also need every bank closed and no
@@ -400,7 +484,7 @@ static void check_timing_lock(void) {
     rd(CMB_REG_TIM_RP, CMB_TIM_RP_RESET, 0xFFFFFFFFu, "tRP kept after refusal");
     rd(CMB_REG_OCC1, CMB_OCC1_RESET, 0xFFFFFFFFu, "occupancy kept after refusal");
     rd(CMB_REG_POWER_TIM, 0, 0xFFFFFFFFu, "POWER_TIM kept after refusal");
-    drive(DRV_TIMING_QUIET, 3);
+    drive(DRV_TIMING_QUIET, tb_all_sc);
     wr(CMB_REG_TIM_RAS, 127, "tRAS accepted once the banks are closed");
     rd(CMB_REG_TIM_RAS, 127, 0xFFFFFFFFu, "tRAS after the banks closed");
     drive(DRV_SCHED_IDLE, 0);
@@ -415,15 +499,23 @@ static void check_timing_lock(void) {
   rd(CMB_REG_TIM_RAS, CMB_TIM_RAS_RESET, 0xFFFFFFFFu, "tRAS after restore");
 }
 
+/* The second channel's registers, unused addresses in the single-channel builds */
+static int dual_only(unsigned addr) {
+  return (addr == CMB_REG_PHY_DLY1) || (addr == CMB_REG_MAP_CH) || (addr == CMB_REG_XOR_CH) ||
+         (addr == CMB_REG_CAP_LINES1);
+}
+
 static void check_unmapped(void) {
-  static const unsigned addrs[] = {0x010u, 0x03Cu, 0x090u, 0x09Cu, 0x0ACu, 0x0B4u, 0x0FCu,
-                                   0x124u, 0x12Cu, 0x148u, 0x154u, 0x168u, 0x16Cu, 0x18Cu,
-                                   0x19Cu, 0x1ACu, 0x1FCu, 0x21Cu, 0x22Cu, 0x7FCu, 0xA00u,
-                                   0xFFCu, 0x001u, 0x042u, 0x802u, 0x1A9u};
+  static const unsigned addrs[] = {0x010u, 0x03Cu, 0x090u, 0x09Cu, 0x0ACu, 0x0B4u, 0x0B8u,
+                                   0x0FCu, 0x124u, 0x12Cu, 0x148u, 0x14Cu, 0x154u, 0x168u,
+                                   0x16Cu, 0x18Cu, 0x19Cu, 0x1ACu, 0x1FCu, 0x21Cu, 0x22Cu,
+                                   0x7FCu, 0xA00u, 0xFFCu, 0x001u, 0x042u, 0x802u, 0x1A9u,
+                                   0x0B5u, 0x14Eu};
   char what[64];
   unsigned i;
   for (i = 0; i < sizeof(addrs) / sizeof(addrs[0]); i++) {
     fw_op_t *op;
+    if (tb_dual && dual_only(addrs[i])) continue;
     snprintf(what, sizeof(what), "unmapped read 0x%03x", addrs[i]);
     op = add(OP_READ, addrs[i], what);
     op->expect = 0;
@@ -437,6 +529,21 @@ static void check_unmapped(void) {
   rd(CMB_REG_TIM_RCD, CMB_TIM_RCD_RESET, 0xFFFFFFFFu, "unmapped write left TIM_RCD");
   rd(CMB_REG_TIM_REFSBRD, CMB_TIM_REFSBRD_RESET, 0xFFFFFFFFu, "unmapped write left TIM_REFSBRD");
   rd(CMB_REG_CTRL, CMB_CTRL_RESET, 0xFFFFFFFFu, "unmapped write left CTRL");
+  rd(CMB_REG_PHY_DLY, CMB_PHY_DLY_RESET, 0xFFFFFFFFu, "unmapped write left PHY_DLY");
+  rd(CMB_REG_XOR_BA(1), CMB_XOR_RESET, 0xFFFFFFFFu, "unmapped write left XOR_BA1");
+  rd(CMB_REG_CAP_LINES, CMB_CAP_LINES_RESET, 0xFFFFFFFFu, "unmapped write left CAP_LINES");
+
+  /* One channel: no channel bit and no second channel's delays or caps */
+  if (!tb_dual) {
+    observe(OBS_CFG + CFG_CH_SEL, CMB_MAP_SEL_ZERO, "one channel keeps the zero select");
+    observe(OBS_CFG + CFG_CH_XOR, 0, "one channel has no channel XOR");
+    observe(OBS_CFG + CFG_RD_LAT1, 0, "one channel has no second read latency");
+    observe(OBS_CFG + CFG_WR_DLY1, 0, "one channel has no second write delay");
+    for (i = 4; i < 8; i++) {
+      snprintf(what, sizeof(what), "one channel has no cap for port %u", i);
+      observe(OBS_CFG + CFG_CAP_LINES4 + i - 4, 0, what);
+    }
+  }
 }
 
 static unsigned list_pattern0(unsigned i) { return (i * 0x9E3779B1u) ^ 0x5A5A0000u; }
@@ -449,15 +556,27 @@ static void check_config_fields(int edge) {
       0x3Fu,  0x3Fu,  0xFFu,   0xFFFFu, 0xFFu,  1u,     1u,     0xFu,     0xFu,      0xFFFFu,
       0x3Fu,  0x3Fu,  0x7FFFFFFFu, 1u,  0x1FFu, 0x1FFu, 1u,     0x1FFu,   0x1FFu,    0x3FFu,
       0xFFFu, 0xFFu,  0xFFu,   0xFFu,   0xFFu,  1u,     0xFFFFu, 0xFFFFu, 0xFFFFFFu, 0x3Fu,
-      0xFFFFu};
+      0xFFFFu, 0u,    0u,      0u,      0u,     0u,     0u,     CMB_MAP_SEL_ZERO, 0u};
+  unsigned zeros[CFG_FIELDS];
   int pass;
+  int f;
+  for (f = 0; f < CFG_FIELDS; f++) zeros[f] = 0;
   if (edge) {
     ones[CFG_CAP_LINES0 + 2] = 0;
     ones[CFG_CAP_LINES0 + 3] = 0;
   }
+  if (tb_dual) {
+    ones[CFG_CAPACITY] = CMB_CAPACITY_LINES_MASK_DUAL;
+    for (f = 0; f < 4; f++) ones[CFG_CAP_LINES4 + f] = 0xFFu;
+    ones[CFG_RD_LAT1] = 0x3Fu;
+    ones[CFG_WR_DLY1] = 0x3Fu;
+    ones[CFG_CH_SEL] = 0x1Fu;
+    ones[CFG_CH_XOR] = 0x1FFFFu;
+  } else {
+    zeros[CFG_CH_SEL] = CMB_MAP_SEL_ZERO;
+  }
   for (pass = 0; pass < 2; pass++) {
     unsigned all = pass == 0 ? 0xFFFFFFFFu : 0u;
-    int f;
     wr(CMB_REG_ROW_HAMMER0, all, "config ROW_HAMMER0");
     wr(CMB_REG_ROW_HAMMER1, all, "config ROW_HAMMER1");
     wr(CMB_REG_ARB_AGE, all, "config ARB_AGE");
@@ -474,10 +593,16 @@ static void check_config_fields(int edge) {
     wr(CMB_REG_REF_INTERVAL, all, "config REF_INTERVAL");
     wr(CMB_REG_PHY_DLY, all, "config PHY_DLY");
     wr(CMB_REG_CAPACITY, all, "config CAPACITY");
+    if (tb_dual) {
+      wr(CMB_REG_CAP_LINES1, all, "config CAP_LINES1");
+      wr(CMB_REG_PHY_DLY1, all, "config PHY_DLY1");
+      wr(CMB_REG_MAP_CH, all, "config MAP_CH");
+      wr(CMB_REG_XOR_CH, all, "config XOR_CH");
+    }
     for (f = 0; f < CFG_FIELDS; f++) {
       char what[64];
       snprintf(what, sizeof(what), "config field %d %s", f, pass == 0 ? "ones" : "zeros");
-      observe(OBS_CFG + f, pass == 0 ? ones[f] : 0u, what);
+      observe(OBS_CFG + f, pass == 0 ? ones[f] : zeros[f], what);
     }
   }
   wr(CMB_REG_REFRESH, 0u, "config REFRESH off");
@@ -498,6 +623,27 @@ static void check_config_fields(int edge) {
   observe(OBS_CFG + CFG_CAP_LINES0 + 3, edge ? 0u : 0x44u, "config cap port 3");
   observe(OBS_CFG + CFG_SCRUB_ENABLE, 1u, "config scrub enable");
   observe(OBS_CFG + CFG_SCRUB_INTERVAL, 0xBEEFu, "config scrub interval");
+  if (tb_dual) {
+    /* Each channel's delays and each port's cap in its own field */
+    wr(CMB_REG_CAP_LINES1, 0x88776655u, "config CAP_LINES1 pattern");
+    wr(CMB_REG_PHY_DLY, 0x00000A05u, "config PHY_DLY pattern");
+    wr(CMB_REG_PHY_DLY1, 0x00001409u, "config PHY_DLY1 pattern");
+    for (f = 0; f < 4; f++) {
+      char what[64];
+      snprintf(what, sizeof(what), "config cap port %d", f + 4);
+      observe(OBS_CFG + CFG_CAP_LINES4 + f, 0x55u + 0x11u * (unsigned)f, what);
+    }
+    observe(OBS_CFG + CFG_CAP_LINES0 + 3, 0x44u, "config cap port 3 beside CAP_LINES1");
+    observe(OBS_CFG + CFG_RD_LAT, 0x05u, "config read latency of channel 0");
+    observe(OBS_CFG + CFG_WR_DLY, 0x0Au, "config write delay of channel 0");
+    observe(OBS_CFG + CFG_RD_LAT1, 0x09u, "config read latency of channel 1");
+    observe(OBS_CFG + CFG_WR_DLY1, 0x14u, "config write delay of channel 1");
+    rd(CMB_REG_PHY_DLY1, 0x00001409u, 0xFFFFFFFFu, "PHY_DLY1 pattern read back");
+    wr(CMB_REG_CAP_LINES1, 0u, "config CAP_LINES1 off");
+    wr(CMB_REG_PHY_DLY1, CMB_PHY_DLY_RESET, "config PHY_DLY1 restored");
+    wr(CMB_REG_MAP_CH, CMB_MAP_CH_RESET_DUAL, "config MAP_CH restored");
+  }
+  wr(CMB_REG_PHY_DLY, CMB_PHY_DLY_RESET, "config PHY_DLY restored");
   wr(CMB_REG_ROW_HAMMER0, 0u, "config ROW_HAMMER0 off");
   wr(CMB_REG_ROW_HAMMER1, 0u, "config ROW_HAMMER1 off");
   wr(CMB_REG_CAP_LINES, 0u, "config CAP_LINES off");
@@ -549,10 +695,14 @@ static void list_entry(unsigned i, unsigned word0, unsigned addr) {
   wr(CMB_REG_LIST_WORD1(i), addr, "list program word 1");
 }
 
+/* In the two-channel build the masks also name subchannels 2 and 3, which then see the
+   commands of subchannels 0 and 1 */
 static void check_list_run(void) {
-  unsigned mrw = CMB_LIST_WORD0(CMB_CMD_MRW, 3, 0, 2, 1, 0, 2);
-  unsigned mpc = CMB_LIST_WORD0(CMB_CMD_MPC, 2, 1, 5, 3, 0, 1);
-  unsigned ref = CMB_LIST_WORD0(CMB_CMD_REFAB, 1, 0, 0, 0, 0, 30);
+  unsigned mrw = CMB_LIST_WORD0(CMB_CMD_MRW, tb_dual ? 0xFu : 3u, 0, 2, 1, 0, 2);
+  unsigned mpc = CMB_LIST_WORD0(CMB_CMD_MPC, tb_dual ? 0xAu : 2u, 1, 5, 3, 0, 1);
+  unsigned ref = CMB_LIST_WORD0(CMB_CMD_REFAB, tb_dual ? 0x5u : 1u, 0, 0, 0, 0, 30);
+  unsigned resets = CMB_STATUS_DRAM_RESET_N_MASK | (tb_dual ? CMB_STATUS_DRAM_RESET_N1_MASK : 0u);
+  unsigned sc;
   unsigned fields = CMB_LIST_OP_MASK | CMB_LIST_AP_MASK | CMB_LIST_BG_MASK | CMB_LIST_BA_MASK |
                     CMB_LIST_RANK_MASK;
 
@@ -567,8 +717,8 @@ static void check_list_run(void) {
   list_entry(8, CMB_LIST_WORD0(CMB_LIST_OP_END, 0, 0, 0, 0, 0, 0), 0);
   list_entry(9, CMB_LIST_WORD0(CMB_LIST_OP_DRAM_RESET_LOW, 0, 0, 0, 0, 0, 0), 0);
 
-  rd(CMB_REG_STATUS, 0, CMB_STATUS_LIST_BUSY_MASK | CMB_STATUS_LIST_DONE_MASK |
-                            CMB_STATUS_DRAM_RESET_N_MASK | CMB_STATUS_TRAFFIC_EN_MASK,
+  rd(CMB_REG_STATUS, 0,
+     CMB_STATUS_LIST_BUSY_MASK | CMB_STATUS_LIST_DONE_MASK | resets | CMB_STATUS_TRAFFIC_EN_MASK,
      "list idle before start");
   wr(CMB_REG_LIST_CTRL, CMB_LIST_CTRL_START_MASK, "list start");
   rd(CMB_REG_STATUS, CMB_STATUS_LIST_BUSY_MASK,
@@ -577,26 +727,33 @@ static void check_list_run(void) {
   wr(CMB_REG_LIST_CTRL, CMB_LIST_CTRL_START_MASK, "list start while busy");
   wr_err(CMB_REG_TIM_RCD, 40, "tRCD refused while the list runs");
   poll(CMB_REG_STATUS, CMB_STATUS_LIST_DONE_MASK, CMB_STATUS_LIST_DONE_MASK, 200, "list done");
-  rd(CMB_REG_STATUS,
-     CMB_STATUS_LIST_DONE_MASK | CMB_STATUS_DRAM_RESET_N_MASK | CMB_STATUS_TRAFFIC_EN_MASK,
-     CMB_STATUS_LIST_BUSY_MASK | CMB_STATUS_LIST_DONE_MASK | CMB_STATUS_DRAM_RESET_N_MASK |
-         CMB_STATUS_TRAFFIC_EN_MASK,
+  rd(CMB_REG_STATUS, CMB_STATUS_LIST_DONE_MASK | resets | CMB_STATUS_TRAFFIC_EN_MASK,
+     CMB_STATUS_LIST_BUSY_MASK | CMB_STATUS_LIST_DONE_MASK | resets | CMB_STATUS_TRAFFIC_EN_MASK,
      "status after list");
   rd(CMB_REG_CTRL, CMB_CTRL_TRAFFIC_EN_MASK, 0xFFFFFFFFu, "traffic enabled by list");
 
+  /* A reset entry whose mask names no subchannel drives the pin of every channel */
   observe(OBS_RESET_RISE, 2, "dram_reset_n rising edges");
   observe(OBS_RESET_FALL, 1, "dram_reset_n falling edges");
-  observe(OBS_CMD_COUNT + 0, 2, "commands on subchannel 0");
-  observe(OBS_CMD_COUNT + 1, 2, "commands on subchannel 1");
+  if (tb_dual) {
+    observe(OBS_RESET_RISE1, 2, "channel 1 dram_reset_n rising edges");
+    observe(OBS_RESET_FALL1, 1, "channel 1 dram_reset_n falling edges");
+  }
   if (!tb_whole_top) observe(OBS_CMD_OUTSIDE_HOLD, 0, "commands outside hold");
-  observe(OBS_CMD_FIELDS + 0, mrw & fields, "subchannel 0 command 0");
-  observe(OBS_CMD_ADDR + 0, 0x0ABCDu, "subchannel 0 command 0 address");
-  observe(OBS_CMD_FIELDS + 1, ref & fields, "subchannel 0 command 1");
-  observe(OBS_CMD_ADDR + 1, 0x1FFFFu, "subchannel 0 command 1 address");
-  observe(OBS_CMD_FIELDS + 8, mrw & fields, "subchannel 1 command 0");
-  observe(OBS_CMD_ADDR + 8, 0x0ABCDu, "subchannel 1 command 0 address");
-  observe(OBS_CMD_FIELDS + 9, mpc & fields, "subchannel 1 command 1");
-  observe(OBS_CMD_ADDR + 9, 0x00123u, "subchannel 1 command 1 address");
+  for (sc = 0; sc < tb_subchannels; sc++) {
+    char what[64];
+    unsigned first = 8u * sc;
+    snprintf(what, sizeof(what), "commands on subchannel %u", sc);
+    observe(OBS_CMD_COUNT + sc, 2, what);
+    snprintf(what, sizeof(what), "subchannel %u command 0", sc);
+    observe(OBS_CMD_FIELDS + first, mrw & fields, what);
+    snprintf(what, sizeof(what), "subchannel %u command 0 address", sc);
+    observe(OBS_CMD_ADDR + first, 0x0ABCDu, what);
+    snprintf(what, sizeof(what), "subchannel %u command 1", sc);
+    observe(OBS_CMD_FIELDS + first + 1, (sc % 2 ? mpc : ref) & fields, what);
+    snprintf(what, sizeof(what), "subchannel %u command 1 address", sc);
+    observe(OBS_CMD_ADDR + first + 1, sc % 2 ? 0x00123u : 0x1FFFFu, what);
+  }
 
   /* A list without END stops after entry 63 */
   {
@@ -612,9 +769,67 @@ static void check_list_run(void) {
     poll(CMB_REG_STATUS, CMB_STATUS_LIST_DONE_MASK, CMB_STATUS_LIST_DONE_MASK, 400,
          "full list done");
     rd(CMB_REG_CTRL, CMB_CTRL_TRAFFIC_EN_MASK, 0xFFFFFFFFu, "entry 63 ran");
-    rd(CMB_REG_STATUS, CMB_STATUS_DRAM_RESET_N_MASK, CMB_STATUS_DRAM_RESET_N_MASK,
-       "full list kept dram_reset_n");
+    rd(CMB_REG_STATUS, resets, resets, "full list kept dram_reset_n");
   }
+}
+
+/* Subchannels 2 and 3 belong to channel 1. The log names the channel and the subchannel
+   within it, the lowest subchannel wins, and the counters take all four at once. */
+static void check_errors_dual(void) {
+  unsigned flags = CMB_ERR_LOG0_VALID_MASK | CMB_ERR_LOG0_OVERFLOW_MASK;
+  unsigned ch1 = CMB_ERR_LOG0_CH_MASK;
+
+  wr(CMB_REG_ERR_COUNT_CORR, 0, "dual clear corrected count");
+  wr(CMB_REG_ERR_COUNT_UNCORR, 0, "dual clear uncorrectable count");
+  wr(CMB_REG_ERR_COUNT_POISON, 0, "dual clear poisoned count");
+  wr(CMB_REG_ERR_COUNT_PHY, 0, "dual clear phy count");
+  wr(CMB_REG_ERR_LOG0, 0, "dual log clear");
+
+  event(0x8u, CMB_ERR_KIND_UNCORRECTABLE, 0, 5, 1, 0x0BEEFu, 0x44u);
+  rd(CMB_REG_ERR_LOG0, log0(CMB_ERR_KIND_UNCORRECTABLE, 1, 0, 5, 1, 0x44u) | ch1, 0xFFFFFFFFu,
+     "log subchannel 3 is channel 1 subchannel 1");
+  rd(CMB_REG_ERR_LOG1, 0x0BEEFu, 0xFFFFFFFFu, "log subchannel 3 row");
+
+  wr(CMB_REG_ERR_LOG0, 0, "dual log clear 2");
+  event(0xCu, CMB_ERR_KIND_POISONED, 0, 3, 2, 0x00777u, 0x21u);
+  rd(CMB_REG_ERR_LOG0,
+     log0(CMB_ERR_KIND_POISONED, 0, 0, 3, 2, 0x21u) | ch1 | CMB_ERR_LOG0_OVERFLOW_MASK,
+     0xFFFFFFFFu, "log tie of subchannels 2 and 3 goes to 2");
+  rd(CMB_REG_ERR_LOG1, 0x00777u, 0xFFFFFFFFu, "log subchannel 2 row");
+
+  wr(CMB_REG_ERR_LOG0, 0, "dual log clear 3");
+  event(0xEu, CMB_ERR_KIND_CORRECTED, 3, 1, 1, 0x00101u, 0x0Fu);
+  rd(CMB_REG_ERR_LOG0,
+     log0(CMB_ERR_KIND_CORRECTED, 1, 3, 1, 1, 0x0Fu) | CMB_ERR_LOG0_OVERFLOW_MASK, 0xFFFFFFFFu,
+     "log of three events goes to subchannel 1 on channel 0");
+
+  wr(CMB_REG_ERR_LOG0, 0, "dual log clear 4");
+  event(0x4u, CMB_ERR_KIND_PHY_PROTOCOL, 0, 0, 0, 0, 0);
+  rd(CMB_REG_ERR_LOG0, log0(CMB_ERR_KIND_PHY_PROTOCOL, 0, 0, 0, 0, 0) | ch1, 0xFFFFFFFFu,
+     "one event on subchannel 2 does not overflow");
+  event(0x2u, CMB_ERR_KIND_CORRECTED, 1, 0, 0, 0, 0);
+  rd(CMB_REG_ERR_LOG0,
+     log0(CMB_ERR_KIND_PHY_PROTOCOL, 0, 0, 0, 0, 0) | ch1 | CMB_ERR_LOG0_OVERFLOW_MASK, flags | ch1,
+     "later event overflows and keeps channel 1");
+
+  wr(CMB_REG_ERR_LOG0, 0, "dual log clear 5");
+  event(0xFu, CMB_ERR_KIND_UNCORRECTABLE, 0, 7, 3, 0x1FFFFu, 0x7Fu);
+  rd(CMB_REG_ERR_LOG0,
+     log0(CMB_ERR_KIND_UNCORRECTABLE, 0, 0, 7, 3, 0x7Fu) | CMB_ERR_LOG0_OVERFLOW_MASK, 0xFFFFFFFFu,
+     "four events at once log subchannel 0");
+  event(0xFu, CMB_ERR_KIND_UNCORRECTABLE, 0, 7, 3, 0x1FFFFu, 0x7Fu);
+
+  rd(CMB_REG_ERR_COUNT_UNCORR, 9, 0xFFFFFFFFu, "uncorrectable count of all four subchannels");
+  rd(CMB_REG_ERR_COUNT_POISON, 2, 0xFFFFFFFFu, "poisoned count of channel 1");
+  rd(CMB_REG_ERR_COUNT_CORR, 4, 0xFFFFFFFFu, "corrected count of three subchannels and one");
+  rd(CMB_REG_ERR_COUNT_PHY, 1, 0xFFFFFFFFu, "phy count of subchannel 2");
+  rd(CMB_REG_ERR_STATUS,
+     CMB_ERR_STATUS_CORR_MASK | CMB_ERR_STATUS_UNCORR_MASK | CMB_ERR_STATUS_POISON_MASK |
+         CMB_ERR_STATUS_PHY_MASK,
+     0xFFFFFFFFu, "error status from channel 1");
+
+  wr(CMB_REG_ERR_LOG0, 0, "dual log clear 6");
+  wr(CMB_REG_ERR_STATUS, 0xFu, "dual w1c all");
 }
 
 static void check_errors(void) {
@@ -685,6 +900,8 @@ static void check_errors(void) {
     wr(CMB_REG_ERR_LOG0, 0, "overflow test log clear");
     wr(CMB_REG_ERR_STATUS, all, "overflow test w1c all");
   }
+
+  if (tb_dual) check_errors_dual();
 }
 
 /* The corrected source compares the updated counter, one cycle later */
@@ -700,6 +917,10 @@ static void check_interrupts(void) {
   if (!tb_whole_top) {
     drive(DRV_DEBT0, 0);
     drive(DRV_DEBT1, 1);
+    if (tb_dual) {
+      drive(DRV_DEBT2, 0);
+      drive(DRV_DEBT3, 1);
+    }
   }
   wr(CMB_REG_REFRESH, CMB_REFRESH_RESET, "irq refresh limits at reset values");
   wr(CMB_REG_IRQ_ENABLE, 0, "irq disable all");
@@ -774,11 +995,29 @@ static void check_interrupts(void) {
     idle_cycles(1);
     rd(CMB_REG_IRQ_STATUS, CMB_IRQ_REF_DEBT_MASK, all, "any debt is at a limit of 0");
     drive(DRV_DEBT1, 0);
+    if (tb_dual) drive(DRV_DEBT3, 0);
     wr(CMB_REG_IRQ_STATUS, CMB_IRQ_REF_DEBT_MASK, "irq w1c debt at limit 0");
     rd(CMB_REG_IRQ_STATUS, 0, all, "no debt is not at a limit of 0");
     wr(CMB_REG_REFRESH, CMB_REFRESH_RESET, "postpone restored");
     drive(DRV_DEBT1, 1);
+    if (tb_dual) drive(DRV_DEBT3, 1);
     rd(CMB_REG_IRQ_STATUS, 0, all, "debt one below limit");
+    if (tb_dual) {
+      drive(DRV_DEBT3, 2);
+      idle_cycles(1);
+      drive(DRV_DEBT3, 1);
+      rd(CMB_REG_IRQ_STATUS, CMB_IRQ_REF_DEBT_MASK, all, "debt at limit on subchannel 3");
+      wr(CMB_REG_IRQ_STATUS, CMB_IRQ_REF_DEBT_MASK, "irq w1c debt of subchannel 3");
+      drive(DRV_DEBT2, 7);
+      drive(DRV_DEBT3, 10);
+      rd(CMB_REG_STATUS, (7u << CMB_STATUS_REF_DEBT2_SHIFT) | (10u << CMB_STATUS_REF_DEBT3_SHIFT),
+         CMB_STATUS_REF_DEBT2_MASK | CMB_STATUS_REF_DEBT3_MASK, "debts of channel 1");
+      rd(CMB_REG_IRQ_STATUS, CMB_IRQ_REF_DEBT_MASK, all, "debt above limit on subchannel 2");
+      drive(DRV_DEBT2, 0);
+      drive(DRV_DEBT3, 1);
+      wr(CMB_REG_IRQ_STATUS, CMB_IRQ_REF_DEBT_MASK, "irq w1c debt of channel 1");
+      rd(CMB_REG_IRQ_STATUS, 0, all, "channel 1 debts below limit");
+    }
   }
 
   /* End of the command list */
@@ -808,11 +1047,10 @@ static void power_is(unsigned power, int pending, const char *what) {
 }
 
 static void last_cmds(unsigned prev, unsigned last, const char *what) {
-  observe(OBS_LAST_CMD + 0, last, what);
-  observe(OBS_LAST_CMD + 1, last, what);
+  unsigned sc;
+  for (sc = 0; sc < tb_subchannels; sc++) observe(OBS_LAST_CMD + sc, last, what);
   if (prev != 0) {
-    observe(OBS_PREV_CMD + 0, prev, what);
-    observe(OBS_PREV_CMD + 1, prev, what);
+    for (sc = 0; sc < tb_subchannels; sc++) observe(OBS_PREV_CMD + sc, prev, what);
   }
 }
 
@@ -833,7 +1071,7 @@ static void check_power(void) {
   drive(DRV_PORT_IDLE, 1);
   drive(DRV_SCHED_IDLE, 1);
   drive(DRV_REF_DUE, 0);
-  drive(DRV_SR_OK, 3);
+  drive(DRV_SR_OK, tb_all_sc);
   wr(CMB_REG_CTRL, CMB_CTRL_TRAFFIC_EN_MASK, "power traffic on");
   power_is(CMB_POWER_ACTIVE, 0, "power active at start");
   idle_cycles(50);
@@ -894,7 +1132,7 @@ static void check_power(void) {
   wr(CMB_REG_PD_IDLE, 20, "PD_IDLE 20 again");
   idle_cycles(40);
   power_is(CMB_POWER_POWER_DOWN, 0, "power-down before list start");
-  list_entry(0, CMB_LIST_WORD0(CMB_CMD_MPC, 3, 0, 0, 0, 0, 0), 0x00045u);
+  list_entry(0, CMB_LIST_WORD0(CMB_CMD_MPC, tb_all_sc, 0, 0, 0, 0, 0), 0x00045u);
   list_entry(1, CMB_LIST_WORD0(CMB_LIST_OP_END, 0, 0, 0, 0, 0, 0), 0);
   wr(CMB_REG_LIST_CTRL, CMB_LIST_CTRL_START_MASK, "list start in power-down");
   poll(CMB_REG_STATUS, CMB_STATUS_LIST_DONE_MASK, CMB_STATUS_LIST_DONE_MASK, 50,
@@ -957,7 +1195,7 @@ static void check_power(void) {
   power_is(CMB_POWER_ACTIVE, 1, "request pending at the debt limit");
   observe(OBS_HOLD, 0, "schedulers free while pending");
   wr_err(CMB_REG_LIST_CTRL, CMB_LIST_CTRL_START_MASK, "list start refused while pending");
-  drive(DRV_SR_OK, 3);
+  drive(DRV_SR_OK, tb_all_sc);
   idle_cycles(20);
   power_is(CMB_POWER_SELF_REFRESH, 0, "entry once the debt allows");
   sr_exit_to_active("leave after debt wait");
@@ -968,7 +1206,7 @@ static void check_power(void) {
   power_is(CMB_POWER_ACTIVE, 1, "pending before cancel");
   wr(CMB_REG_POWER_CMD, srx, "SR_EXIT cancels");
   power_is(CMB_POWER_ACTIVE, 0, "request cancelled");
-  drive(DRV_SR_OK, 3);
+  drive(DRV_SR_OK, tb_all_sc);
   idle_cycles(20);
   power_is(CMB_POWER_ACTIVE, 0, "no entry after cancel");
 
@@ -990,7 +1228,7 @@ static void check_power(void) {
   power_is(CMB_POWER_ACTIVE, 1, "entry abandoned after PREA, request kept");
   observe(OBS_LAST_CMD + 0, CMB_CMD_PREA, "PREA without SRE");
   observe(OBS_HOLD, 0, "schedulers released after abandoned entry");
-  drive(DRV_SR_OK, 3);
+  drive(DRV_SR_OK, tb_all_sc);
   idle_cycles(20);
   power_is(CMB_POWER_SELF_REFRESH, 0, "entry on the second try");
   last_cmds(CMB_CMD_PREA, CMB_CMD_SRE, "second PREA then SRE");
@@ -1026,7 +1264,7 @@ static void check_power(void) {
   power_is(CMB_POWER_ACTIVE, 0, "timer request dropped on work");
   wr(CMB_REG_SR_IDLE, 0, "SR_IDLE off after drop");
   drive(DRV_PORT_IDLE, 1);
-  drive(DRV_SR_OK, 3);
+  drive(DRV_SR_OK, tb_all_sc);
 
   /* Commands refused while the list runs and while the DRAM is in reset */
   list_entry(0, CMB_LIST_WORD0(CMB_LIST_OP_NOP, 0, 0, 0, 0, 0, 40), 0);
@@ -1046,6 +1284,10 @@ static void check_power(void) {
 
   drive(DRV_DEBT0, TB_DEBT0);
   drive(DRV_DEBT1, TB_DEBT1);
+  if (tb_dual) {
+    drive(DRV_DEBT2, TB_DEBT2);
+    drive(DRV_DEBT3, TB_DEBT3);
+  }
 }
 
 /* A list start and the self-refresh timer in the same cycle. The sweep moves
@@ -1104,7 +1346,7 @@ static void check_power_top(void) {
 #ifdef __cplusplus
 extern "C" {
 #endif
-void fw_init(int edge, int whole_top);
+void fw_init(int edge, int channels, int whole_top);
 int fw_next(int *kind, int *addr, int *data, int *strb, int *arg, int *expect, int *mask);
 void fw_result(int rdata, int slverr, int waits);
 int fw_report(void);
@@ -1112,19 +1354,23 @@ int fw_report(void);
 }
 #endif
 
-void fw_init(int edge, int whole_top) {
+void fw_init(int edge, int channels, int whole_top) {
   num_ops = 0;
   next_op = 0;
   passed = 0;
   failed = 0;
-  build_reg_table(edge);
+  tb_dual = channels > 1;
+  tb_subchannels = 2u * (unsigned)channels;
+  tb_all_sc = (1u << tb_subchannels) - 1u;
+  build_reg_table(edge, tb_dual);
   tb_whole_top = whole_top;
   tb_debt0 = whole_top ? 0 : TB_DEBT0;
   tb_debt1 = whole_top ? 0 : TB_DEBT1;
+  tb_debt2 = (whole_top || !tb_dual) ? 0 : TB_DEBT2;
+  tb_debt3 = (whole_top || !tb_dual) ? 0 : TB_DEBT3;
 
   /* Reset values, including the first access after reset */
-  add(OP_RESET, CMB_REG_ID, "first access after reset")->expect =
-      edge ? CMB_ID_RESET_EDGE : CMB_ID_RESET_SERVER;
+  add(OP_RESET, CMB_REG_ID, "first access after reset")->expect = id_reset(edge, tb_dual);
   check_reset_values("power-on");
   check_read_write();
   if (!tb_whole_top) check_config_fields(edge);
@@ -1143,8 +1389,7 @@ void fw_init(int edge, int whole_top) {
   check_timer_against_start();
 
   /* A second reset brings every register back */
-  add(OP_RESET, CMB_REG_ID, "first access after second reset")->expect =
-      edge ? CMB_ID_RESET_EDGE : CMB_ID_RESET_SERVER;
+  add(OP_RESET, CMB_REG_ID, "first access after second reset")->expect = id_reset(edge, tb_dual);
   check_reset_values("second");
   rd(CMB_REG_LIST_WORD1(4), 0x0ABCDu, 0xFFFFFFFFu, "list contents kept through reset");
 }

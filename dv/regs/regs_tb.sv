@@ -3,10 +3,12 @@
 module regs_tb
   import cmb_pkg::*;
 #(
-    parameter bit Edge = 1'b0
+    parameter bit          Edge     = 1'b0,
+    parameter int unsigned Channels = 1
 );
 
-  localparam int unsigned NumPorts = build_ports(Edge);
+  localparam int unsigned NumPorts = build_ports(Edge, Channels);
+  localparam int unsigned NumSc = build_subchannels(Channels);
   localparam int unsigned MaxCycles = 200000;
 
   // Operations and observations, matched by regs_fw.c
@@ -21,23 +23,26 @@ module regs_tb
 
   localparam int ObsResetRise = 0;
   localparam int ObsResetFall = 1;
-  localparam int ObsCmdCount = 2;
+  localparam int ObsResetRise1 = 2;
+  localparam int ObsResetFall1 = 3;
   localparam int ObsCmdOutsideHold = 4;
   localparam int ObsHoldCycles = 5;
   localparam int ObsFreeze = 6;
   localparam int ObsIrq = 7;
-  localparam int ObsLastCmd = 8;
   localparam int ObsHold = 10;
   localparam int ObsScrubPause = 11;
-  localparam int ObsPrevCmd = 12;
   localparam int ObsCmdFields = 16;
   localparam int ObsCmdAddr = 48;
   localparam int ObsCfg = 80;
+  localparam int ObsCmdCount = 200;
+  localparam int ObsLastCmd = 210;
+  localparam int ObsPrevCmd = 220;
 
   localparam int unsigned CmdLog = 8;
 
   import "DPI-C" function void fw_init(
     input int edge_build,
+    input int channels,
     input int whole_top
   );
   import "DPI-C" function int fw_next(
@@ -78,7 +83,7 @@ module regs_tb
   logic                           init_ref_freeze;
   logic                           init_scrub_pause;
   cmb_cfg_t                       regs_cfg;
-  logic                           dram_reset_n;
+  logic          [  Channels-1:0] dram_reset_n;
   logic                           irq;
   logic                           rst_sync_n;
   cmb_slot_vec_t [     NumSc-1:0] phy_slot;
@@ -91,7 +96,8 @@ module regs_tb
   logic [NumSc-1:0]               phy_wrdata_valid;
 
   cmb_ddrc #(
-      .Edge(Edge)
+      .Edge    (Edge),
+      .Channels(Channels)
   ) u_ddrc (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -195,7 +201,7 @@ module regs_tb
 
   // Levels the program drives in place of the ports, schedulers, refresh
   // managers and scrubbers
-  logic             [     NumSc-1:0][RefDebtW-1:0] ref_regs_debt = '{RefDebtW'(5), RefDebtW'(3)};
+  logic             [     NumSc-1:0][RefDebtW-1:0] ref_regs_debt = debt_at_start();
   logic                                            port_init_idle = 1'b1;
   logic                                            sched_init_idle = 1'b1;
   logic             [     NumSc-1:0]               ref_init_due = '0;
@@ -205,6 +211,12 @@ module regs_tb
   logic             [     NumSc-1:0]               sc_regs_timing_quiet = '1;
 
   assign rst_sync_n = rst_n;
+
+  // Debts 3, 5, 1 and 4 for subchannels 0 to 3, as regs_fw.c expects
+  function automatic logic [NumSc-1:0][RefDebtW-1:0] debt_at_start();
+    logic [3:0][RefDebtW-1:0] all = {RefDebtW'(4), RefDebtW'(1), RefDebtW'(5), RefDebtW'(3)};
+    return all[NumSc-1:0];
+  endfunction
 
   task automatic drive(input int which, input int value);
     unique case (which)
@@ -217,6 +229,11 @@ module regs_tb
       6: scrub_regs_addr = value[LineAddrW-1:0];
       7: scrub_regs_pass = value[ScrubPassW-1:0];
       8: sc_regs_timing_quiet = value[NumSc-1:0];
+      9, 10: begin
+        for (int s = 2; s < NumSc; s++) begin
+          if (which == 7 + s) ref_regs_debt[s] = value[RefDebtW-1:0];
+        end
+      end
       default: $display("FAIL drive of unknown stand-in %0d", which);
     endcase
   endtask
@@ -230,7 +247,9 @@ module regs_tb
 
   cmb_regs #(
       .Edge    (Edge),
-      .NumPorts(NumPorts)
+      .NumPorts(NumPorts),
+      .NumSc   (NumSc),
+      .Channels(Channels)
   ) u_regs (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -270,7 +289,10 @@ module regs_tb
       .irq                 (irq)
   );
 
-  cmb_init_power u_init_power (
+  cmb_init_power #(
+      .NumSc   (NumSc),
+      .Channels(Channels)
+  ) u_init_power (
       .clk                 (clk),
       .rst_n               (rst_n),
       .por_n               (rst_n),
@@ -303,7 +325,8 @@ module regs_tb
   );
 
   // Scheduler stand-in: places each list command a few cycles after it shows
-  // up, pulses done once, and puts it on a slot output for the monitor
+  // up, pulses done once, and puts it on a slot output for the monitor. Both
+  // channels take the same time, so the power tests keep their waits.
   for (genvar s = 0; s < NumSc; s++) begin : g_sched
     logic       placed;
     logic [2:0] delay;
@@ -311,7 +334,7 @@ module regs_tb
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         placed                 <= 1'b0;
-        delay                  <= 3'(s + 2);
+        delay                  <= 3'(s % 2 + 2);
         sched_init_cmd_done[s] <= 1'b0;
         phy_slot[s]            <= '0;
       end else begin
@@ -319,7 +342,7 @@ module regs_tb
         phy_slot[s]            <= '0;
         if (!init_sched_cmd[s].valid) begin
           placed <= 1'b0;
-          delay  <= 3'(s + 2);
+          delay  <= 3'(s % 2 + 2);
         end else if (!placed) begin
           if (delay == 0) begin
             placed                 <= 1'b1;
@@ -345,9 +368,9 @@ module regs_tb
   int unsigned last_cmd[NumSc] = '{default: 0};
   int unsigned prev_cmd[NumSc] = '{default: 0};
   int unsigned hold_cycles = 0;
-  int unsigned reset_rise = 0;
-  int unsigned reset_fall = 0;
-  logic dram_reset_n_prev = 1'b0;
+  int unsigned reset_rise[Channels] = '{default: 0};
+  int unsigned reset_fall[Channels] = '{default: 0};
+  logic [Channels-1:0] dram_reset_n_prev = '0;
   logic hold_prev = 1'b0;
 
   // A slot is on the output one cycle after its pick, so the hold of the
@@ -357,8 +380,10 @@ module regs_tb
     dram_reset_n_prev <= dram_reset_n;
     hold_prev         <= init_sched_hold;
     if (rst_sync_n) begin
-      if (dram_reset_n && !dram_reset_n_prev) reset_rise <= reset_rise + 1;
-      if (!dram_reset_n && dram_reset_n_prev) reset_fall <= reset_fall + 1;
+      for (int c = 0; c < Channels; c++) begin
+        if (dram_reset_n[c] && !dram_reset_n_prev[c]) reset_rise[c] <= reset_rise[c] + 1;
+        if (!dram_reset_n[c] && dram_reset_n_prev[c]) reset_fall[c] <= reset_fall[c] + 1;
+      end
       if (init_sched_hold) hold_cycles <= hold_cycles + 1;
       for (int s = 0; s < NumSc; s++) begin
         for (int k = 0; k < SlotsPerCycle; k++) begin
@@ -458,8 +483,10 @@ module regs_tb
   endtask
 
   function automatic int observation(input int which);
-    if (which == ObsResetRise) return int'(reset_rise);
-    if (which == ObsResetFall) return int'(reset_fall);
+    if (which == ObsResetRise) return int'(reset_rise[0]);
+    if (which == ObsResetFall) return int'(reset_fall[0]);
+    if (which == ObsResetRise1) return int'(reset_rise[Channels-1]);
+    if (which == ObsResetFall1) return int'(reset_fall[Channels-1]);
     if (which == ObsCmdOutsideHold) return int'(cmd_outside_hold);
     if (which == ObsHoldCycles) return int'(hold_cycles);
     if (which == ObsFreeze) return int'(init_ref_freeze);
@@ -492,8 +519,8 @@ module regs_tb
       7: return int'(regs_cfg.ref_postpone);
       8: return int'(regs_cfg.ref_pullin);
       9: return int'(regs_cfg.ref_interval);
-      10: return int'(regs_cfg.rd_lat);
-      11: return int'(regs_cfg.wr_dly);
+      10: return int'(regs_cfg.rd_lat[0]);
+      11: return int'(regs_cfg.wr_dly[0]);
       12: return int'(regs_cfg.capacity);
       13: return int'(regs_cfg.ref_same_bank);
       14: return int'(regs_cfg.rh_rfm_thresh);
@@ -513,6 +540,14 @@ module regs_tb
       28: return int'(regs_cfg.sr_idle);
       29: return int'(regs_cfg.irq_enable);
       30: return int'(regs_cfg.corr_threshold);
+      31: return int'(regs_cfg.cap_lines[4]);
+      32: return int'(regs_cfg.cap_lines[5]);
+      33: return int'(regs_cfg.cap_lines[6]);
+      34: return int'(regs_cfg.cap_lines[7]);
+      35: return int'(regs_cfg.rd_lat[1]);
+      36: return int'(regs_cfg.wr_dly[1]);
+      37: return int'(regs_cfg.map.ch_sel);
+      38: return int'(regs_cfg.map.ch_xor);
       default: return -1;
     endcase
   endfunction
@@ -529,7 +564,7 @@ module regs_tb
     int tries;
     int failures;
 
-    fw_init(int'(Edge), WholeTop);
+    fw_init(int'(Edge), int'(Channels), WholeTop);
     while (fw_next(
         kind, addr, data, strb, arg, expected, mask
     ) != 0) begin
