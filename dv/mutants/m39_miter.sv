@@ -1,7 +1,10 @@
 // Sequential miter of mutant m39: the original power sequencer and the mutant side by side
 module cmb_m39_miter
   import cmb_pkg::*;
-(
+#(
+    parameter int unsigned NumSc    = 2,
+    parameter int unsigned Channels = 1
+) (
     input logic clk,
     input logic rst_in,
     input logic por_in,
@@ -47,13 +50,16 @@ module cmb_m39_miter
     cmb_slot_t [NumSc-1:0] sched_cmd;
     logic                  ref_freeze;
     logic                  scrub_pause;
-    logic                  dram_reset_n;
+    logic [Channels-1:0]   dram_reset_n;
   } outputs_t;
 
   outputs_t gold;
   outputs_t gate;
 
-  cmb_init_power u_gold (
+  cmb_init_power #(
+      .NumSc   (NumSc),
+      .Channels(Channels)
+  ) u_gold (
       .clk                 (clk),
       .rst_n               (rst_n),
       .por_n               (por_n),
@@ -85,7 +91,10 @@ module cmb_m39_miter
       .dram_reset_n        (gold.dram_reset_n)
   );
 
-  cmb_init_power_gate u_gate (
+  cmb_init_power_gate #(
+      .NumSc   (NumSc),
+      .Channels(Channels)
+  ) u_gate (
       .clk                 (clk),
       .rst_n               (rst_n),
       .por_n               (por_n),
