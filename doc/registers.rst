@@ -13,6 +13,13 @@ must only be changed while traffic is disabled and STATUS.IDLE is set. The
 block enforces its own rules for the timings and for the address map, given
 below. Software sees the same map in ``include/cmb_ddrc_regs.h``.
 
+The two-channel build (Channels = 2) adds four registers for its second
+channel and its channel bit (PHY_DLY1, MAP_CH, XOR_CH and CAP_LINES1), widens
+CAPACITY to 32 bits, and reports the second channel in free bits of ID, STATUS
+and ERR_LOG0. In the server and edge builds the four addresses are unused
+addresses, and every other register has the same fields and reset values in
+all three builds except where a table gives a two-channel value.
+
 Bus behaviour
 -------------
 
@@ -36,10 +43,11 @@ the list window. PPROT is ignored.
 Two command writes can be refused by the power sequencer: a write to
 POWER_CMD and a start written to LIST_CTRL. The cases are listed with each
 register below and in the power section of the specification. A write to a map
-register (MAP_SEL0 to XOR_BA1, 0x100 to 0x144) or to CAPACITY is accepted only
-while CTRL.TRAFFIC_EN is 0 and STATUS.IDLE is set, because the ports map every
-request with the live registers and a request in flight must keep its
-subchannel.
+register (MAP_SEL0 to XOR_BA1, 0x100 to 0x144, and MAP_CH and XOR_CH in the
+two-channel build) or to CAPACITY is accepted only while CTRL.TRAFFIC_EN is 0
+and STATUS.IDLE is set, because the ports map every request with the live
+registers and a request in flight must keep its channel and subchannel. This
+holds in self-refresh too.
 
 A write to a timing register (TIM, 0x040 to 0x08C), to OCC0 to OCC2 or to
 POWER_TIM is accepted only while CTRL.TRAFFIC_EN is 0, STATUS.IDLE is set,
@@ -92,7 +100,11 @@ Register map
    * - 0x0B0
      - PHY_DLY
      - RW
-     - PHY read latency and write delay
+     - PHY read latency and write delay (channel 0)
+   * - 0x0B4
+     - PHY_DLY1
+     - RW
+     - PHY read latency and write delay of channel 1 (two-channel build)
    * - 0x100
      - MAP_SEL0
      - RW
@@ -121,6 +133,14 @@ Register map
      - XOR_BA0, XOR_BA1
      - RW
      - Row bits hashed into each bank bit
+   * - 0x148
+     - MAP_CH
+     - RW
+     - Channel bit select (two-channel build)
+   * - 0x14C
+     - XOR_CH
+     - RW
+     - Row bits hashed into the channel bit (two-channel build)
    * - 0x150
      - CAPACITY
      - RW
@@ -160,7 +180,11 @@ Register map
    * - 0x188
      - CAP_LINES
      - RW
-     - Bandwidth cap per port
+     - Bandwidth cap of ports 0 to 3
+   * - 0x18C
+     - CAP_LINES1
+     - RW
+     - Bandwidth cap of ports 4 to 7 (two-channel build)
    * - 0x190
      - SCRUB_CTRL
      - RW
@@ -226,8 +250,9 @@ Fields
 ------
 
 Bits not listed read as zero and ignore writes. Reset values differ between
-the server build (Edge = 0) and the edge build (Edge = 1) only where both are
-given. Both resets, ``rst_n`` and ``por_n``, load the reset values, except
+the server build (Edge = 0), the edge build (Edge = 1) and the two-channel
+build (Channels = 2) only where the tables give more than one, in that order
+(server / edge / two-channel). Both resets, ``rst_n`` and ``por_n``, load the reset values, except
 that STATUS.DRAM_RESET_N keeps its value through ``rst_n`` alone.
 
 Control and status
@@ -255,12 +280,17 @@ Control and status
    * - ID
      - 7:4
      - PORTS
-     - 4 / 2
-     - Number of AXI ports (server / edge)
+     - 4 / 2 / 8
+     - Number of AXI ports
+   * - ID
+     - 2:1
+     - CHANNELS
+     - 0 / 0 / 1
+     - Number of channels minus one, so the single-channel ID is unchanged
    * - ID
      - 0
      - EDGE
-     - 0 / 1
+     - 0 / 1 / 0
      - Set in the edge build
    * - CTRL
      - 0
@@ -281,9 +311,10 @@ Control and status
      - 2
      - DRAM_RESET_N
      - 0
-     - Level of the ``dram_reset_n`` output. Only the power-on reset
-       (``por_n``) clears it, so after a controller reset 1 means the DRAM
-       is still running and needs the recovery list
+     - Level of the ``dram_reset_n`` output (of channel 0 in the two-channel
+       build). Only the power-on reset (``por_n``) clears it, so after a
+       controller reset 1 means the DRAM is still running and needs the
+       recovery list
    * - STATUS
      - 3
      - TRAFFIC_EN
@@ -294,6 +325,12 @@ Control and status
      - IDLE
      - (input)
      - No port or subchannel holds any work
+   * - STATUS
+     - 5
+     - DRAM_RESET_N1
+     - 0
+     - Level of channel 1's ``dram_reset_n`` output, like DRAM_RESET_N
+       (two-channel build)
    * - STATUS
      - 11:8
      - REF_DEBT0
@@ -316,6 +353,16 @@ Control and status
      - 0
      - A self-refresh entry has been requested and its SRE has not yet been
        handed to the schedulers
+   * - STATUS
+     - 23:20
+     - REF_DEBT2
+     - 0
+     - Refresh debt of subchannel 2 (two-channel build)
+   * - STATUS
+     - 27:24
+     - REF_DEBT3
+     - 0
+     - Refresh debt of subchannel 3 (two-channel build)
    * - LIST_CTRL
      - 0
      - START
@@ -495,27 +542,54 @@ code to 1, so OCC0 resets to 0x11112221, OCC1 to 0x11112111 and OCC2 to
      - WR_DLY
      - 6
      - Cycles from a WR on the slot output to its write word (3 to 31)
+   * - PHY_DLY1
+     - 5:0
+     - RD_LAT
+     - 8
+     - RD_LAT of channel 1 (two-channel build)
+   * - PHY_DLY1
+     - 13:8
+     - WR_DLY
+     - 6
+     - WR_DLY of channel 1 (two-channel build)
+
+In the two-channel build PHY_DLY serves subchannels 0 and 1 and PHY_DLY1
+subchannels 2 and 3, because the two PHYs are trained apart. Like PHY_DLY,
+PHY_DLY1 must only be changed while traffic is disabled and STATUS.IDLE is set.
 
 Address map
 ~~~~~~~~~~~
 
 Every mapped bit takes one line address bit, named by a 5-bit select in its
-own byte lane (bits 4:0, 12:8, 20:16 or 28:24). The selects 30 and 31 give a
-constant zero. After the selection, the bits of each XOR mask pick row bits
-that are XORed into the subchannel, bank group or bank bit.
+own byte lane (bits 4:0, 12:8, 20:16 or 28:24). Select 31 gives a constant
+zero in every build. The server and edge builds have a 30-bit line address
+(bits 0 to 29), so select 30 gives zero there too, while in the two-channel
+build it takes line address bit 30. After the selection, the bits of each XOR
+mask pick row bits that are XORed into the channel, subchannel, bank group or
+bank bit.
+
+The two-channel build has one more mapped bit, the channel, which picks the
+channel of a line as the subchannel bit picks the subchannel within it
+(subchannel index = 2 x channel + subchannel). Its reset map interleaves lines
+over the channels at line address bit 1, above the subchannel bit at bit 0,
+and moves every other bit up by one. The selects of a map must all differ and
+the XOR masks may only name row bits, so that the map stays one-to-one. In the
+server and edge builds the channel bit is always zero.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 22 12 12
+   :widths: 16 12 20 12 12 14
 
    * - Register
      - Bits
      - Field
      - Server reset
      - Edge reset
+     - Two-channel reset
    * - MAP_SEL0
      - 4:0
      - SC
+     - 0
      - 0
      - 0
    * - MAP_SEL0
@@ -523,39 +597,61 @@ that are XORed into the subchannel, bank group or bank bit.
      - BG0, BG1, BG2
      - 8, 9, 10
      - 7, 8, 9
+     - 9, 10, 11
    * - MAP_SEL1
      - 4:0, 12:8
      - BA0, BA1
      - 11, 12
      - 10, 11
+     - 12, 13
    * - MAP_COL0
      - 4:0 to 28:24
      - COL0 to COL3
      - 1, 2, 3, 4
      - 1, 2, 3, 4
+     - 2, 3, 4, 5
    * - MAP_COL1
      - 4:0 to 20:16
      - COL4 to COL6
      - 5, 6, 7
      - 5, 6, 31
+     - 6, 7, 8
    * - MAP_ROWn (n = 0 to 3)
      - 4:0 to 28:24
      - ROW4n to ROW4n+3
      - 13 + row bit
      - 12 + row bit
+     - 14 + row bit
    * - MAP_ROW4
      - 4:0
      - ROW16
      - 31
      - 31
+     - 30
    * - XOR_SC, XOR_BG0 to XOR_BG2, XOR_BA0, XOR_BA1
      - 16:0
      - ROW_MASK
      - 0
      - 0
+     - 0
+   * - MAP_CH
+     - 4:0
+     - CH
+     - (none)
+     - (none)
+     - 1
+   * - XOR_CH
+     - 16:0
+     - ROW_MASK
+     - (none)
+     - (none)
+     - 0
 
 As an example, the server reset value of MAP_ROW0 is 0x100F0E0D (row bits 0
-to 3 from line address bits 13 to 16).
+to 3 from line address bits 13 to 16), and the two-channel value is 0x11100F0E.
+The other two-channel reset values are MAP_SEL0 0x0B0A0900, MAP_SEL1
+0x00000D0C, MAP_COL0 0x05040302, MAP_COL1 0x00080706, MAP_ROW1 to MAP_ROW4
+0x15141312, 0x19181716, 0x1D1C1B1A and 0x0000001E, and MAP_CH 0x00000001.
 
 Capacity, scheduler and refresh
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -570,10 +666,11 @@ Capacity, scheduler and refresh
      - Reset
      - Description
    * - CAPACITY
-     - 30:0
+     - 30:0 (31:0)
      - LINES
-     - 2^29 / 2^28
-     - Lines behind the controller (server / edge). Higher line addresses are out of range
+     - 2^29 / 2^28 / 2^31
+     - Lines behind the controller. Higher line addresses are out of range.
+       The field is 32 bits wide in the two-channel build
    * - SCHED
      - 5:0
      - WQ_HIGH
@@ -688,13 +785,13 @@ Each subchannel's arbiter grants the request of highest AXI QoS. A request
 that has waited AGE_LIMIT cycles at the head of its port's FIFO is aged, and an
 aged head wins over every head that is not aged, whatever their QoS. The
 specification gives the full order (section Port arbitration). The bandwidth
-caps are a budget of lines per port, shared
-by both subchannels. Every CAP_WINDOW cycles each port's budget is reloaded
-from its CAP_LINES field, every line granted to the port uses one, and a port
-with an empty budget is not granted until the next reload. As an example,
-CAP_WINDOW 256 with a port's CAP_LINES at 128 holds that port to a quarter of
-the channel peak of two lines per cycle. Zero turns aging or all caps off, and
-a CAP_LINES field of zero leaves its port uncapped.
+caps are a budget of lines per port, shared by every subchannel. Every
+CAP_WINDOW cycles each port's budget is reloaded from its CAP_LINES or
+CAP_LINES1 field, every line granted to the port uses one, and a port with an
+empty budget is not granted until the next reload. As an example, CAP_WINDOW
+256 with a port's CAP_LINES at 128 holds that port to a quarter of the peak of
+one channel, which is two lines per cycle. Zero turns aging or all caps off,
+and a cap field of zero leaves its port uncapped.
 
 .. list-table::
    :header-rows: 1
@@ -720,8 +817,13 @@ a CAP_LINES field of zero leaves its port uncapped.
      - 8p+7:8p
      - PORTp
      - 0
-     - Lines port p may be granted per window, 0 for no cap. The fields of
-       ports 2 and 3 read as zero in the edge build
+     - Lines port p (0 to 3) may be granted per window, 0 for no cap. The
+       fields of ports 2 and 3 read as zero in the edge build
+   * - CAP_LINES1
+     - 8(p-4)+7:8(p-4)
+     - PORTp
+     - 0
+     - The same for port p (4 to 7), two-channel build
 
 Patrol scrub
 ~~~~~~~~~~~~
@@ -753,10 +855,11 @@ INTERVAL takes effect at the next scrub request.
      - 0
      - Cycles between two scrub requests
    * - SCRUB_ADDR
-     - 29:0
+     - 29:0 (30:0)
      - LINE
      - 0
-     - Line index (``addr[35:6]``) the scrubber visits next
+     - Line index (``addr[35:6]``, or ``addr[36:6]`` in the two-channel build)
+       the scrubber visits next
    * - SCRUB_PASS
      - 15:0
      - PASSES
@@ -841,21 +944,27 @@ registers.
 Errors
 ~~~~~~
 
-The data paths of both subchannels report at most one event each per cycle.
-Every read they decode reports its result, whether its line goes to a port, to
+The data path of every subchannel (two, or four in the two-channel build)
+reports at most one event per cycle. Every read they decode reports its result, whether its line goes to a port, to
 the merge of a partial write or to the patrol scrubber, so a scrub that finds
 an uncorrectable or poisoned line is logged, counted and raises the interrupt
 source of its kind like a port read. ERR_STATUS and the counters take every
-event, so two events of one kind in the same cycle add two. A write to a
+event, so events of one kind in the same cycle add one each (up to four in the
+two-channel build). A write to a
 counter clears it, and events in the clearing cycle are counted after the
 clear. A counter has 16 bits and stops at 0xFFFF.
 
 The log keeps the first event after it was cleared. A write of any value to
 ERR_LOG0 clears VALID and OVERFLOW, and an event in that same cycle is logged.
-When both subchannels report in one cycle, subchannel 0 is logged. OVERFLOW
-records that an event was not logged: it is set by an event that arrives while
-VALID is set, and by the second of two events that arrive together while the
-log is empty.
+When several subchannels report in one cycle, the lowest subchannel index is
+logged (0, then 1, 2 and 3). OVERFLOW records that an event was not logged: it
+is set by an event that arrives while VALID is set, and by the events beyond
+the first of a cycle in which several arrive while the log is empty. The log
+names the subchannel by its channel (CH) and its subchannel within that
+channel (SC), so subchannel index 3 is logged as CH 1, SC 1. For example, a
+poisoned read on subchannel 2 and another on subchannel 3 in one cycle, with
+the log empty, log subchannel 2 (CH 1, SC 0) with OVERFLOW set and add two to
+ERR_COUNT_POISON.
 
 .. list-table::
    :header-rows: 1
@@ -907,10 +1016,15 @@ log is empty.
      - 0
      - 0 corrected, 1 uncorrectable, 2 poisoned, 3 PHY protocol
    * - ERR_LOG0
+     - 25
+     - CH
+     - 0
+     - Channel, always 0 in the server and edge builds
+   * - ERR_LOG0
      - 24
      - SC
      - 0
-     - Subchannel
+     - Subchannel within the channel
    * - ERR_LOG0
      - 19:16
      - DEVICE
@@ -981,8 +1095,8 @@ are all disabled after reset.
      - 4
      - REF_DEBT
      - 0
-     - Every cycle in which a subchannel's refresh debt (STATUS.REF_DEBT0 or
-       REF_DEBT1) is nonzero and at least REFRESH.POSTPONE, whatever holds the
+     - Every cycle in which a subchannel's refresh debt (STATUS.REF_DEBT0 to
+       REF_DEBT3) is nonzero and at least REFRESH.POSTPONE, whatever holds the
        refresh back, including a running command list. A clear does not
        stick while the debt stays there
    * - IRQ_STATUS
@@ -1025,7 +1139,7 @@ power-up.
    * - 0
      - 6:5
      - SC_MASK
-     - Subchannels that receive the command
+     - Subchannels 1 and 0 that receive the command
    * - 0
      - 7
      - AP
@@ -1044,8 +1158,9 @@ power-up.
      - Rank
    * - 0
      - 15:14
-     - (reserved)
-     - Stored and read back, no effect
+     - SC_MASK_HIGH
+     - Subchannels 3 and 2 that receive the command, in the two-channel build.
+       Stored and read back, and ignored in the server and edge builds
    * - 0
      - 31:16
      - WAIT
@@ -1067,7 +1182,7 @@ power-up.
      - Waits only
    * - 1 to 16
      - DRAM command
-     - Sent to every subchannel in SC_MASK, and the list waits until each has placed it
+     - Sent to every subchannel in the mask, and the list waits until each has placed it
    * - 24
      - DRAM_RESET_LOW
      - Drives ``dram_reset_n`` low
@@ -1092,8 +1207,13 @@ after entry 63, and STATUS.LIST_DONE is then set. ``dram_reset_n`` is low
 from the power-on reset until a DRAM_RESET_HIGH entry runs, and a controller
 reset does not change it.
 
+In the two-channel build a DRAM_RESET entry drives the pin of each channel that
+has a subchannel in its mask (channel 1 for subchannels 2 and 3), and an entry
+whose mask names no subchannel drives both pins, as in the one-channel builds.
+
 A typical power-up list drives the DRAM reset low, waits, releases it, waits
-again, writes the mode registers with MRW entries (SC_MASK 3), runs ZQ
-calibration with MPC entries, and ends with TRAFFIC_ON and END. The list can
+again, writes the mode registers with MRW entries (SC_MASK 3, and SC_MASK_HIGH
+3 in the two-channel build), runs ZQ calibration with MPC entries, and ends
+with TRAFFIC_ON and END. The list can
 be read and rewritten through the window while it runs, and APB accesses
 take the RAM ahead of the sequencer.
