@@ -574,12 +574,14 @@ module cmb_regs
   logic                        log_several;
   logic                        log_lost;
 
+  // The last subchannel is the default, because nothing is captured without
+  // an event, and that saves a gate on every bit of the log
   always_comb begin
-    log_capture_event = '0;
-    log_capture_sc    = '0;
+    log_capture_event = dp_regs_err[NumSc-1];
+    log_capture_sc    = ScIdxW'(NumSc - 1);
     for (int s = NumSc - 1; s >= 0; s--) begin
       log_valid_sc[s] = dp_regs_err[s].valid;
-      if (dp_regs_err[s].valid) begin
+      if ((s < NumSc - 1) && dp_regs_err[s].valid) begin
         log_capture_event = dp_regs_err[s];
         log_capture_sc    = ScIdxW'(s);
       end
