@@ -269,6 +269,11 @@ module cmb_regs
 
   localparam cmb_reg_table_t RwReset = rw_reset(Edge, Channels > 1);
 
+  // STATUS and ERR_LOG0 have room for four subchannels
+  if (NumSc > MaxSc) begin : g_too_many_subchannels
+    $error("cmb_regs: %0d subchannels, the registers report %0d", NumSc, MaxSc);
+  end
+
   // ---------------------------------------------------------------------------
   // APB phases and address decode
   // ---------------------------------------------------------------------------
@@ -733,7 +738,8 @@ module cmb_regs
         read_word[31]    = log_valid_q;
         read_word[30]    = log_overflow_q;
         read_word[29:28] = log_event_q.kind;
-        read_word[25:24] = log_sc_q;
+        read_word[24]    = log_sc_q[0];
+        read_word[25+:ChannelW] = log_sc_q[1+:ChannelW];
         read_word[19:16] = log_event_q.device;
         read_word[12:10] = log_event_q.bg;
         read_word[9:8]   = log_event_q.ba;
