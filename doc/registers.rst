@@ -46,8 +46,9 @@ register below and in the power section of the specification. A write to a map
 register (MAP_SEL0 to XOR_BA1, 0x100 to 0x144, and MAP_CH and XOR_CH in the
 two-channel build) or to CAPACITY is accepted only while CTRL.TRAFFIC_EN is 0
 and STATUS.IDLE is set, because the ports map every request with the live
-registers and a request in flight must keep its channel and subchannel. This
-holds in self-refresh too.
+registers and a request in flight must keep its channel and subchannel.
+Self-refresh does not lift the rule, so firmware disables traffic before it
+changes the map.
 
 A write to a timing register (TIM, 0x040 to 0x08C), to OCC0 to OCC2 or to
 POWER_TIM is accepted only while CTRL.TRAFFIC_EN is 0, STATUS.IDLE is set,
@@ -252,8 +253,9 @@ Fields
 Bits not listed read as zero and ignore writes. Reset values differ between
 the server build (Edge = 0), the edge build (Edge = 1) and the two-channel
 build (Channels = 2) only where the tables give more than one, in that order
-(server / edge / two-channel). Both resets, ``rst_n`` and ``por_n``, load the reset values, except
-that STATUS.DRAM_RESET_N keeps its value through ``rst_n`` alone.
+(server / edge / two-channel). Both resets, ``rst_n`` and ``por_n``, load the
+reset values, except that STATUS.DRAM_RESET_N (and DRAM_RESET_N1) keeps its
+value through ``rst_n`` alone.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
