@@ -4,6 +4,8 @@
 // of its mask. The power state machine uses the same command path to send
 // PDE/PDX after the power-down idle time and PREA, SRE and SRX for
 // self-refresh, which is entered by its own idle time or a register command.
+// Power states cover the whole block, so every subchannel of every channel
+// enters and leaves them together.
 module cmb_init_power
   import cmb_pkg::*;
 #(
@@ -140,7 +142,8 @@ module cmb_init_power
   cmb_pwr_state_e                   pwr_state_d;
   cmb_power_state_e                 power;
   logic                             busy_q;
-  logic                             dram_reset_n_q;
+  logic             [ Channels-1:0] dram_reset_n_q;
+  logic                             dram_in_reset;
   logic                             sr_request_q;
   logic                             sr_command_q;
   logic                             sr_exit_q;
@@ -166,8 +169,10 @@ module cmb_init_power
   logic sr_exit_ok;
   logic start_ok;
 
-  assign sr_enter_refused = busy_q || !dram_reset_n_q || (power == PWR_EXITING) ||
-      regs_init_sr_exit;
+  // Any DIMM still held in reset keeps the block out of the power states
+  assign dram_in_reset = !(&dram_reset_n_q);
+
+  assign sr_enter_refused = busy_q || dram_in_reset || (power == PWR_EXITING) || regs_init_sr_exit;
   assign sr_exit_refused = (!sr_request_q && (power != PWR_SELF_REFRESH)) || regs_init_sr_enter;
   assign start_refused = sr_request_q || (power == PWR_SELF_REFRESH) || (power == PWR_EXITING);
 
@@ -192,7 +197,7 @@ module cmb_init_power
   logic sr_due;
 
   assign idle = port_init_idle && sched_init_idle;
-  assign count_restart = !port_init_idle || !cfg.traffic_enable || !dram_reset_n_q || busy_q ||
+  assign count_restart = !port_init_idle || !cfg.traffic_enable || dram_in_reset || busy_q ||
       (pwr_state_q == PwrSrExit);
   assign count_step = idle && (idle_count_q != '1);
 
@@ -381,6 +386,7 @@ module cmb_init_power
   cmb_seq_state_e                  seq_state_d;
   cmb_list_entry_t                 entry_q;
   cmb_list_entry_t                 ram_entry;
+  logic            [    MaxSc-1:0] entry_list_mask;
   logic            [    NumSc-1:0] entry_sc_mask;
   logic            [    NumSc-1:0] list_pending_q;
   logic            [    NumSc-1:0] list_pending_d;
@@ -391,11 +397,12 @@ module cmb_init_power
   logic                            list_last;
   logic                            list_finish;
 
-  assign ram_entry      = cmb_list_entry_t'(ram_rd_data);
-  assign entry_sc_mask  = NumSc'({entry_q.sc_mask_high, entry_q.sc_mask_low});
-  assign entry_is_cmd   = (entry_q.op >= FirstDramOp) && (entry_q.op <= LastDramOp);
-  assign list_last      = (seq_idx_q == ListIdxW'(ListEntries - 1));
-  assign list_pending_d = list_pending_q & ~sched_init_cmd_done;
+  assign ram_entry       = cmb_list_entry_t'(ram_rd_data);
+  assign entry_list_mask = {entry_q.sc_mask_high, entry_q.sc_mask_low};
+  assign entry_sc_mask   = entry_list_mask[NumSc-1:0];
+  assign entry_is_cmd    = (entry_q.op >= FirstDramOp) && (entry_q.op <= LastDramOp);
+  assign list_last       = (seq_idx_q == ListIdxW'(ListEntries - 1));
+  assign list_pending_d  = list_pending_q & ~sched_init_cmd_done;
 
   always_comb begin
     seq_state_d = seq_state_q;
@@ -496,20 +503,32 @@ module cmb_init_power
   end
 
   // DRAM reset and traffic enable
-  // Only the power-on reset clears the DRAM reset, because a DIMM that sees it
-  // loses its mode registers and refresh state. A controller reset that lands
-  // in the cycle of a DRAM reset op can leave this flop at either value, which
-  // the specification allows.
-  logic dram_reset_op;
+  // A reset op moves the pin of every channel with a subchannel in its mask.
+  // A mask that names no subchannel of this build moves every pin, so a list
+  // written for one channel drives both.
+  logic                dram_reset_op;
+  logic [Channels-1:0] dram_reset_channel;
 
   assign dram_reset_op = (seq_state_q == SeqExec) &&
       ((entry_q.op == ListOpDramResetLow) || (entry_q.op == ListOpDramResetHigh));
 
-  always_ff @(posedge clk or negedge por_n) begin
-    if (!por_n) begin
-      dram_reset_n_q <= 1'b0;
-    end else if (dram_reset_op) begin
-      dram_reset_n_q <= (entry_q.op == ListOpDramResetHigh);
+  always_comb begin
+    for (int c = 0; c < Channels; c++) begin
+      dram_reset_channel[c] = (entry_sc_mask[2*c+:2] != '0) || (entry_sc_mask == '0);
+    end
+  end
+
+  // Only the power-on reset clears the DRAM reset, because a DIMM that sees it
+  // loses its mode registers and refresh state. A controller reset that lands
+  // in the cycle of a DRAM reset op can leave these flops at either value,
+  // which the specification allows.
+  for (genvar c = 0; c < Channels; c++) begin : g_dram_reset
+    always_ff @(posedge clk or negedge por_n) begin
+      if (!por_n) begin
+        dram_reset_n_q[c] <= 1'b0;
+      end else if (dram_reset_op && dram_reset_channel[c]) begin
+        dram_reset_n_q[c] <= (entry_q.op == ListOpDramResetHigh);
+      end
     end
   end
 
@@ -577,11 +596,11 @@ module cmb_init_power
   assign init_regs_traffic_on = traffic_on_q;
   assign init_regs_power = power;
   assign init_regs_sr_pending = sr_request_q;
-  assign dram_reset_n = {Channels{dram_reset_n_q}};
+  assign dram_reset_n = dram_reset_n_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{
-    cfg, entry_q.sc_mask_high, entry_q.wait_cycles, regs_init_list_wdata[ApbDataW-1:HighWordW]
+    cfg, entry_list_mask, entry_q.wait_cycles, regs_init_list_wdata[ApbDataW-1:HighWordW]
   };
 
 endmodule

@@ -7,7 +7,8 @@
 module cmb_init_power_chk
   import cmb_pkg::*;
 #(
-    parameter int unsigned NumSc = 2
+    parameter int unsigned NumSc    = 2,
+    parameter int unsigned Channels = 1
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -25,14 +26,21 @@ module cmb_init_power_chk
     input cmb_slot_t        [    NumSc-1:0] init_sched_cmd,
     input logic             [    NumSc-1:0] sched_init_cmd_done,
     input logic                             init_ref_freeze,
+    input logic             [    NumSc-1:0] ref_init_due,
     input logic             [    NumSc-1:0] ref_init_sr_ok,
     input logic             [    NumSc-1:0] list_pending_q,
     input logic             [    NumSc-1:0] pwr_pending_q,
     input logic                             start_ok,
     input logic                             sr_entry_go,
     input logic                             in_self_refresh,
-    input logic                             dram_reset_n,
+    input logic             [ Channels-1:0] dram_reset_n,
     input logic                             dram_reset_op,
+    input logic                             dram_reset_high,
+    input logic                             list_cmd_go,
+    input cmb_list_entry_t                  list_entry,
+    input logic                             pwr_cmd_go,
+    input logic                             sr_close_go,
+    input logic                             pd_enter_go,
     input logic                             in_power_down,
     input logic                             pd_exit_go,
     input logic                             sr_exit_go,
@@ -75,13 +83,55 @@ module cmb_init_power_chk
   a_sr_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) in_self_refresh |-> init_ref_freeze);
 
-  // Only a list op moves the DRAM reset, and a controller reset never does
-  a_dram_reset_by_list :
-  assert property (@(posedge clk) disable iff (!por_n) $changed(
-      dram_reset_n
-  ) |-> $past(
-      dram_reset_op
-  ));
+  // Power states start on every subchannel at once, and only when every
+  // subchannel's refresh allows it
+  a_pwr_cmd_everywhere :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_cmd_go |=> (pwr_pending_q == '1));
+  a_sr_close_debt_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) sr_close_go |-> &ref_init_sr_ok);
+  a_pd_enter_no_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n) pd_enter_go |-> !(|ref_init_due));
+
+  // Subchannels and channels named by the list entry. Mask bits past NumSc
+  // are ignored, and a reset op whose mask names none of our subchannels
+  // moves every pin.
+  logic [   NumSc-1:0] named_sc;
+  logic [Channels-1:0] named_channel;
+
+  assign named_sc = NumSc'({list_entry.sc_mask_high, list_entry.sc_mask_low});
+
+  always_comb begin
+    for (int c = 0; c < Channels; c++) begin
+      named_channel[c] = (named_sc[2*c] || named_sc[2*c+1]) || (named_sc == '0);
+    end
+  end
+
+  // Only a list op moves a DRAM reset pin, exactly the pins of the channels it
+  // names, and a controller reset never does
+  logic [Channels-1:0] reset_named_q;
+  logic                reset_high_q;
+  logic [Channels-1:0] dram_reset_n_last_q;
+
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      reset_named_q       <= '0;
+      reset_high_q        <= 1'b0;
+      dram_reset_n_last_q <= '0;
+    end else begin
+      reset_named_q       <= dram_reset_op ? named_channel : '0;
+      reset_high_q        <= dram_reset_high;
+      dram_reset_n_last_q <= dram_reset_n;
+    end
+  end
+
+  for (genvar c = 0; c < Channels; c++) begin : g_channel
+    a_dram_reset_by_list :
+    assert property (@(posedge clk) disable iff (!por_n)
+        (dram_reset_n[c] != dram_reset_n_last_q[c]) |-> reset_named_q[c]);
+    a_dram_reset_named :
+    assert property (@(posedge clk) disable iff (!por_n)
+        reset_named_q[c] |-> (dram_reset_n[c] == reset_high_q));
+  end
 
   // Least residency: whole cycles spent in the state before its exit is decided
   logic [5:0] dwell_q;
@@ -100,6 +150,21 @@ module cmb_init_power_chk
       sr_exit_go |-> ({dwell_q, 3'b000} >= (PowerTimW + 1)'(sr_min_tck)));
 
   for (genvar s = 0; s < NumSc; s++) begin : g_sc
+    // A list command reaches exactly the subchannels its mask names. The
+    // entry stays in place until the next one is loaded.
+    a_list_cmd_named :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        list_cmd_go |=> (init_sched_cmd[s].valid == named_sc[s]));
+    a_list_cmd_only_named :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (list_pending_q[s] || (init_sched_cmd[s].valid && !pwr_pending_q[s])) |-> named_sc[s]);
+    a_list_cmd_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        init_sched_cmd[s].valid && !pwr_pending_q[s] |->
+        (init_sched_cmd[s].cmd == cmb_cmd_e'(list_entry.op)) &&
+        (init_sched_cmd[s].rank == list_entry.rank) && (init_sched_cmd[s].bg == list_entry.bg) &&
+        (init_sched_cmd[s].ba == list_entry.ba) && (init_sched_cmd[s].addr == list_entry.addr));
+
     a_cmd_in_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
         init_sched_cmd[s].valid |-> init_sched_hold);
@@ -122,7 +187,8 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 
 bind cmb_init_power cmb_init_power_chk #(
-    .NumSc(NumSc)
+    .NumSc   (NumSc),
+    .Channels(Channels)
 ) u_init_power_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -140,6 +206,7 @@ bind cmb_init_power cmb_init_power_chk #(
     .init_sched_cmd      (init_sched_cmd),
     .sched_init_cmd_done (sched_init_cmd_done),
     .init_ref_freeze     (init_ref_freeze),
+    .ref_init_due        (ref_init_due),
     .ref_init_sr_ok      (ref_init_sr_ok),
     .list_pending_q      (list_pending_q),
     .pwr_pending_q       (pwr_pending_q),
@@ -148,6 +215,12 @@ bind cmb_init_power cmb_init_power_chk #(
     .in_self_refresh     (pwr_state_q == PwrSelfRefresh),
     .dram_reset_n        (dram_reset_n_q),
     .dram_reset_op       (dram_reset_op),
+    .dram_reset_high     (entry_q.op == ListOpDramResetHigh),
+    .list_cmd_go         ((seq_state_q == SeqExec) && entry_is_cmd),
+    .list_entry          (entry_q),
+    .pwr_cmd_go          (pwr_cmd_start),
+    .sr_close_go         ((pwr_state_q == PwrActive) && (pwr_state_d == PwrSrClose)),
+    .pd_enter_go         ((pwr_state_q == PwrActive) && (pwr_state_d == PwrPdEnter)),
     .in_power_down       (pwr_state_q == PwrPowerDown),
     .pd_exit_go          ((pwr_state_q == PwrPowerDown) && (pwr_state_d == PwrPdExit)),
     .sr_exit_go          ((pwr_state_q == PwrSelfRefresh) && (pwr_state_d == PwrSrExit)),
