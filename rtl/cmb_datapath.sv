@@ -11,10 +11,7 @@ module cmb_datapath
 #(
     parameter int unsigned NumPorts = 4,
     parameter bit          Edge     = 1'b0,
-    // verilator lint_off UNUSEDPARAM
-    // Kept for the bound checker, which checks the fetch parity rule
     parameter int unsigned ScIndex  = 0
-    // verilator lint_on UNUSEDPARAM
 ) (
     input logic     clk,
     input logic     rst_n,
@@ -44,7 +41,8 @@ module cmb_datapath
 );
 
   // The fetch goes out wr_dly - 2 cycles after the WR, so the delay line needs
-  // one stage per cycle of the longest programmed delay (wr_dly 31).
+  // one stage per cycle of the longest programmed delay (wr_dly 31). Each
+  // channel has its own PHY and so its own wr_dly.
   localparam int unsigned Channel = ScIndex / 2;
   localparam int unsigned MaxWrDly = 31;
   localparam int unsigned WrStages = MaxWrDly - 2;

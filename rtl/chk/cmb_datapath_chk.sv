@@ -40,6 +40,8 @@ module cmb_datapath_chk
 
   localparam int unsigned TagDepth = 32;
   localparam int unsigned History = 32;
+  localparam int unsigned Channel = ScIndex / 2;
+  localparam int unsigned LocalSc = ScIndex % 2;
 
   // Free-running parity, equal to the top's cycle_parity because both leave
   // the same synchronized reset
@@ -64,28 +66,31 @@ module cmb_datapath_chk
     end
   end
 
-  assign wr_dly_legal = (cfg.wr_dly[ScIndex/2] >= DelayW'(3)) && (cfg.wr_dly[ScIndex/2] <= DelayW'(31));
+  assign wr_dly_legal = (cfg.wr_dly[Channel] >= DelayW'(3)) && (cfg.wr_dly[Channel] <= DelayW'(31));
 
   // Configuration while traffic runs
   a_wr_dly_range :
   assert property (@(posedge clk) disable iff (!rst_n) cfg.traffic_enable |-> wr_dly_legal);
   a_rd_lat_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cfg.traffic_enable |-> (cfg.rd_lat[ScIndex/2] >= DelayW'(1)) && (cfg.rd_lat[ScIndex/2] <= DelayW'(31)));
+      cfg.traffic_enable |->
+      (cfg.rd_lat[Channel] >= DelayW'(1)) && (cfg.rd_lat[Channel] <= DelayW'(31)));
 
   // Write word exactly wr_dly cycles after its WR
   a_wr_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_dly_legal |-> (phy_wrdata_valid == wr_issue_hist_q[5'(cfg.wr_dly[ScIndex/2]-DelayW'(1))]));
+      wr_dly_legal |-> (phy_wrdata_valid == wr_issue_hist_q[5'(cfg.wr_dly[Channel]-DelayW'(1))]));
 
-  // Fetch: one port at a time, and only on the parity the scheduler promised
+  // Fetch: one port at a time, and only on the parity the scheduler promised.
+  // The rule runs inside each channel, so it uses the local subchannel, and
+  // the two channels' subchannels of one parity may fetch one port together.
   a_fetch_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fetch_valid));
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     a_fetch_parity :
     assert property (@(posedge clk) disable iff (!rst_n)
-        fetch_valid[p] |-> (((32'(parity_q) + p + ScIndex) % 2) == 0));
+        fetch_valid[p] |-> (((32'(parity_q) + p + LocalSc) % 2) == 0));
   end
 
   // Merge buffers: filled only when free, written back only when ready, and
