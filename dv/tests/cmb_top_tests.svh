@@ -1228,6 +1228,7 @@ endtask
 `include "cmb_top_tests_sched.svh"
 `include "cmb_top_tests_power.svh"
 `include "cmb_top_tests_reset.svh"
+`include "cmb_top_tests_dual.svh"
 
 // ---------------------------------------------------------------------------
 // Dispatch

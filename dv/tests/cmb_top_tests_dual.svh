@@ -1,0 +1,1 @@
+// Top-level tests of the two-channel build, included into the testbench top
