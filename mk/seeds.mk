@@ -1,4 +1,4 @@
-# Seed sweep of the random top-level tests on both builds, outside CI
+# Seed sweep of the random top-level tests on every build, outside CI
 SEED_TESTS := random_mix random_hot backpressure reset_traffic perf_mix
 SEED_COUNT ?= 20
 SEED_DIR   := $(TB_BUILD)/seeds
@@ -7,8 +7,7 @@ SEED_RUNS  := $(foreach s,$(shell seq 1 $(SEED_COUNT)),$(foreach b,$(TB_BUILDS),
 
 .PHONY: test-seeds
 
-$(filter $(SEED_DIR)/server.%,$(SEED_RUNS)): $(SEED_DIR)/server.%.res: $(TB_BUILD)/server/Vcmb_tb_top
-$(filter $(SEED_DIR)/edge.%,$(SEED_RUNS)): $(SEED_DIR)/edge.%.res: $(TB_BUILD)/edge/Vcmb_tb_top
+$(foreach b,server edge dual,$(eval $(filter $(SEED_DIR)/$(b).%,$(SEED_RUNS)): $(SEED_DIR)/$(b).%.res: $(TB_BUILD)/$(b)/Vcmb_tb_top))
 $(SEED_RUNS):
 	@mkdir -p $(SEED_DIR)
 	@name=$(basename $(notdir $@)); build=$${name%%.*}; rest=$${name#*.}; test=$${rest%.*}; seed=$${rest##*.}; \

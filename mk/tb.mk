@@ -1,6 +1,6 @@
-# Top-level testbench: one binary per build, every test run on both
+# Top-level testbench: one binary per build, each build running its own test list
 TB_BUILD  := $(BUILD)/tb
-TB_BUILDS := server edge
+TB_BUILDS ?= server edge dual
 TB_TESTS  := smoke regs random_mix random_hot backpressure watermark_qos out_of_range same_id_reverse poison partial_chain \
              wrap_poison ecc reset_ctrl_alone power_min_time rh_reset sr_entry_open_page list_act_queued \
              same_cycle_return bypass_return reset_traffic reset_midburst \
@@ -9,10 +9,18 @@ TB_TESTS  := smoke regs random_mix random_hot backpressure watermark_qos out_of_
              ref_act_same_cycle arb_qos arb_aging arb_cap same_id_split \
              power_idle power_sr_debt power_sr_command reset_in_power_down reset_in_self_refresh \
              reset_sr_exit scrub chipkill_line irq sb_selfcheck model_cases
+TB_TESTS_server := $(TB_TESTS)
+TB_TESTS_edge   := $(TB_TESTS)
+# The two-channel build runs every test above that applies to it, and its own tests
+TB_TESTS_DUAL_OWN := dual_map_full dual_same_id_split dual_outstanding_32 dual_return_four \
+             dual_partial_fetch dual_cap_rotate dual_all_ports_write dual_list_power \
+             dual_reset_midburst_sr dual_reset_alone dual_device_fault dual_map_refused
+TB_TESTS_DUAL_SKIP :=
+TB_TESTS_dual   := $(filter-out $(TB_TESTS_DUAL_SKIP),$(TB_TESTS)) $(TB_TESTS_DUAL_OWN)
 # The longest runs start first, so the last wave of a parallel make is short
 TB_FIRST  := random_mix random_hot backpressure reset_traffic perf_stream perf_random perf_mix \
              watermark_qos out_of_range
-TB_ORDER  := $(filter $(TB_FIRST),$(TB_TESTS)) $(filter-out $(TB_FIRST),$(TB_TESTS))
+TB_ORDER   = $(filter $(TB_FIRST),$(1)) $(filter-out $(TB_FIRST),$(1))
 TB_SEED   ?= 1
 TB_JOBS   ?= 2
 # At -O1 the generated C++ takes twice as long to compile as at -O0, but the runs take
@@ -33,7 +41,10 @@ export CCACHE_DIR ?= $(BUILD)/ccache
 TB_SRC    := dv/tb/cmb_axi_if.sv dv/tb/cmb_apb_if.sv dv/tb/cmb_tb_pkg.sv \
              dv/tb/cmb_dimm_model.sv dv/tb/cmb_tb_top.sv
 TB_INC    := $(wildcard dv/tb/*.svh dv/tests/*.svh)
-TB_RTL    := $(shell cat $(SERVER_F) 2>/dev/null) $(wildcard rtl/chk/*.sv)
+DUAL_F    ?= rtl/cmb_ddrc_dual.f
+TB_RTL    := $(sort $(shell cat $(SERVER_F) $(EDGE_F) $(DUAL_F) 2>/dev/null)) $(wildcard rtl/chk/*.sv)
+TB_FLIST   = $(if $(filter dual,$(1)),$(DUAL_F),$(if $(filter edge,$(1)),$(EDGE_F),$(SERVER_F)))
+TB_GFLAGS  = -GEdge=$(if $(filter edge,$(1)),1,0) -GChannels=$(if $(filter dual,$(1)),2,1)
 TB_CHK    := $(if $(wildcard $(CHK_F)),-f $(CHK_F),$(wildcard rtl/chk/*.sv))
 # Every generated file is compiled on its own, so a change to one module recompiles
 # only its own files when a shared object cache is set up (OBJCACHE=ccache). The fast and
@@ -50,24 +61,26 @@ TB_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --output
 TB_COVERAGE  ?= --coverage-line --coverage-user
 TB_COVER_SRC := dv/tb/cmb_cover.sv
 
-TB_RUNS   := $(foreach t,$(TB_ORDER),$(foreach b,$(TB_BUILDS),$(TB_BUILD)/run/$(b).$(t).res))
+# Test by test, each on every build whose list has it
+TB_RUNS   := $(foreach t,$(call TB_ORDER,$(TB_TESTS) $(TB_TESTS_DUAL_OWN)), \
+               $(foreach b,$(TB_BUILDS),$(if $(filter $(t),$(TB_TESTS_$(b))),$(TB_BUILD)/run/$(b).$(t).res)))
+TB_BINS   := $(TB_BUILD)/server/Vcmb_tb_top $(TB_BUILD)/edge/Vcmb_tb_top $(TB_BUILD)/dual/Vcmb_tb_top
 
 .PHONY: test-top tb-build
 
-tb-build: $(TB_BUILD)/server/Vcmb_tb_top $(TB_BUILD)/edge/Vcmb_tb_top
+tb-build: $(TB_BINS)
 
-$(TB_BUILD)/server/Vcmb_tb_top $(TB_BUILD)/edge/Vcmb_tb_top: $(TB_BUILD)/%/Vcmb_tb_top: $(TB_SRC) $(TB_COVER_SRC) $(TB_INC) $(TB_RTL)
+$(TB_BINS): $(TB_BUILD)/%/Vcmb_tb_top: $(TB_SRC) $(TB_COVER_SRC) $(TB_INC) $(TB_RTL)
 	@mkdir -p $(TB_BUILD)/$*
 	@echo "verilator: testbench, $* build"
-	@$(VERILATOR) $(TB_FLAGS) $(TB_COVERAGE) -GEdge=$(if $(filter edge,$*),1,0) -j $(TB_JOBS) \
-	  -Mdir $(TB_BUILD)/$*/obj -o ../Vcmb_tb_top -f $(SERVER_F) $(TB_CHK) $(TB_SRC) $(TB_COVER_SRC) \
+	@$(VERILATOR) $(TB_FLAGS) $(TB_COVERAGE) $(call TB_GFLAGS,$*) -j $(TB_JOBS) \
+	  -Mdir $(TB_BUILD)/$*/obj -o ../Vcmb_tb_top -f $(call TB_FLIST,$*) $(TB_CHK) $(TB_SRC) $(TB_COVER_SRC) \
 	  > $(TB_BUILD)/$*/build.log 2>&1 || { grep -E "%Error" $(TB_BUILD)/$*/build.log | head -n 30; \
 	  tail -n 5 $(TB_BUILD)/$*/build.log; exit 1; }
 
 # One result file per build and test; a failing test does not stop the others, and a run
 # needs only its own build, so TB_BUILDS=server builds and runs the server build alone
-$(filter $(TB_BUILD)/run/server.%,$(TB_RUNS)): $(TB_BUILD)/run/server.%.res: $(TB_BUILD)/server/Vcmb_tb_top
-$(filter $(TB_BUILD)/run/edge.%,$(TB_RUNS)): $(TB_BUILD)/run/edge.%.res: $(TB_BUILD)/edge/Vcmb_tb_top
+$(foreach b,server edge dual,$(eval $(filter $(TB_BUILD)/run/$(b).%,$(TB_RUNS)): $(TB_BUILD)/run/$(b).%.res: $(TB_BUILD)/$(b)/Vcmb_tb_top))
 $(TB_RUNS):
 	@mkdir -p $(TB_BUILD)/run
 	@name=$(basename $(notdir $@)); build=$${name%%.*}; test=$${name#*.}; start=$$(date +%s); \

@@ -7,7 +7,10 @@ module cmb_gate_xcheck_tb;
   parameter int unsigned ResetCycles = 16;
   parameter int unsigned IdleCycles = 200;
 
-  localparam int unsigned NumPorts = build_ports(Edge);
+  // The netlists are of the single-channel builds
+  localparam int unsigned Channels = 1;
+  localparam int unsigned NumPorts = build_ports(Edge, Channels);
+  localparam int unsigned NumSc = build_subchannels(Channels);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -23,7 +26,7 @@ module cmb_gate_xcheck_tb;
   logic pslverr;
   cmb_slot_vec_t [NumSc-1:0] phy_slot;
   logic [NumSc-1:0] phy_wrdata_valid;
-  logic dram_reset_n;
+  logic [Channels-1:0] dram_reset_n;
   logic irq;
 
   // Outputs left unchecked

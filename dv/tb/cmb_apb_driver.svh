@@ -11,6 +11,9 @@ typedef struct {
 } cmb_list_op_t;
 
 class cmb_apb_driver;
+  // Command list mask of every subchannel; load_list keeps the build's own
+  localparam int unsigned AllSc = 15;
+
   virtual cmb_apb_if vif;
   cmb_tb_cfg         cfg;
   cmb_rng            rng;
@@ -111,6 +114,7 @@ class cmb_apb_driver;
     write(RegOcc1, cfg.occ_word(1));
     write(RegOcc2, cfg.occ_word(2));
     write(RegPhyDly, (cfg.rd_lat & 63) | ((cfg.wr_dly & 63) << 8));
+    if (cfg.channels > 1) write(RegPhyDly1, (cfg.rd_lat1 & 63) | ((cfg.wr_dly1 & 63) << 8));
   endtask
 
   task program_map();
@@ -123,6 +127,10 @@ class cmb_apb_driver;
     write(RegXorSc, cfg.sc_xor);
     for (int i = 0; i < BgW; i++) write(RegXorBg0 + 4 * i, cfg.bg_xor[i]);
     for (int i = 0; i < BaW; i++) write(RegXorBa0 + 4 * i, cfg.ba_xor[i]);
+    if (cfg.channels > 1) begin
+      write(RegMapCh, cfg.ch_sel);
+      write(RegXorCh, cfg.ch_xor);
+    end
     write(RegCapacity, 32'(cfg.capacity));
   endtask
 
@@ -133,7 +141,7 @@ class cmb_apb_driver;
   endtask
 
   // Command list
-  static function cmb_list_op_t op(int unsigned code, int unsigned sc_mask = 3,
+  static function cmb_list_op_t op(int unsigned code, int unsigned sc_mask = AllSc,
                                    int unsigned wait_cycles = 0, int unsigned addr = 0);
     cmb_list_op_t e;
     e.op = code;
@@ -146,12 +154,20 @@ class cmb_apb_driver;
     return e;
   endfunction
 
+  // The subchannel mask is {sc_mask_high, sc_mask_low}, with the high half in the bits the
+  // single-channel builds keep reserved
+  function int unsigned list_word0(cmb_list_op_t e);
+    int unsigned mask;
+    mask = e.sc_mask & cfg.all_sc();
+    return (e.op & 31) | ((mask & 3) << 5) | (e.ap << 7) | ((e.bg & 7) << 8) | ((e.ba & 3) << 11)
+        | (((mask >> 2) & 3) << 14) | ((e.wait_cycles & 16'hFFFF) << 16);
+  endfunction
+
   task load_list(cmb_list_op_t list[$]);
     if (list.size() > ListEntries) error("command list longer than 64 entries");
     foreach (list[i]) begin
       int unsigned w0;
-      w0 = (list[i].op & 31) | ((list[i].sc_mask & 3) << 5) | (list[i].ap << 7)
-          | ((list[i].bg & 7) << 8) | ((list[i].ba & 3) << 11) | ((list[i].wait_cycles & 16'hFFFF) << 16);
+      w0 = list_word0(list[i]);
       write(RegListBase + 8 * i, w0);
       write(RegListBase + 8 * i + 4, list[i].addr & 17'h1FFFF);
     end
@@ -193,12 +209,12 @@ class cmb_apb_driver;
     list.delete();
     list.push_back(op(ListOpDramResetLow, 0, 20));
     list.push_back(op(ListOpDramResetHigh, 0, 60));
-    list.push_back(op(CMD_MRW, 3, 4, 16'h0000 | 8'h08));  // MR0 burst length and CL
-    list.push_back(op(CMD_MRW, 3, 4, 16'h0200 | 8'h20));  // MR2
-    list.push_back(op(CMD_MRW, 3, 4, 16'h0800 | 8'h00));  // MR8 preambles
-    list.push_back(op(CMD_MPC, 3, 60, 8'h05));  // ZQCAL start
-    list.push_back(op(CMD_MPC, 3, 8, 8'h04));  // ZQCAL latch
-    list.push_back(op(20, 3, 4));  // reserved, a NOP
+    list.push_back(op(CMD_MRW, AllSc, 4, 16'h0000 | 8'h08));  // MR0 burst length and CL
+    list.push_back(op(CMD_MRW, AllSc, 4, 16'h0200 | 8'h20));  // MR2
+    list.push_back(op(CMD_MRW, AllSc, 4, 16'h0800 | 8'h00));  // MR8 preambles
+    list.push_back(op(CMD_MPC, AllSc, 60, 8'h05));  // ZQCAL start
+    list.push_back(op(CMD_MPC, AllSc, 8, 8'h04));  // ZQCAL latch
+    list.push_back(op(20, AllSc, 4));  // reserved, a NOP
     if (traffic_on) list.push_back(op(ListOpTrafficOn, 0, 0));
     list.push_back(op(ListOpEnd, 0, 0));
   endfunction
@@ -214,11 +230,11 @@ class cmb_apb_driver;
     // Commands sent just before the reset may still owe tXS or tRFC_ab
     list.push_back(op(0, 0, (xs_cycles > rfc_cycles) ? xs_cycles : rfc_cycles));
     list.push_back(op(ListOpDramResetHigh, 0, 0));
-    list.push_back(op(CMD_SRX, 3, 0));
-    list.push_back(op(CMD_PDX, 3, xs_cycles));
+    list.push_back(op(CMD_SRX, AllSc, 0));
+    list.push_back(op(CMD_PDX, AllSc, xs_cycles));
     list.push_back(op(0, 0, rfc_cycles));
-    list.push_back(op(CMD_PREA, 3, 0));
-    for (int i = 0; i < int'(cfg.ref_postpone); i++) list.push_back(op(CMD_REFAB, 3, rfc_cycles));
+    list.push_back(op(CMD_PREA, AllSc, 0));
+    for (int i = 0; i < int'(cfg.ref_postpone); i++) list.push_back(op(CMD_REFAB, AllSc, rfc_cycles));
     list.push_back(op(ListOpTrafficOn, 0, 0));
     list.push_back(op(ListOpEnd, 0, 0));
   endfunction

@@ -66,7 +66,7 @@ class cmb_axi_burst;
         a = addr + longint'(n) * bytes;
         if (a >= wrap_hi) a -= total;
       end else a = aligned + longint'(n) * bytes;
-      a &= 64'hF_FFFF_FFFF;
+      a &= tb_addr_mask;
       beat_addr[n] = a;
       lo_lane[n] = int'(a % 32);
       hi_lane[n] = int'((a & ~(bytes - 1)) % 32 + bytes - 1);

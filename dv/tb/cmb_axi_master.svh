@@ -193,8 +193,8 @@ class cmb_axi_master;
       if (rng.range(3) == 0) addr = cap_byte + ({rng.next(), rng.next()} % 64'h1_0000_0000);
     end else addr = random_addr();
     if (kind == BURST_WRAP) addr &= ~((64'd1 << size) - 1);
-    // Keep the burst inside the 36-bit space
-    if (addr + (longint'(beats) << size) + 64 >= 64'h10_0000_0000) addr = addr_lo;
+    // Keep the burst inside the address space
+    if (addr + (longint'(beats) << size) + 64 > tb_addr_mask) addr = addr_lo;
     b = make(write, addr, beats, size, kind, 8'(rng.range(id_count - 1)));
     b.port = port;
     b.compute();

@@ -2,7 +2,8 @@
 module cmb_cover
   import cmb_pkg::*;
 #(
-    parameter int unsigned NumPorts = 4
+    parameter int unsigned NumPorts = 4,
+    parameter int unsigned NumSc = 2
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -149,7 +150,7 @@ module cmb_cover
     end
   end
 
-  // Both subchannels return a read word while exactly one port has reads open and no port
+  // Every subchannel returns a read word while exactly one port has reads open and no port
   // waits for a B. The words can then only belong to that port, except for a patrol scrub
   // read, which the ports do not show.
   logic both_return_one_port;
@@ -403,7 +404,8 @@ module cmb_cover
 endmodule
 
 bind cmb_ddrc cmb_cover #(
-    .NumPorts(NumPorts)
+    .NumPorts(NumPorts),
+    .NumSc   (NumSc)
 ) u_cover (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -16,7 +16,7 @@ class cmb_scoreboard;
   int unsigned  ar_seq = 0;
 
   // Forced read outcome per subchannel (a failed device the code cannot correct)
-  bit           sc_slverr[NumSc];
+  bit           sc_slverr[MaxSc];
 
   // Counts
   int unsigned  n_rd_bursts = 0;

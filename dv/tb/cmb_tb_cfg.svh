@@ -1,6 +1,8 @@
 // Register settings the testbench programs, and its own copy of the address map
 
+// sc is the subchannel index over the whole block (2 * channel + local subchannel)
 typedef struct {
+  int unsigned ch;
   int unsigned sc;
   int unsigned bg;
   int unsigned ba;
@@ -10,15 +12,22 @@ typedef struct {
 
 class cmb_tb_cfg;
   bit          edge_build;
+  int unsigned channels;
   int unsigned num_ports;
+  int unsigned num_sc;
+  int unsigned addr_w;
   int unsigned col_bits;
+  int unsigned row_bits;
   cmb_rng      rng;
 
   // Timings in tCK, in register order
   int unsigned tim[NumTimingRegs];
   int unsigned occ[NumCmdCodes];
+  // PHY delays of channel 0 (PHY_DLY) and channel 1 (PHY_DLY1)
   int unsigned rd_lat;
   int unsigned wr_dly;
+  int unsigned rd_lat1;
+  int unsigned wr_dly1;
 
   // Address map
   int unsigned sc_sel;
@@ -27,6 +36,8 @@ class cmb_tb_cfg;
   int unsigned col_sel[ColLineW];
   int unsigned row_sel[RowW];
   int unsigned sc_xor;
+  int unsigned ch_sel;
+  int unsigned ch_xor;
   int unsigned bg_xor[BgW];
   int unsigned ba_xor[BaW];
   longint unsigned capacity;
@@ -46,10 +57,14 @@ class cmb_tb_cfg;
       43, 43, 86, 128, 8, 14, 8, 14, 7, 27, 36, 20, 80, 787, 347, 14, 42, 814, 20, 80
   };
 
-  function new(bit edge_build);
+  function new(bit edge_build, int unsigned channels = 1);
     this.edge_build = edge_build;
-    num_ports = edge_build ? 2 : 4;
+    this.channels = channels;
+    num_ports = build_ports(edge_build, channels);
+    num_sc = build_subchannels(channels);
+    addr_w = build_axi_addr_w(channels);
     col_bits = edge_build ? 6 : 7;
+    row_bits = (channels > 1) ? 17 : 16;
     rng = new(1);
     set_reset_values();
   endfunction
@@ -63,6 +78,8 @@ class cmb_tb_cfg;
     occ[CMD_MRW] = 2;
     rd_lat = 8;
     wr_dly = 6;
+    rd_lat1 = 8;
+    wr_dly1 = 6;
     set_reset_map();
     ref_enable = 1'b0;
     ref_postpone = 2;
@@ -70,26 +87,33 @@ class cmb_tb_cfg;
     ref_interval = 1300;
   endfunction
 
+  // The channel bit sits just above the subchannel bit in the two-channel build, and selects
+  // the constant zero elsewhere
   function void set_reset_map();
     int unsigned base;
     sc_sel = 0;
-    for (int i = 0; i < ColLineW; i++) col_sel[i] = (i < col_bits) ? 1 + i : 31;
-    base = 1 + col_bits;
+    ch_sel = (channels > 1) ? 1 : 31;
+    base = channels;
+    for (int i = 0; i < ColLineW; i++) col_sel[i] = (i < col_bits) ? base + i : 31;
+    base += col_bits;
     for (int i = 0; i < BgW; i++) bg_sel[i] = base + i;
     for (int i = 0; i < BaW; i++) ba_sel[i] = base + BgW + i;
-    for (int i = 0; i < RowW; i++) row_sel[i] = (i < 16) ? base + BgW + BaW + i : 31;
+    for (int i = 0; i < RowW; i++) row_sel[i] = (i < row_bits) ? base + BgW + BaW + i : 31;
     sc_xor = 0;
+    ch_xor = 0;
     foreach (bg_xor[i]) bg_xor[i] = 0;
     foreach (ba_xor[i]) ba_xor[i] = 0;
-    capacity = edge_build ? 64'd1 << 28 : 64'd1 << 29;
+    capacity = (channels > 1) ? 64'd1 << 31 : edge_build ? 64'd1 << 28 : 64'd1 << 29;
   endfunction
 
   // A permuted map with XOR hashing, still a bijection over the capacity
   function void set_hashed_map();
     int unsigned bits[$];
     int unsigned used;
+    int unsigned row_mask;
     set_reset_map();
-    used = 1 + col_bits + BgW + BaW + 16;
+    used = channels + col_bits + BgW + BaW + row_bits;
+    row_mask = (1 << row_bits) - 1;
     for (int i = 0; i < int'(used); i++) bits.push_back(i);
     for (int i = int'(used) - 1; i > 0; i--) begin
       int unsigned j;
@@ -103,10 +127,15 @@ class cmb_tb_cfg;
     for (int i = 0; i < int'(col_bits); i++) col_sel[i] = bits.pop_front();
     for (int i = 0; i < BgW; i++) bg_sel[i] = bits.pop_front();
     for (int i = 0; i < BaW; i++) ba_sel[i] = bits.pop_front();
-    for (int i = 0; i < 16; i++) row_sel[i] = bits.pop_front();
-    sc_xor = rng.next() & 17'h0FFFF;
-    foreach (bg_xor[i]) bg_xor[i] = rng.next() & 17'h0FFFF;
-    foreach (ba_xor[i]) ba_xor[i] = rng.next() & 17'h0FFFF;
+    for (int i = 0; i < int'(row_bits); i++) row_sel[i] = bits.pop_front();
+    sc_xor = rng.next() & row_mask;
+    foreach (bg_xor[i]) bg_xor[i] = rng.next() & row_mask;
+    foreach (ba_xor[i]) ba_xor[i] = rng.next() & row_mask;
+    // Drawn last, so the single-channel builds keep their maps
+    if (channels > 1) begin
+      ch_sel = bits.pop_front();
+      ch_xor = rng.next() & row_mask;
+    end
   endfunction
 
   function void set_reference_refresh();
@@ -116,9 +145,23 @@ class cmb_tb_cfg;
     ref_interval = 1300;
   endfunction
 
-  // Address map
+  function int unsigned rd_lat_of(int unsigned ch);
+    return (ch == 0) ? rd_lat : rd_lat1;
+  endfunction
+
+  function int unsigned wr_dly_of(int unsigned ch);
+    return (ch == 0) ? wr_dly : wr_dly1;
+  endfunction
+
+  // Every subchannel of the build, as a command list mask
+  function int unsigned all_sc();
+    return (1 << num_sc) - 1;
+  endfunction
+
+  // Address map. Select 31 is the constant zero; 30 reads line bit 30, which is zero in the
+  // single-channel builds because their lines have 30 bits.
   static function bit pick(longint unsigned line, int unsigned sel);
-    return (sel < 30) ? line[sel] : 1'b0;
+    return (sel < 31) ? line[sel] : 1'b0;
   endfunction
 
   function cmb_dram_addr_t map_line(longint unsigned line);
@@ -131,7 +174,8 @@ class cmb_tb_cfg;
     for (int i = 0; i < ColLineW; i++) col[i] = pick(line, col_sel[i]);
     for (int i = 0; i < BgW; i++) bg[i] = pick(line, bg_sel[i]) ^ (^(row & RowW'(bg_xor[i])));
     for (int i = 0; i < BaW; i++) ba[i] = pick(line, ba_sel[i]) ^ (^(row & RowW'(ba_xor[i])));
-    a.sc = pick(line, sc_sel) ^ (^(row & RowW'(sc_xor)));
+    a.ch = (channels > 1) ? 32'(pick(line, ch_sel) ^ (^(row & RowW'(ch_xor)))) : 0;
+    a.sc = 2 * a.ch + 32'(pick(line, sc_sel) ^ (^(row & RowW'(sc_xor))));
     a.bg = bg;
     a.ba = ba;
     a.row = row;
@@ -147,13 +191,14 @@ class cmb_tb_cfg;
     cmb_dram_addr_t check;
     line = 0;
     r = RowW'(row);
-    for (int i = 0; i < RowW; i++) if (row_sel[i] < 30) line[row_sel[i]] = r[i];
-    for (int i = 0; i < ColLineW; i++) if (col_sel[i] < 30) line[col_sel[i]] = col[i];
+    for (int i = 0; i < RowW; i++) if (row_sel[i] < 31) line[row_sel[i]] = r[i];
+    for (int i = 0; i < ColLineW; i++) if (col_sel[i] < 31) line[col_sel[i]] = col[i];
     for (int i = 0; i < BgW; i++)
-    if (bg_sel[i] < 30) line[bg_sel[i]] = bg[i] ^ (^(r & RowW'(bg_xor[i])));
+    if (bg_sel[i] < 31) line[bg_sel[i]] = bg[i] ^ (^(r & RowW'(bg_xor[i])));
     for (int i = 0; i < BaW; i++)
-    if (ba_sel[i] < 30) line[ba_sel[i]] = ba[i] ^ (^(r & RowW'(ba_xor[i])));
-    if (sc_sel < 30) line[sc_sel] = sc[0] ^ (^(r & RowW'(sc_xor)));
+    if (ba_sel[i] < 31) line[ba_sel[i]] = ba[i] ^ (^(r & RowW'(ba_xor[i])));
+    if (sc_sel < 31) line[sc_sel] = sc[0] ^ (^(r & RowW'(sc_xor)));
+    if (channels > 1 && ch_sel < 31) line[ch_sel] = sc[1] ^ (^(r & RowW'(ch_xor)));
     check = map_line(line);
     if (check.sc != sc || check.bg != bg || check.ba != ba || check.row != row || check.col != col)
       $fatal(1, "line_of: no line maps to sc%0d bg%0d ba%0d row 0x%0h col %0d", sc, bg, ba, row,

@@ -8,6 +8,9 @@ package cmb_tb_pkg;
   // Seed of the run, set before any object is built
   int unsigned tb_seed = 1;
 
+  // Byte addresses of the build's AXI address width, set with the seed
+  longint unsigned tb_addr_mask = 64'hF_FFFF_FFFF;
+
   `include "cmb_tb_rng.svh"
   `include "cmb_tb_cfg.svh"
   `include "cmb_axi_burst.svh"

@@ -1,13 +1,19 @@
-// Top-level testbench: controller, two DIMM subchannels, masters, checks and the tests
+// Top-level testbench: controller, DIMM subchannels, masters, checks and the tests
 `timescale 1ns / 1ps
 
 module cmb_tb_top #(
-    parameter bit Edge = 1'b0
+    parameter bit          Edge     = 1'b0,
+    parameter int unsigned Channels = 1
 );
   import cmb_pkg::*;
   import cmb_tb_pkg::*;
 
-  localparam int unsigned NumPorts = build_ports(Edge);
+  localparam int unsigned NumPorts = build_ports(Edge, Channels);
+  localparam int unsigned NumSc = build_subchannels(Channels);
+  localparam int unsigned AddrW = build_axi_addr_w(Channels);
+  // Four masters at least, so every test compiles for every build
+  localparam int unsigned NumMasters = (NumPorts > 4) ? NumPorts : 4;
+  localparam string BuildName = (Channels > 1) ? "dual" : Edge ? "edge" : "server";
 
   logic clk = 1'b0;
   // Reset starts high for one picosecond so that its assertion at power-up is
@@ -40,7 +46,7 @@ module cmb_tb_top #(
   logic          [NumPorts-1:0]               s_axi_awvalid;
   logic          [NumPorts-1:0]               s_axi_awready;
   logic          [NumPorts-1:0][  AxiIdW-1:0] s_axi_awid;
-  logic          [NumPorts-1:0][AxiAddrW-1:0] s_axi_awaddr;
+  logic          [NumPorts-1:0][   AddrW-1:0] s_axi_awaddr;
   logic          [NumPorts-1:0][ AxiLenW-1:0] s_axi_awlen;
   logic          [NumPorts-1:0][         2:0] s_axi_awsize;
   logic          [NumPorts-1:0][         1:0] s_axi_awburst;
@@ -60,7 +66,7 @@ module cmb_tb_top #(
   logic          [NumPorts-1:0]               s_axi_arvalid;
   logic          [NumPorts-1:0]               s_axi_arready;
   logic          [NumPorts-1:0][  AxiIdW-1:0] s_axi_arid;
-  logic          [NumPorts-1:0][AxiAddrW-1:0] s_axi_araddr;
+  logic          [NumPorts-1:0][   AddrW-1:0] s_axi_araddr;
   logic          [NumPorts-1:0][ AxiLenW-1:0] s_axi_arlen;
   logic          [NumPorts-1:0][         2:0] s_axi_arsize;
   logic          [NumPorts-1:0][         1:0] s_axi_arburst;
@@ -79,19 +85,28 @@ module cmb_tb_top #(
   logic          [   NumSc-1:0]               phy_wrdata_valid;
   logic          [   NumSc-1:0][PhyDataW-1:0] phy_rddata;
   logic          [   NumSc-1:0]               phy_rddata_valid;
-  logic                                       dram_reset_n;
+  logic          [Channels-1:0]               dram_reset_n;
   logic                                       controller_reset_n;
   logic                                       irq;
 
   cmb_apb_if u_apb (.clk(clk));
 
-  // Four master interfaces in both builds, so every test compiles for either
-  for (genvar p = 0; p < MaxPorts; p++) begin : gen_port
+  // Environment handles, filled by the dispatch of the tests
+  virtual cmb_axi_if vif[NumMasters];
+  int unsigned vif_bound = 0;
+
+  for (genvar p = 0; p < NumMasters; p++) begin : gen_port
     cmb_axi_if u_axi (.clk(clk));
+
+    initial begin
+      vif[p] = u_axi;
+      vif_bound++;
+    end
+
     if (p < NumPorts) begin : gen_wire
       assign s_axi_awvalid[p] = u_axi.awvalid;
       assign s_axi_awid[p] = u_axi.awid;
-      assign s_axi_awaddr[p] = u_axi.awaddr;
+      assign s_axi_awaddr[p] = u_axi.awaddr[AddrW-1:0];
       assign s_axi_awlen[p] = u_axi.awlen;
       assign s_axi_awsize[p] = u_axi.awsize;
       assign s_axi_awburst[p] = u_axi.awburst;
@@ -111,7 +126,7 @@ module cmb_tb_top #(
       assign s_axi_bready[p] = u_axi.bready;
       assign s_axi_arvalid[p] = u_axi.arvalid;
       assign s_axi_arid[p] = u_axi.arid;
-      assign s_axi_araddr[p] = u_axi.araddr;
+      assign s_axi_araddr[p] = u_axi.araddr[AddrW-1:0];
       assign s_axi_arlen[p] = u_axi.arlen;
       assign s_axi_arsize[p] = u_axi.arsize;
       assign s_axi_arburst[p] = u_axi.arburst;
@@ -142,7 +157,8 @@ module cmb_tb_top #(
   end
 
   cmb_ddrc #(
-      .Edge(Edge)
+      .Edge    (Edge),
+      .Channels(Channels)
   ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -203,22 +219,47 @@ module cmb_tb_top #(
       .irq             (irq)
   );
 
-  // The DIMM model gets dram_reset_n unchanged. It sees the controller's own
-  // reset only to excuse a write word that the reset cut off.
+  // The DIMM models get dram_reset_n unchanged, subchannel s from the pin of channel s / 2.
+  // They see the controller's own reset only to excuse a write word that the reset cut off.
   assign controller_reset_n = rst_n && por_n;
+
+  // Every build has four models, so every test compiles for every build. The models past the
+  // build's subchannels see no command and are left out of every check.
+  cmb_slot_vec_t [MaxSc-1:0]               dimm_slot;
+  logic          [MaxSc-1:0][PhyDataW-1:0] dimm_wrdata;
+  logic          [MaxSc-1:0]               dimm_wrdata_valid;
+  logic          [MaxSc-1:0][PhyDataW-1:0] dimm_rddata;
+  logic          [MaxSc-1:0]               dimm_rddata_valid;
+  logic          [MaxSc-1:0]               dimm_reset_n;
+
+  for (genvar s = 0; s < MaxSc; s++) begin : gen_dimm_wire
+    if (s < NumSc) begin : gen_used
+      assign dimm_slot[s] = phy_slot[s];
+      assign dimm_wrdata[s] = phy_wrdata[s];
+      assign dimm_wrdata_valid[s] = phy_wrdata_valid[s];
+      assign dimm_reset_n[s] = dram_reset_n[s/2];
+      assign phy_rddata[s] = dimm_rddata[s];
+      assign phy_rddata_valid[s] = dimm_rddata_valid[s];
+    end else begin : gen_idle
+      assign dimm_slot[s] = '0;
+      assign dimm_wrdata[s] = '0;
+      assign dimm_wrdata_valid[s] = 1'b0;
+      assign dimm_reset_n[s] = 1'b1;
+    end
+  end
 
   cmb_dimm_model #(
       .Edge   (Edge),
       .ScIndex(0)
   ) u_dimm0 (
       .clk             (clk),
-      .dram_reset_n    (dram_reset_n),
+      .dram_reset_n    (dimm_reset_n[0]),
       .ctrl_reset_n    (controller_reset_n),
-      .phy_slot        (phy_slot[0]),
-      .phy_wrdata      (phy_wrdata[0]),
-      .phy_wrdata_valid(phy_wrdata_valid[0]),
-      .phy_rddata      (phy_rddata[0]),
-      .phy_rddata_valid(phy_rddata_valid[0])
+      .phy_slot        (dimm_slot[0]),
+      .phy_wrdata      (dimm_wrdata[0]),
+      .phy_wrdata_valid(dimm_wrdata_valid[0]),
+      .phy_rddata      (dimm_rddata[0]),
+      .phy_rddata_valid(dimm_rddata_valid[0])
   );
 
   cmb_dimm_model #(
@@ -226,20 +267,48 @@ module cmb_tb_top #(
       .ScIndex(1)
   ) u_dimm1 (
       .clk             (clk),
-      .dram_reset_n    (dram_reset_n),
+      .dram_reset_n    (dimm_reset_n[1]),
       .ctrl_reset_n    (controller_reset_n),
-      .phy_slot        (phy_slot[1]),
-      .phy_wrdata      (phy_wrdata[1]),
-      .phy_wrdata_valid(phy_wrdata_valid[1]),
-      .phy_rddata      (phy_rddata[1]),
-      .phy_rddata_valid(phy_rddata_valid[1])
+      .phy_slot        (dimm_slot[1]),
+      .phy_wrdata      (dimm_wrdata[1]),
+      .phy_wrdata_valid(dimm_wrdata_valid[1]),
+      .phy_rddata      (dimm_rddata[1]),
+      .phy_rddata_valid(dimm_rddata_valid[1])
+  );
+
+  cmb_dimm_model #(
+      .Edge   (Edge),
+      .ScIndex(2)
+  ) u_dimm2 (
+      .clk             (clk),
+      .dram_reset_n    (dimm_reset_n[2]),
+      .ctrl_reset_n    (controller_reset_n),
+      .phy_slot        (dimm_slot[2]),
+      .phy_wrdata      (dimm_wrdata[2]),
+      .phy_wrdata_valid(dimm_wrdata_valid[2]),
+      .phy_rddata      (dimm_rddata[2]),
+      .phy_rddata_valid(dimm_rddata_valid[2])
+  );
+
+  cmb_dimm_model #(
+      .Edge   (Edge),
+      .ScIndex(3)
+  ) u_dimm3 (
+      .clk             (clk),
+      .dram_reset_n    (dimm_reset_n[3]),
+      .ctrl_reset_n    (controller_reset_n),
+      .phy_slot        (dimm_slot[3]),
+      .phy_wrdata      (dimm_wrdata[3]),
+      .phy_wrdata_valid(dimm_wrdata_valid[3]),
+      .phy_rddata      (dimm_rddata[3]),
+      .phy_rddata_valid(dimm_rddata_valid[3])
   );
 
   // Environment
   cmb_tb_cfg     cfg;
   cmb_scoreboard sb;
   cmb_apb_driver apb;
-  cmb_axi_master master[MaxPorts];
+  cmb_axi_master master[NumMasters];
   string         test_name;
   int unsigned   seed;
   longint        cycle = 0;
@@ -248,14 +317,14 @@ module cmb_tb_top #(
   bit            env_ready = 1'b0;
   int unsigned   progress = 0;
 
-  virtual cmb_axi_if vif[MaxPorts];
-
   function void check(bit condition, string msg);
     if (!condition) begin
       test_errors++;
       $display("[%0t] CHECK FAILED: %s", $time, msg);
     end
   endfunction
+
+  `include "cmb_tb_dimm_access.svh"
 
   // PHY monitor: open rows, commands by line, data-bus use
   logic   [RowW-1:0] mon_row     [NumSc][NumBanks];
@@ -310,14 +379,9 @@ module cmb_tb_top #(
                     mon_error($sformatf(
                         "sc%0d scrub WR to bg%0d ba%0d row 0x%0h col %0d with no RD of the line since its last WR",
                         s, slot.bg, slot.ba, mon_row[s][{slot.bg, slot.ba}], slot.addr[10:4]));
-                  if (s == 0)
-                    u_dimm0.expect_scrub_write(32'(slot.bg), 32'(slot.ba),
-                                               32'(mon_row[s][{slot.bg, slot.ba}]),
-                                               32'(slot.addr[10:4]));
-                  else
-                    u_dimm1.expect_scrub_write(32'(slot.bg), 32'(slot.ba),
-                                               32'(mon_row[s][{slot.bg, slot.ba}]),
-                                               32'(slot.addr[10:4]));
+                  dimm_expect_scrub_write(s, 32'(slot.bg), 32'(slot.ba),
+                                          32'(mon_row[s][{slot.bg, slot.ba}]),
+                                          32'(slot.addr[10:4]));
                   mon_scrub_wr_count++;
                 end
               end else

@@ -56,45 +56,21 @@ task automatic drain(int unsigned max_cycles = 200_000);
   end
 endtask
 
-function void dimm_param(string name, int unsigned value);
-  u_dimm0.set_param(name, value);
-  u_dimm1.set_param(name, value);
-endfunction
-
-function int unsigned dimm_violations();
-  return u_dimm0.violations() + u_dimm1.violations();
-endfunction
-
-function void dimm_setup();
-  for (int i = 0; i < NumTimingRegs; i++) dimm_param(cmb_tb_cfg::tim_name[i], cfg.tim[i]);
-  for (int c = 0; c < NumCmdCodes; c++) dimm_param($sformatf("OCC_%0d", c), cfg.occ[c]);
-  dimm_param("RD_LAT", cfg.rd_lat);
-  dimm_param("WR_DLY", cfg.wr_dly);
-  dimm_param("REFI", cfg.ref_interval);
-  dimm_param("POSTPONE", cfg.ref_postpone);
-  dimm_param("CHECK", 1);
-endfunction
-
 function void inject_symbol(longint unsigned line, int unsigned codeword, int unsigned position,
                             byte unsigned value);
   cmb_dram_addr_t a;
   a = cfg.map_line(line);
-  if (a.sc == 0) u_dimm0.inject_symbol(a.bg, a.ba, a.row, a.col, codeword, position, value);
-  else u_dimm1.inject_symbol(a.bg, a.ba, a.row, a.col, codeword, position, value);
+  dimm_inject_symbol(a.sc, a.bg, a.ba, a.row, a.col, codeword, position, value);
 endfunction
 
 function logic [639:0] peek(longint unsigned line);
   cmb_dram_addr_t a;
-  logic [639:0] word;
   a = cfg.map_line(line);
-  if (a.sc == 0) u_dimm0.peek_line(a.bg, a.ba, a.row, a.col, word);
-  else u_dimm1.peek_line(a.bg, a.ba, a.row, a.col, word);
-  return word;
+  return dimm_peek(a.sc, a.bg, a.ba, a.row, a.col);
 endfunction
 
 function void inject_device(int unsigned sc, int unsigned device, byte unsigned value, bit enable);
-  if (sc == 0) u_dimm0.inject_device(device, value, enable);
-  else u_dimm1.inject_device(device, value, enable);
+  dimm_inject_device(sc, device, value, enable);
 endfunction
 
 function int count_class(logic [639:0] word, cmb_cw_class_e what);
@@ -180,13 +156,11 @@ task automatic finish_test();
   wait_cycles(100);
   sb.final_check();
   total = sum_errors();
-  $display("STATS %s: %0d read bursts, %0d write bursts, %0d R beats, %0d SLVERR lines, %0d DECERR lines, %0d DECERR B, %0d cycles, %0d APB accesses, DIMM violations %0d/%0d, REFab %0d/%0d, REFsb %0d/%0d, RFMab %0d/%0d, RFMsb %0d/%0d",
+  $display("STATS %s: %0d read bursts, %0d write bursts, %0d R beats, %0d SLVERR lines, %0d DECERR lines, %0d DECERR B, %0d cycles, %0d APB accesses, DIMM violations %s, REFab %s, REFsb %s, RFMab %s, RFMsb %s",
            test_name, sb.n_rd_bursts, sb.n_wr_bursts, sb.n_r_beats, sb.n_slverr_lines,
-           sb.n_decerr_lines, sb.n_decerr_b, cycle, apb.n_access, u_dimm0.violations(),
-           u_dimm1.violations(), u_dimm0.command_count(CMD_REFAB), u_dimm1.command_count(CMD_REFAB),
-           u_dimm0.command_count(CMD_REFSB), u_dimm1.command_count(CMD_REFSB),
-           u_dimm0.command_count(CMD_RFMAB), u_dimm1.command_count(CMD_RFMAB),
-           u_dimm0.command_count(CMD_RFMSB), u_dimm1.command_count(CMD_RFMSB));
+           sb.n_decerr_lines, sb.n_decerr_b, cycle, apb.n_access, dimm_per_sc(-1),
+           dimm_per_sc(CMD_REFAB), dimm_per_sc(CMD_REFSB), dimm_per_sc(CMD_RFMAB),
+           dimm_per_sc(CMD_RFMSB));
   if (total == 0) begin
     $display("TEST PASSED %s", test_name);
     $finish;
@@ -233,7 +207,8 @@ task automatic poll_status();
   while (!status_stop) begin
     apb.read(RegStatus, st);
     polls++;
-    check(st[11:8] <= cfg.ref_postpone && st[15:12] <= cfg.ref_postpone,
+    check(st[11:8] <= cfg.ref_postpone && st[15:12] <= cfg.ref_postpone
+          && (NumSc < 4 || (st[23:20] <= cfg.ref_postpone && st[27:24] <= cfg.ref_postpone)),
           $sformatf("STATUS 0x%08h shows refresh debt past %0d", st, cfg.ref_postpone));
     check(st[3:0] == 4'b1110, $sformatf("STATUS 0x%08h during traffic", st));
     wait_cycles(50);
@@ -269,12 +244,12 @@ task automatic test_smoke();
   apb.start_list(1'b0);
   apb.wait_list_done();
   apb.read_expect(RegStatus, 32'h0000_0006, 32'h0000_000F);
-  check(dram_reset_n === 1'b1, "dram_reset_n not high after the power-up list");
+  check(dram_reset_n === '1, "dram_reset_n not high after the power-up list");
   for (int s = 0; s < NumSc; s++) begin
     int unsigned mrw;
     int unsigned mpc;
-    mrw = (s == 0) ? u_dimm0.command_count(CMD_MRW) : u_dimm1.command_count(CMD_MRW);
-    mpc = (s == 0) ? u_dimm0.command_count(CMD_MPC) : u_dimm1.command_count(CMD_MPC);
+    mrw = dimm_command_count(s, CMD_MRW);
+    mpc = dimm_command_count(s, CMD_MPC);
     check(mrw == 3 && mpc == 2, $sformatf("sc%0d saw %0d MRW and %0d MPC, expected 3 and 2", s,
                                           mrw, mpc));
   end
@@ -293,12 +268,17 @@ task automatic test_smoke();
                                                  4 * NumPorts));
 endtask
 
+// ID: edge flag, channels minus one, ports, version
+function int unsigned reset_id();
+  return 32'h0DD5_0100 | (NumPorts << 4) | ((Channels - 1) << 1) | Edge;
+endfunction
+
 // Register reset values, PSTRB, unmapped addresses
 task automatic test_regs();
   int unsigned v;
   bit slverr;
   cmb_tb_cfg rst_cfg;
-  rst_cfg = new(Edge);
+  rst_cfg = new(Edge, Channels);
   for (int i = 0; i < NumTimingRegs; i++)
   apb.read_expect(RegTimBase + 4 * i, cmb_tb_cfg::tim_reset[i], 32'h7FF);
   apb.read_expect(RegOcc0, rst_cfg.occ_word(0), '1);
@@ -321,8 +301,14 @@ task automatic test_regs();
   apb.read_expect(RegXorSc, 0, 32'h1FFFF);
   for (int i = 0; i < BgW; i++) apb.read_expect(RegXorBg0 + 4 * i, 0, 32'h1FFFF);
   for (int i = 0; i < BaW; i++) apb.read_expect(RegXorBa0 + 4 * i, 0, 32'h1FFFF);
-  apb.read_expect(RegCapacity, 32'(rst_cfg.capacity), 32'h7FFF_FFFF);
-  apb.read_expect(RegId, Edge ? 32'h0DD5_0121 : 32'h0DD5_0140, '1);
+  apb.read_expect(RegCapacity, 32'(rst_cfg.capacity), (Channels > 1) ? '1 : 32'h7FFF_FFFF);
+  apb.read_expect(RegId, reset_id(), '1);
+  if (Channels > 1) begin
+    apb.read_expect(RegPhyDly1, 32'h0608, 32'h3F3F);
+    apb.read_expect(RegMapCh, rst_cfg.ch_sel, 32'h1F);
+    apb.read_expect(RegXorCh, 0, 32'h1FFFF);
+    apb.read_expect(RegCapLines1, 0, '1);
+  end
   apb.read_expect(RegCtrl, 0, '1);
   apb.read_expect(RegStatus, 0, 32'hFFFF_FFEF);
   apb.read_expect(RegListCtrl, 0, '1);
@@ -338,7 +324,7 @@ task automatic test_regs();
   // Read-only registers ignore writes without an error
   apb.write(RegId, 32'h1234_5678);
   apb.write(RegStatus, 32'hFFFF_FFFF);
-  apb.read_expect(RegId, Edge ? 32'h0DD5_0121 : 32'h0DD5_0140, '1);
+  apb.read_expect(RegId, reset_id(), '1);
   apb.read_expect(RegStatus, 0, 32'hFFFF_FFEF);
 
   // Command list window, whole words and single bytes
@@ -644,8 +630,7 @@ task automatic test_poison();
   check(count_class(word, CW_BAD) == 8,
         $sformatf("merge with an uncorrectable read left %0d of 8 codewords poisoned",
                   count_class(word, CW_BAD)));
-  u_dimm0.clear_faults();
-  u_dimm1.clear_faults();
+  dimm_clear_faults();
   err_counts(status, counts_before);
   send(1 % NumPorts, line_read(1 % NumPorts, line, 8'h4));
   drain();
@@ -704,8 +689,7 @@ task automatic test_wrap_poison();
   send(0, line_read(0, line, 8'h1));
   drain();
   check(count_class(peek(line), CW_BAD) == 8, "line not poisoned by a merge with a bad read");
-  u_dimm0.clear_faults();
-  u_dimm1.clear_faults();
+  dimm_clear_faults();
 
   // Mid-line WRAP write covering every byte
   send(0, wrap_write(line, 8'h2));
@@ -782,7 +766,7 @@ task automatic test_ecc();
   cmb_dram_addr_t a;
   cfg.set_reference_refresh();
   bring_up();
-  for (int i = 0; i < 8; i++) lines.push_back(cfg.line_of(i % 2, i, i % 4, 17'h300 + i, 10 + i));
+  for (int i = 0; i < 8; i++) lines.push_back(cfg.line_of(i % NumSc, i, i % 4, 17'h300 + i, 10 + i));
   foreach (lines[i]) send(0, line_write(0, lines[i]));
   drain();
   foreach (lines[i]) send(0, line_read(0, lines[i]));
@@ -800,7 +784,7 @@ task automatic test_ecc();
   a = cfg.map_line(lines[1]);
   apb.read(RegErrLog0, log0);
   apb.read(RegErrLog1, log1);
-  check(log0 == (32'h8000_0000 | (a.sc << 24) | (2 << 16) | (a.bg << 10) | (a.ba << 8) | a.col),
+  check(log0 == (32'h8000_0000 | ((a.sc % 2) << 24) | (a.ch << 25) | (2 << 16) | (a.bg << 10) | (a.ba << 8) | a.col),
         $sformatf("ERR_LOG0 0x%08h after one corrected read of sc%0d bg%0d ba%0d col %0d device 2",
                   log0, a.sc, a.bg, a.ba, a.col));
   check(log1 == a.row, $sformatf("ERR_LOG1 0x%08h, expected row 0x%0h", log1, a.row));
@@ -845,8 +829,7 @@ task automatic test_ecc();
   check(count_class(peek(merge_line), CW_CLEAN) == 8, "merge of a corrected line not stored clean");
 
   // Undo the flips still stored, so a failed device is the only error
-  u_dimm0.clear_faults();
-  u_dimm1.clear_faults();
+  dimm_clear_faults();
   sb.mem.line_bad.delete(lines[0]);
   foreach (lines[i]) check(count_class(peek(lines[i]), CW_CLEAN) == 8, "line not clean after clear_faults");
 
@@ -865,11 +848,10 @@ task automatic test_ecc();
   check(sb.n_slverr_lines == slverr_before, "failed-device line returned SLVERR");
   check(status[0] && status[1] == 0,
         $sformatf("ERR_STATUS 0x%0h after a failed-device line, expected corrected only", status));
-  check(log0 == (32'h8000_0000 | (a.sc << 24) | (3 << 16) | (a.bg << 10) | (a.ba << 8) | a.col),
+  check(log0 == (32'h8000_0000 | ((a.sc % 2) << 24) | (a.ch << 25) | (3 << 16) | (a.bg << 10) | (a.ba << 8) | a.col),
         $sformatf("ERR_LOG0 0x%08h after the failed-device line on sc%0d bg%0d ba%0d col %0d, expected corrected device 3",
                   log0, a.sc, a.bg, a.ba, a.col));
-  u_dimm0.clear_faults();
-  u_dimm1.clear_faults();
+  dimm_clear_faults();
   check(count_class(peek(lines[5]), CW_CLEAN) == 8, "failed-device line not clean after clear_faults");
   apb.write(RegErrStatus, 32'hF);
   slverr_before = sb.n_slverr_lines;
@@ -877,7 +859,7 @@ task automatic test_ecc();
   // A whole failed device on each subchannel in turn
   for (int s = 0; s < NumSc; s++) begin
     int unsigned device;
-    device = Edge ? 2 : 3 + 5 * s;
+    device = Edge ? 2 : 3 + 5 * (s % 2);
     inject_device(s, device, 8'hA5, 1'b1);
     sb.sc_slverr[s] = Edge;
     foreach (lines[i])
@@ -1049,7 +1031,7 @@ task automatic test_reset_traffic();
   random_traffic(600, 50);
   drain();
   read_block(base, 64);
-  check(u_dimm0.max_debt_seen() <= 4 && u_dimm1.max_debt_seen() <= 4,
+  check(most_debt() <= 4,
         "refresh debt past the device limit across the reset");
 endtask
 
@@ -1114,7 +1096,7 @@ task automatic perf_setup();
     enable_refresh();
   end else program_refresh_mode(1'b1, 650, 2, 2);
   if (!scrub_missing) apb.write(RegScrubCtrl, 1 | (PerfScrubInterval << 16));
-  for (int p = 0; p < MaxPorts; p++) master[p].qos_fixed = PerfQos;
+  for (int p = 0; p < int'(NumMasters); p++) master[p].qos_fixed = PerfQos;
   mode = same_bank_missing ? "all-bank" : "same-bank";
   scrub = scrub_missing ? "off (no SCRUB_CTRL register)" :
       $sformatf("on, interval %0d (one pass a day over 2^29 lines)", PerfScrubInterval);
@@ -1127,7 +1109,7 @@ endtask
 
 task automatic perf_report(string name, longint cas_before, longint rd_before, longint cycles);
   real util;
-  util = 100.0 * real'(mon_cas_count - cas_before) / (2.0 * real'(cycles));
+  util = 100.0 * real'(mon_cas_count - cas_before) / (real'(NumSc) * real'(cycles));
   $display("PERF %s_pct_of_peak %0.1f", name, util);
   if (Edge) $display("PERF %s_pct_of_ceiling %0.1f", name, 2.0 * util);
 endtask
@@ -1239,15 +1221,13 @@ initial begin
   if (!$value$plusargs("SEED=%d", seed)) seed = 1;
   void'($value$plusargs("PROGRESS=%d", progress));
   tb_seed = seed;
+  tb_addr_mask = (64'd1 << AddrW) - 1;
   test_rng = new(3);
-  vif[0] = gen_port[0].u_axi;
-  vif[1] = gen_port[1].u_axi;
-  vif[2] = gen_port[2].u_axi;
-  vif[3] = gen_port[3].u_axi;
-  cfg = new(Edge);
+  wait (vif_bound == NumMasters);
+  cfg = new(Edge, Channels);
   sb = new(cfg);
   apb = new(u_apb, cfg);
-  for (int p = 0; p < MaxPorts; p++) master[p] = new(vif[p], p, sb, cfg);
+  for (int p = 0; p < int'(NumMasters); p++) master[p] = new(vif[p], p, sb, cfg);
   case (test_name)
     "perf_stream", "perf_random", "perf_mix": cycle_budget = 120_000;
     "random_mix", "reset_traffic": cycle_budget = 150_000;
@@ -1256,7 +1236,7 @@ initial begin
   dimm_setup();
   env_ready = 1'b1;
   controller_reset(10);
-  $display("TEST START %s seed %0d build %s", test_name, seed, Edge ? "edge" : "server");
+  $display("TEST START %s seed %0d build %s", test_name, seed, BuildName);
   if ($test$plusargs("DEBUG")) $display("after reset at %0d", cycle);
   if (!test_known.exists(test_name)) begin
     $display("TEST FAILED %s: no such test", test_name);

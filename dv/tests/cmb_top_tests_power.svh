@@ -20,6 +20,16 @@ longint          pwr_first_arready[MaxPorts];
 longint          pwr_first_awready[MaxPorts];
 bit              pwr_watch_ready = 1'b0;
 
+function bit all_asleep();
+  for (int s = 0; s < NumSc; s++) if (!pwr_asleep[s]) return 1'b0;
+  return 1'b1;
+endfunction
+
+function bit none_asleep();
+  for (int s = 0; s < NumSc; s++) if (pwr_asleep[s]) return 1'b0;
+  return 1'b1;
+endfunction
+
 function void pwr_clear_counts();
   for (int s = 0; s < NumSc; s++)
   for (int c = 0; c < NumCmdCodes; c++) begin
@@ -389,7 +399,7 @@ task automatic test_power_sr_command();
   wait_power(PowerSelfRefresh);
 
   // SR_PENDING clears when SRE is handed on, and the packer places it tRP after the PREA
-  for (int i = 0; i < 64 && !(pwr_asleep[0] && pwr_asleep[1]); i++) @(posedge clk);
+  for (int i = 0; i < 64 && !all_asleep(); i++) @(posedge clk);
   for (int s = 0; s < NumSc; s++) begin
     check(pwr_asleep[s] && pwr_last[s][CMD_SRE] > pwr_last[s][CMD_PREA] && pwr_last[s][CMD_PREA] > 0,
           $sformatf("sc%0d: no PREA then SRE before POWER read 2", s));
@@ -406,7 +416,7 @@ task automatic test_power_sr_command();
   // Exit by command
   apb.write(RegPowerCmd, SrExit);
   wait_power(PowerActive);
-  check(!pwr_asleep[0] && !pwr_asleep[1], "SRX not seen after SR_EXIT");
+  check(none_asleep(), "SRX not seen after SR_EXIT");
   region_traffic(base, 32, 40);
   drain();
 
@@ -487,17 +497,17 @@ task automatic reset_while_asleep(bit self_refresh);
   apb.wait_idle();
 
   list.delete();
-  list.push_back(cmb_apb_driver::op(CMD_PREA, 3, (cfg.tim[1] + 7) / 8 + 1));
-  list.push_back(cmb_apb_driver::op(self_refresh ? CMD_SRE : CMD_PDE, 3, 4000));
+  list.push_back(cmb_apb_driver::op(CMD_PREA, cmb_apb_driver::AllSc, (cfg.tim[1] + 7) / 8 + 1));
+  list.push_back(cmb_apb_driver::op(self_refresh ? CMD_SRE : CMD_PDE, cmb_apb_driver::AllSc, 4000));
   list.push_back(cmb_apb_driver::op(ListOpEnd, 0, 0));
   apb.load_list(list);
   apb.start_list(1'b0);
   waited = 0;
-  while (!(pwr_asleep[0] && pwr_asleep[1]) && waited < 2000) begin
+  while (!all_asleep() && waited < 2000) begin
     @(posedge clk);
     waited++;
   end
-  check(pwr_asleep[0] && pwr_asleep[1], "the DIMM never went to sleep");
+  check(all_asleep(), "the DIMM never went to sleep");
   wait_cycles(200 + test_rng.range(100));
 
   // The device may owe up to M = 4 refreshes across a controller reset
@@ -731,8 +741,7 @@ task automatic test_scrub();
   check(status == 32'h2 && irq_status[3:0] == 4'h2, $sformatf(
         "one bad line: ERR_STATUS 0x%0h and IRQ_STATUS 0x%0h, expected the uncorrectable bit alone",
         status, irq_status));
-  u_dimm0.clear_faults();
-  u_dimm1.clear_faults();
+  dimm_clear_faults();
   sb.mem.line_bad.delete();
   durable_block(0, cap);
 
@@ -848,8 +857,7 @@ task automatic test_chipkill_line();
         "mixed positions: %0d uncorrectable", after_counts[1] - counts_old[1]));
 
   // A full write clears the stored errors
-  u_dimm0.clear_faults();
-  u_dimm1.clear_faults();
+  dimm_clear_faults();
   sb.mem.line_bad.delete();
   for (int i = 0; i < 4; i++) send(0, line_read(0, line[i], 8'h5));
   drain();
@@ -919,8 +927,7 @@ task automatic test_irq();
   send(0, partial_write(0, line, 64'hFF, 8'h2));
   drain();
   settle();
-  u_dimm0.clear_faults();
-  u_dimm1.clear_faults();
+  dimm_clear_faults();
   apb.write(RegIrqStatus, 32'h3F);
   send(0, line_read(0, line, 8'h3));
   drain();
@@ -937,8 +944,7 @@ task automatic test_irq();
     inject_symbol(line, i, 4, 8'h40);
     send(0, line_read(0, line, 8'h5));
     drain();
-    u_dimm0.clear_faults();
-    u_dimm1.clear_faults();
+    dimm_clear_faults();
     if (i < 2) check_irq(0, $sformatf("corrected count %0d with threshold 2", i + 1));
   end
   irq_cycle(IrqCorrected, "corrected above threshold");
@@ -1035,8 +1041,7 @@ task automatic test_sb_selfcheck();
   sb.errors = errors_before;
   $display("sb_selfcheck: %0d scoreboard errors on the planted read, all expected", caught);
 
-  u_dimm0.clear_faults();
-  u_dimm1.clear_faults();
+  dimm_clear_faults();
   check(peek(line) == second_word, "the planted word was not removed");
   send(0, line_read(0, line, 8'h4));
   drain();

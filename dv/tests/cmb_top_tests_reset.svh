@@ -61,12 +61,33 @@ task automatic hold_banks();
   while (!hold_banks_stop) begin
     for (int p = 0; p < int'(NumPorts); p++)
     if (master[p].ar_q.size() < 3)
-      send(p, line_read(p, cfg.line_of(test_rng.range(1), test_rng.range(7), test_rng.range(3),
+      send(p, line_read(p, cfg.line_of(test_rng.range(NumSc - 1), test_rng.range(7), test_rng.range(3),
                                        17'h1000 + test_rng.range(15), test_rng.range(row_lines() - 1)),
                         8'(8 + test_rng.range(3))));
     @(posedge clk);
   end
 endtask
+
+function int least_debt();
+  int least;
+  least = dimm_refresh_debt(0);
+  for (int s = 1; s < NumSc; s++) if (dimm_refresh_debt(s) < least) least = dimm_refresh_debt(s);
+  return least;
+endfunction
+
+function int unsigned most_debt();
+  int unsigned most;
+  most = 0;
+  for (int s = 0; s < NumSc; s++) if (dimm_max_debt_seen(s) > most) most = dimm_max_debt_seen(s);
+  return most;
+endfunction
+
+function string join_sc(int values[NumSc]);
+  string text;
+  text = "";
+  for (int s = 0; s < NumSc; s++) text = {text, s == 0 ? "" : "/", $sformatf("%0d", values[s])};
+  return text;
+endfunction
 
 // rst_n alone in mid-traffic: dram_reset_n stays high, the DRAM keeps its contents and its
 // own refresh debt, and held accesses go through in the first cycle the ports are ready
@@ -99,9 +120,8 @@ task automatic test_reset_ctrl_alone();
   join_none
   wait_cycles(1200 + test_rng.range(600));
 
-  // Land the reset while the DRAM owes a refresh on both subchannels
-  for (int i = 0; i < 4000 && (u_dimm0.refresh_debt() < 1 || u_dimm1.refresh_debt() < 1); i++)
-    @(posedge clk);
+  // Land the reset while the DRAM owes a refresh on every subchannel
+  for (int i = 0; i < 4000 && least_debt() < 1; i++) @(posedge clk);
   traffic_stop = 1'b1;
   hold_banks_stop = 1'b1;
   @(posedge clk);
@@ -110,28 +130,30 @@ task automatic test_reset_ctrl_alone();
 
   // The device may owe up to M = 4 refreshes across a controller reset
   dimm_param("POSTPONE", 4);
-  debt_at_reset[0] = u_dimm0.refresh_debt();
-  debt_at_reset[1] = u_dimm1.refresh_debt();
-  refs_at_reset[0] = u_dimm0.command_count(CMD_REFAB);
-  refs_at_reset[1] = u_dimm1.command_count(CMD_REFAB);
+  for (int s = 0; s < NumSc; s++) begin
+    debt_at_reset[s] = dimm_refresh_debt(s);
+    refs_at_reset[s] = dimm_command_count(s, CMD_REFAB);
+  end
   controller_reset(8);
   status_after_reset();
-  check(debt_at_reset[0] >= 1 && debt_at_reset[1] >= 1, $sformatf(
-        "scenario not reached: the DRAM owed %0d and %0d refreshes at the reset", debt_at_reset[0],
-        debt_at_reset[1]));
-  check(u_dimm0.refresh_debt() >= debt_at_reset[0] && u_dimm1.refresh_debt() >= debt_at_reset[1],
-        $sformatf("DRAM refresh debt fell across the reset (sc0 %0d to %0d, sc1 %0d to %0d)",
-                  debt_at_reset[0], u_dimm0.refresh_debt(), debt_at_reset[1],
-                  u_dimm1.refresh_debt()));
+  for (int s = 0; s < NumSc; s++) begin
+    check(debt_at_reset[s] >= 1, $sformatf(
+          "scenario not reached: the DRAM of sc%0d owed %0d refreshes at the reset", s,
+          debt_at_reset[s]));
+    check(dimm_refresh_debt(s) >= debt_at_reset[s], $sformatf(
+          "DRAM refresh debt of sc%0d fell across the reset, %0d to %0d", s, debt_at_reset[s],
+          dimm_refresh_debt(s)));
+  end
 
   // Recovery with a held read and write on every port
   backpressure(0, 100);
   recover_with_held_access(base + 32);
-  refs_after_list[0] = u_dimm0.command_count(CMD_REFAB) - refs_at_reset[0];
-  refs_after_list[1] = u_dimm1.command_count(CMD_REFAB) - refs_at_reset[1];
-  check(refs_after_list[0] >= cfg.ref_postpone && refs_after_list[1] >= cfg.ref_postpone,
-        $sformatf("%0d and %0d REFAB since the reset, the recovery list sends %0d",
-                  refs_after_list[0], refs_after_list[1], cfg.ref_postpone));
+  for (int s = 0; s < NumSc; s++) begin
+    refs_after_list[s] = dimm_command_count(s, CMD_REFAB) - refs_at_reset[s];
+    check(refs_after_list[s] >= cfg.ref_postpone, $sformatf(
+          "%0d REFAB on sc%0d since the reset, the recovery list sends %0d", refs_after_list[s], s,
+          cfg.ref_postpone));
+  end
 
   // More traffic, then every durable line read back
   for (int p = 0; p < int'(NumPorts); p++) begin
@@ -144,10 +166,9 @@ task automatic test_reset_ctrl_alone();
   dram_reset_watch = 1'b0;
   check(dram_reset_low == 0, $sformatf("dram_reset_n low or unknown in %0d cycles after bring-up",
                                        dram_reset_low));
-  check(u_dimm0.max_debt_seen() <= 4 && u_dimm1.max_debt_seen() <= 4,
-        "refresh debt past the device limit across the reset");
-  $display("reset_ctrl_alone: DRAM debt at reset %0d/%0d, most owed %0d/%0d",
-           debt_at_reset[0], debt_at_reset[1], u_dimm0.max_debt_seen(), u_dimm1.max_debt_seen());
+  check(most_debt() <= 4, "refresh debt past the device limit across the reset");
+  $display("reset_ctrl_alone: DRAM debt at reset %s, most owed %0d", join_sc(debt_at_reset),
+           most_debt());
 endtask
 
 // ---------------------------------------------------------------------------
@@ -179,11 +200,11 @@ endtask
 task automatic wait_asleep(int unsigned max_cycles);
   int unsigned waited;
   waited = 0;
-  while (!(pwr_asleep[0] && pwr_asleep[1]) && waited < max_cycles) begin
+  while (!all_asleep() && waited < max_cycles) begin
     @(posedge clk);
     waited++;
   end
-  check(pwr_asleep[0] && pwr_asleep[1], $sformatf("no entry within %0d cycles", max_cycles));
+  check(all_asleep(), $sformatf("no entry within %0d cycles", max_cycles));
 endtask
 
 // Wake by a read some cycles after the entry. The exit may not reach the slots later than
@@ -254,7 +275,7 @@ task automatic test_power_min_time();
     wait_asleep(1000);
     apb.write(RegPowerCmd, SrExit);
     wait_power(PowerActive);
-    check(!pwr_asleep[0] && !pwr_asleep[1], "SR_EXIT left the DRAM in self-refresh");
+    check(none_asleep(), "SR_EXIT left the DRAM in self-refresh");
   end
 
   // SR_ENTER in power-down, so power-down ends by command, then SR_EXIT at once
@@ -279,8 +300,7 @@ task automatic test_power_min_time();
         "%0d wake-ups judged, %0d of them inside tPD or tCSSR", wakes_judged, exits_held));
   read_block(base, 32);
   $display("power_min_time: %0d wake-ups inside the least time, tPD and tCSSR violations %0d/%0d",
-           exits_held, u_dimm0.violations_of("tPD") + u_dimm1.violations_of("tPD"),
-           u_dimm0.violations_of("tCSSR") + u_dimm1.violations_of("tCSSR"));
+           exits_held, dimm_violations_of("tPD"), dimm_violations_of("tCSSR"));
 endtask
 
 // ---------------------------------------------------------------------------
@@ -388,6 +408,21 @@ endtask
 // Cases from the review of the engine and scheduler rework
 // ---------------------------------------------------------------------------
 
+function bit debts_at(int debt);
+  for (int s = 0; s < NumSc; s++) if (dimm_refresh_debt(s) != debt) return 1'b0;
+  return 1'b1;
+endfunction
+
+function bit refreshed_since(int unsigned refs[NumSc]);
+  for (int s = 0; s < NumSc; s++) if (dimm_refresh_count(s) == refs[s]) return 1'b0;
+  return 1'b1;
+endfunction
+
+function bit any_bank_open();
+  for (int s = 0; s < NumSc; s++) if (dimm_any_bank_open(s)) return 1'b1;
+  return 1'b0;
+endfunction
+
 // Traffic leaves pages open in open-page mode, then firmware stops traffic and enters
 // self-refresh by command. The entry closes the banks itself and the data reads back.
 task automatic test_sr_entry_open_page();
@@ -403,14 +438,9 @@ task automatic test_sr_entry_open_page();
   // A pulled-in REFAB closes every bank. We start right after the one that follows an interval
   // end and brings both debts back to -PULLIN, so no refresh is requested for nearly an interval.
   pulled_in = -int'(cfg.ref_pullin);
-  for (int i = 0; i < 3 * int'(cfg.ref_interval)
-       && (u_dimm0.refresh_debt() != pulled_in || u_dimm1.refresh_debt() != pulled_in); i++)
-    @(posedge clk);
-  refs[0] = u_dimm0.refresh_count();
-  refs[1] = u_dimm1.refresh_count();
-  for (int i = 0; i < 2 * int'(cfg.ref_interval)
-       && (u_dimm0.refresh_count() == refs[0] || u_dimm1.refresh_count() == refs[1]
-           || u_dimm0.refresh_debt() != pulled_in || u_dimm1.refresh_debt() != pulled_in); i++)
+  for (int i = 0; i < 3 * int'(cfg.ref_interval) && !debts_at(pulled_in); i++) @(posedge clk);
+  for (int s = 0; s < NumSc; s++) refs[s] = dimm_refresh_count(s);
+  for (int i = 0; i < 2 * int'(cfg.ref_interval) && !(refreshed_since(refs) && debts_at(pulled_in)); i++)
     @(posedge clk);
 
   // Rows opened on both subchannels just before the command
@@ -418,7 +448,7 @@ task automatic test_sr_entry_open_page();
   drain();
   apb.write(RegCtrl, 0);
   apb.wait_idle();
-  check(u_dimm0.any_bank_open() || u_dimm1.any_bank_open(),
+  check(any_bank_open(),
         "scenario not reached: no page open before the self-refresh command");
   apb.write(RegPowerCmd, SrEnter);
   wait_power(PowerSelfRefresh);
@@ -446,7 +476,7 @@ task automatic test_list_act_queued();
   apb.wait_idle();
 
   list.delete();
-  list.push_back(cmb_apb_driver::op(CMD_PREA, 3, (cfg.tim[1] + 7) / 8 + 40));
+  list.push_back(cmb_apb_driver::op(CMD_PREA, cmb_apb_driver::AllSc, (cfg.tim[1] + 7) / 8 + 40));
   act = cmb_apb_driver::op(CMD_ACT, 1, 4, 17'h55);
   act.bg = 2;
   act.ba = 1;

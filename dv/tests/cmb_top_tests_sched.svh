@@ -173,7 +173,7 @@ function void slot_error(string msg);
 endfunction
 
 function int dimm_debt(int s);
-  return (s == 0) ? u_dimm0.refresh_debt() : u_dimm1.refresh_debt();
+  return dimm_refresh_debt(s);
 endfunction
 
 // Banks a refresh or RFM covers: all, or index ba in every group
@@ -273,7 +273,7 @@ endfunction
 // interval can end a cycle or two ahead of the model's
 function int rfm_debt_ahead(int s);
   longint ahead;
-  ahead = (s == 0) ? u_dimm0.cycles_to_interval_end() : u_dimm1.cycles_to_interval_end();
+  ahead = dimm_cycles_to_interval_end(s);
   return dimm_debt(s) + ((ahead >= 0 && ahead <= RfmGrace) ? 1 : 0);
 endfunction
 
@@ -722,11 +722,12 @@ endtask
 
 task automatic program_arbiter(int unsigned age_limit, int unsigned window,
                                int unsigned lines[MaxPorts]);
-  int unsigned word;
-  word = 0;
-  for (int p = 0; p < MaxPorts; p++) word |= (lines[p] & 255) << (8 * p);
+  int unsigned word[2];
+  word = '{0, 0};
+  for (int p = 0; p < MaxPorts; p++) word[p/4] |= (lines[p] & 255) << (8 * (p % 4));
   apb.write(RegArbAge, age_limit & 10'h3FF);
-  apb.write(RegCapLines, word);
+  apb.write(RegCapLines, word[0]);
+  if (NumPorts > 4) apb.write(RegCapLines1, word[1]);
   apb.write(RegCapWindow, window & 12'hFFF);
 endtask
 
@@ -1532,7 +1533,7 @@ task automatic test_ref_same_bank();
   join
   elapsed = cycle - start;
   for (int s = 0; s < NumSc; s++) begin
-    rounds = (s == 0) ? u_dimm0.refsb_round_count() : u_dimm1.refsb_round_count();
+    rounds = dimm_refsb_round_count(s);
     $display("sc%0d: %0d REFSB, %0d whole rounds in %0d cycles, %0d commands to other banks during tRFCsb, %0d cycles with ACT and REFSB",
              s, refsb_seen[s], rounds, elapsed, beside_refsb[s], act_with_refsb[s]);
     check(longint'(rounds) + cfg.ref_postpone >= elapsed / 650,
@@ -1656,19 +1657,19 @@ task automatic rfm_hammer_phase(int unsigned sc, int unsigned bg, int unsigned b
   rfm_cmd = same_bank ? CMD_RFMSB : CMD_RFMAB;
   other_cmd = same_bank ? CMD_RFMAB : CMD_RFMSB;
   program_row_hammer(RfmThresh, 20, RefDec, RfmDec, same_bank);
-  acts_before = (sc == 0) ? u_dimm0.total_acts(bank) : u_dimm1.total_acts(bank);
-  rfms_before = (sc == 0) ? u_dimm0.command_count(rfm_cmd) : u_dimm1.command_count(rfm_cmd);
-  wrong_before = (sc == 0) ? u_dimm0.command_count(other_cmd) : u_dimm1.command_count(other_cmd);
+  acts_before = dimm_total_acts(sc, bank);
+  rfms_before = dimm_command_count(sc, rfm_cmd);
+  wrong_before = dimm_command_count(sc, other_cmd);
   refs_before = refab_seen[sc] + refsb_seen[sc];
   judged_before = rfm_bound_judged;
   hammer_serial(0, sc, bg, ba, reads);
   wait_cycles(100);
-  acts = ((sc == 0) ? u_dimm0.total_acts(bank) : u_dimm1.total_acts(bank)) - acts_before;
-  rfms = ((sc == 0) ? u_dimm0.command_count(rfm_cmd) : u_dimm1.command_count(rfm_cmd)) - rfms_before;
-  wrong_rfms = ((sc == 0) ? u_dimm0.command_count(other_cmd) : u_dimm1.command_count(other_cmd))
+  acts = (dimm_total_acts(sc, bank)) - acts_before;
+  rfms = (dimm_command_count(sc, rfm_cmd)) - rfms_before;
+  wrong_rfms = (dimm_command_count(sc, other_cmd))
       - wrong_before;
   refs = int'(refab_seen[sc] + refsb_seen[sc] - refs_before);
-  peak = (sc == 0) ? u_dimm0.max_act_count(bank) : u_dimm1.max_act_count(bank);
+  peak = dimm_max_act_count(sc, bank);
   $display("sc%0d bg%0d ba%0d, %s: %0d reads, %0d ACT, %0d RFM, %0d refreshes, highest count %0d (RFM_THRESH %0d), %0d RFM requests judged",
            sc, bg, ba, same_bank ? "RFMSB" : "RFMAB", reads, acts, rfms, refs, peak, RfmThresh,
            rfm_bound_judged - judged_before);
@@ -2755,6 +2756,11 @@ endfunction
 // full, each at its own QoS with aging and caps off. QoS only orders the grants into the
 // queue, so a port completes at least as many lines as every port of lower QoS, and the
 // top-QoS port more than an even share.
+// QoS 3, 7, 11 and 15 for four ports, and 1, 3 and so on to 15 for eight
+function bit [3:0] qos_of_port(int p);
+  return (NumPorts > 4) ? 4'(2 * p + 1) : 4'(4 * p + 3);
+endfunction
+
 task automatic test_arb_qos();
   localparam int unsigned Warmup = 1000;
   localparam int unsigned Window = 6000;
@@ -2770,7 +2776,7 @@ task automatic test_arb_qos();
     if (c == int'(Warmup)) for (int p = 0; p < MaxPorts; p++) start_count[p] = sb.rd_done[p];
     for (int p = 0; p < int'(NumPorts); p++)
     if (master[p].ar_q.size() < 4)
-      send(p, qos_read(p, random_sc0_line(17'h400), 4'(4 * p + 3), 8'(test_rng.range(7))));
+      send(p, qos_read(p, random_sc0_line(17'h400), qos_of_port(p), 8'(test_rng.range(7))));
     @(posedge clk);
   end
   total = 0;
@@ -2780,13 +2786,13 @@ task automatic test_arb_qos();
   end
   drain(400_000);
   for (int p = 0; p < int'(NumPorts); p++)
-  $display("port %0d QoS %0d: %0d of %0d lines in %0d cycles (%0.1f%%)", p, 4 * p + 3, done[p],
+  $display("port %0d QoS %0d: %0d of %0d lines in %0d cycles (%0.1f%%)", p, qos_of_port(p), done[p],
            total, Window, 100.0 * real'(done[p]) / real'(total + 1));
   check(total > Window / 4, $sformatf("only %0d lines in %0d cycles", total, Window));
   check(done[0] * NumPorts < total, "scenario not reached: the lowest-QoS port was not held back");
   for (int p = 1; p < int'(NumPorts); p++)
   check(done[p] >= done[p-1], $sformatf("port %0d at QoS %0d completed %0d lines, port %0d at QoS %0d %0d",
-                                        p, 4 * p + 3, done[p], p - 1, 4 * p - 1, done[p-1]));
+                                        p, qos_of_port(p), done[p], p - 1, qos_of_port(p - 1), done[p-1]));
   check(done[NumPorts-1] * NumPorts > total, $sformatf(
         "top-QoS port completed %0d of %0d lines, no more than an even share", done[NumPorts-1], total));
 endtask
