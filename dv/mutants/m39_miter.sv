@@ -1,9 +1,7 @@
 // Sequential miter of mutant m39: the original power sequencer and the mutant side by side
 module cmb_m39_miter
   import cmb_pkg::*;
-#(
-    parameter int unsigned NumSc = 2
-) (
+(
     input logic clk,
     input logic rst_in,
     input logic por_in,
