@@ -7,7 +7,7 @@
 bit     dram_reset_watch = 1'b0;
 longint dram_reset_low = 0;
 
-always @(negedge clk) if (dram_reset_watch && dram_reset_n !== 1'b1) dram_reset_low++;
+always @(negedge clk) if (dram_reset_watch && dram_reset_n !== '1) dram_reset_low++;
 
 // The slot monitor's activation counts restart as the controller's do: at 511 after a
 // controller reset while the DRAM runs, and at 0 after a power-on reset. Until the first ACT
@@ -17,7 +17,7 @@ bit rh_clamp_pending = 1'b0;
 always @(negedge clk) begin
   if (!rst_n) begin
     for (int s = 0; s < NumSc; s++)
-    for (int b = 0; b < NumBanks; b++) slot_count[s][b] = (por_n && dram_reset_n === 1'b1) ? 511 : 0;
+    for (int b = 0; b < NumBanks; b++) slot_count[s][b] = (por_n && dram_reset_n[s/2] === 1'b1) ? 511 : 0;
     rh_rfm_thresh = 0;
     rh_block_thresh = 0;
     rh_ref_dec = 0;
