@@ -567,100 +567,114 @@ final
 // The monitor's loops stay unrolled. Kept rolled with unroll_disable, Verilator 5.052 gave
 // wrong results in them (an RFM was flagged behind a refresh the monitor recorded as not owed).
 // Unrolled, this block is a function of about 160,000 lines, which the -O0 build compiles in minutes.
+function void rfm_monitor_sc(int s);
+  int debt;
+  bit refsb_now;
+  bit act_now;
+  debt = dimm_debt(s);
+  if (debt > 0) begin
+    if (debt_owed_since[s] < 0) debt_owed_since[s] = cycle;
+  end else debt_owed_since[s] = -1;
+  refsb_now = 1'b0;
+  act_now = 1'b0;
+  if (!rst_n) begin
+    rfm_bound_reset(s);
+    return;
+  end
+  rfm_bound_begin(s);
+  for (int k = 0; k < SlotsPerCycle; k++) begin
+    cmb_slot_t slot;
+    int unsigned bank;
+    longint tck;
+    slot = phy_slot[s][k];
+    if (slot.valid !== 1'b1) continue;
+    bank = 32'({slot.bg, slot.ba});
+    tck = cycle * SlotsPerCycle + k;
+    if ((slot.cmd == CMD_ACT || slot.cmd == CMD_RD || slot.cmd == CMD_WR) && tck < refsb_until[s]
+        && bank % 4 != refsb_index[s])
+      beside_refsb[s]++;
+    rfm_bound_command(s, slot);
+    case (slot.cmd)
+      CMD_ACT: begin
+        act_now = 1'b1;
+        if (slot_count[s][bank] < 511) slot_count[s][bank]++;
+        if (slot_count[s][bank] > slot_count_max[s][bank]) slot_count_max[s][bank] = slot_count[s][bank];
+        act_time[s][bank] = cycle;
+        act_row[s][bank] = 32'(slot.addr);
+        if (rh_rfm_thresh != 0 && slot_count[s][bank] == rh_rfm_thresh && debt > 0
+            && covers(!ref_same_bank_mode, 32'(refsb_next[s]), bank))
+          owed_refresh_met_rfm++;
+      end
+      CMD_WR: begin
+        if (wr_log_on) wr_log[s].push_back(cycle);
+        if (wr_run_on) begin
+          window_wr[s]++;
+          wr_run[s]++;
+          if (wr_run[s] > wr_run_max[s]) wr_run_max[s] = wr_run[s];
+        end
+      end
+      CMD_RD: begin
+        if (wr_run_on) window_rd[s]++;
+        wr_run[s] = 0;
+        if (col_stats_on && col_last_rd[s] >= 0) begin
+          col_pairs++;
+          if (col_last_bg[s] == int'(slot.bg)) col_pairs_same_bg++;
+          else if (tck - col_last_rd[s] == longint'(cfg.tim[6])) col_pairs_ccd_s++;
+        end
+        col_last_rd[s] = tck;
+        col_last_bg[s] = int'(slot.bg);
+      end
+      CMD_REFAB: begin
+        refab_seen[s]++;
+        last_refresh_time[s] = cycle;
+        refsb_next[s] = 0;
+        lower_counts(s, 1'b1, 0, rh_ref_dec);
+      end
+      CMD_REFSB: begin
+        refsb_now = 1'b1;
+        refsb_seen[s]++;
+        last_refresh_time[s] = cycle;
+        if (!ref_same_bank_mode) slot_error($sformatf("sc%0d REFSB in all-bank mode", s));
+        if (int'(slot.ba) != refsb_next[s] || slot.bg != 0)
+          slot_error($sformatf("sc%0d REFSB bg%0d ba%0d in cycle %0d, expected bg0 ba%0d", s,
+                               slot.bg, slot.ba, cycle, refsb_next[s]));
+        refsb_next[s] = (int'(slot.ba) + 1) % 4;
+        refsb_until[s] = tck + longint'(cfg.tim[14]);
+        refsb_index[s] = int'(slot.ba);
+        lower_counts(s, 1'b0, 32'(slot.ba), rh_ref_dec);
+      end
+      CMD_RFMAB, CMD_RFMSB: begin
+        rfm_seen[s]++;
+        last_rfm_time[s] = cycle;
+        check_rfm(s, slot);
+        rfm_name_check(s, slot);
+        lower_counts(s, slot.cmd == CMD_RFMAB, 32'(slot.ba), rh_rfm_dec);
+      end
+      default: ;
+    endcase
+  end
+  if (refsb_now && act_now) act_with_refsb[s]++;
+  rfm_bound_end(s, act_now);
+endfunction
+
+// Subchannels 2 and 3 have a block of their own, run between the first block's subchannels and
+// the end of its cycle, because one block over four unrolled subchannels made a function that
+// gcc took most of an hour to compile
 always begin
   @(negedge clk);
   #0.05;
   if (rst_n) rfm_bound_cycle();
-  for (int s = 0; s < NumSc; s++) begin
-    int debt;
-    bit refsb_now;
-    bit act_now;
-    debt = dimm_debt(s);
-    if (debt > 0) begin
-      if (debt_owed_since[s] < 0) debt_owed_since[s] = cycle;
-    end else debt_owed_since[s] = -1;
-    refsb_now = 1'b0;
-    act_now = 1'b0;
-    if (!rst_n) begin
-      rfm_bound_reset(s);
-      continue;
-    end
-    rfm_bound_begin(s);
-    for (int k = 0; k < SlotsPerCycle; k++) begin
-      cmb_slot_t slot;
-      int unsigned bank;
-      longint tck;
-      slot = phy_slot[s][k];
-      if (slot.valid !== 1'b1) continue;
-      bank = 32'({slot.bg, slot.ba});
-      tck = cycle * SlotsPerCycle + k;
-      if ((slot.cmd == CMD_ACT || slot.cmd == CMD_RD || slot.cmd == CMD_WR) && tck < refsb_until[s]
-          && bank % 4 != refsb_index[s])
-        beside_refsb[s]++;
-      rfm_bound_command(s, slot);
-      case (slot.cmd)
-        CMD_ACT: begin
-          act_now = 1'b1;
-          if (slot_count[s][bank] < 511) slot_count[s][bank]++;
-          if (slot_count[s][bank] > slot_count_max[s][bank]) slot_count_max[s][bank] = slot_count[s][bank];
-          act_time[s][bank] = cycle;
-          act_row[s][bank] = 32'(slot.addr);
-          if (rh_rfm_thresh != 0 && slot_count[s][bank] == rh_rfm_thresh && debt > 0
-              && covers(!ref_same_bank_mode, 32'(refsb_next[s]), bank))
-            owed_refresh_met_rfm++;
-        end
-        CMD_WR: begin
-          if (wr_log_on) wr_log[s].push_back(cycle);
-          if (wr_run_on) begin
-            window_wr[s]++;
-            wr_run[s]++;
-            if (wr_run[s] > wr_run_max[s]) wr_run_max[s] = wr_run[s];
-          end
-        end
-        CMD_RD: begin
-          if (wr_run_on) window_rd[s]++;
-          wr_run[s] = 0;
-          if (col_stats_on && col_last_rd[s] >= 0) begin
-            col_pairs++;
-            if (col_last_bg[s] == int'(slot.bg)) col_pairs_same_bg++;
-            else if (tck - col_last_rd[s] == longint'(cfg.tim[6])) col_pairs_ccd_s++;
-          end
-          col_last_rd[s] = tck;
-          col_last_bg[s] = int'(slot.bg);
-        end
-        CMD_REFAB: begin
-          refab_seen[s]++;
-          last_refresh_time[s] = cycle;
-          refsb_next[s] = 0;
-          lower_counts(s, 1'b1, 0, rh_ref_dec);
-        end
-        CMD_REFSB: begin
-          refsb_now = 1'b1;
-          refsb_seen[s]++;
-          last_refresh_time[s] = cycle;
-          if (!ref_same_bank_mode) slot_error($sformatf("sc%0d REFSB in all-bank mode", s));
-          if (int'(slot.ba) != refsb_next[s] || slot.bg != 0)
-            slot_error($sformatf("sc%0d REFSB bg%0d ba%0d in cycle %0d, expected bg0 ba%0d", s,
-                                 slot.bg, slot.ba, cycle, refsb_next[s]));
-          refsb_next[s] = (int'(slot.ba) + 1) % 4;
-          refsb_until[s] = tck + longint'(cfg.tim[14]);
-          refsb_index[s] = int'(slot.ba);
-          lower_counts(s, 1'b0, 32'(slot.ba), rh_ref_dec);
-        end
-        CMD_RFMAB, CMD_RFMSB: begin
-          rfm_seen[s]++;
-          last_rfm_time[s] = cycle;
-          check_rfm(s, slot);
-          rfm_name_check(s, slot);
-          lower_counts(s, slot.cmd == CMD_RFMAB, 32'(slot.ba), rh_rfm_dec);
-        end
-        default: ;
-      endcase
-    end
-    if (refsb_now && act_now) act_with_refsb[s]++;
-    rfm_bound_end(s, act_now);
-  end
+  for (int s = 0; s < 2 && s < NumSc; s++) rfm_monitor_sc(s);
+  if (NumSc > 2) #0.01;
   rfm_thresh_written = 1'b0;
+end
+
+if (NumSc > 2) begin : gen_rfm_monitor_high
+  always begin
+    @(negedge clk);
+    #0.055;
+    for (int s = 2; s < NumSc; s++) rfm_monitor_sc(s);
+  end
 end
 
 // ---------------------------------------------------------------------------
