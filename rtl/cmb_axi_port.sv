@@ -1,13 +1,15 @@
 // AXI4 slave port. AR and AW are taken independently, split into 64-byte
 // line requests and queued per subchannel. The read side keeps same-ID order
 // through its return slots and return banks, and the write side gathers W
-// beats into whole lines in the write buffer until a subchannel fetches them.
+// beats into whole lines in its channel's write buffer until a subchannel of
+// that channel fetches them.
 module cmb_axi_port
   import cmb_pkg::*;
 #(
-    parameter int unsigned PortIndex = 0,
-    parameter int unsigned NumSc     = 2,
-    parameter int unsigned Channels  = 1
+    parameter  int unsigned PortIndex = 0,
+    parameter  int unsigned NumSc     = 2,
+    parameter  int unsigned Channels  = 1,
+    localparam int unsigned ScW       = $clog2(NumSc)
 ) (
     input logic     clk,
     input logic     rst_n,
@@ -77,8 +79,9 @@ module cmb_axi_port
     output logic          [NumSc-1:0] port_arb_wr_valid,
     input  logic          [NumSc-1:0] arb_port_wr_ready,
 
-    // Write data fetch, data valid the cycle after the request
-    input  cmb_fetch_req_t  [NumSc-1:0] dp_port_fetch_req,
+    // Write data fetch, data valid the cycle after the request, one read
+    // path per channel
+    input  cmb_fetch_req_t  [   NumSc-1:0] dp_port_fetch_req,
     output cmb_fetch_data_t [Channels-1:0] port_dp_fetch_data,
 
     // Read lines returned by each subchannel
@@ -87,12 +90,14 @@ module cmb_axi_port
     output logic port_idle
 );
 
-  logic [LineAddrW-1:0] sc_mask;
-  logic                 traffic_ready;
-  logic                 rd_idle;
-  logic                 wr_idle;
+  logic [ScW-1:0][LineAddrW-1:0] sc_mask;
+  logic                          traffic_ready;
+  logic                          rd_idle;
+  logic                          wr_idle;
 
-  cmb_sc_mask u_sc_mask (
+  cmb_sc_mask #(
+      .Channels(Channels)
+  ) u_sc_mask (
       .clk          (clk),
       .rst_n        (rst_n),
       .port_idle    (port_idle),
@@ -133,7 +138,8 @@ module cmb_axi_port
 
   cmb_axi_port_wr #(
       .PortIndex(PortIndex),
-      .NumSc    (NumSc)
+      .NumSc    (NumSc),
+      .Channels (Channels)
   ) u_wr (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -160,7 +166,7 @@ module cmb_axi_port
       .port_arb_wr_valid (port_arb_wr_valid),
       .arb_port_wr_ready (arb_port_wr_ready),
       .dp_port_fetch_req (dp_port_fetch_req),
-      .port_dp_fetch_data(port_dp_fetch_data[0]),
+      .port_dp_fetch_data(port_dp_fetch_data),
       .wr_idle           (wr_idle)
   );
 

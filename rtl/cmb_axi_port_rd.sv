@@ -1,25 +1,26 @@
 // Read side of an AXI port. Each AR burst is split into line runs, and every
 // line takes one of the 32 return slots before its request enters the FIFO of
-// its subchannel. Slots of one ID key form a chain through a stored head flag,
+// its subchannel (2 * channel + subchannel with two channels). Slots of one ID key form a chain through a stored head flag,
 // a youngest flag and a next index, and only the head of a chain may go to R,
 // so R keeps AR order per ID whatever order the subchannels return in. Returned
-// lines stay in their slot's entry of the return bank, a register file with
-// its own read port, and R reads the line there on every cycle it shows one of
-// its beats, so no line is copied into an output buffer.
+// lines stay in their slot's entry of their subchannel's return bank, a
+// register file with its own read port, and R reads the line there on every
+// cycle it shows one of its beats, so no line is copied into an output buffer.
 module cmb_axi_port_rd
   import cmb_pkg::*;
 #(
-    parameter int unsigned PortIndex = 0,
-    parameter int unsigned NumSc     = 2
+    parameter  int unsigned PortIndex = 0,
+    parameter  int unsigned NumSc     = 2,
+    localparam int unsigned ScW       = $clog2(NumSc)
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
+    input logic                              clk,
+    input logic                              rst_n,
     // Only the capacity is read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input cmb_cfg_t                 cfg,
+    input cmb_cfg_t                          cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     [LineAddrW-1:0] sc_mask,
-    input logic                     traffic_ready,
+    input logic     [ScW-1:0][LineAddrW-1:0] sc_mask,
+    input logic                              traffic_ready,
 
     // AXI read address
     input  logic                s_axi_arvalid,
@@ -68,7 +69,7 @@ module cmb_axi_port_rd
 
   // Per-slot fields read when the line goes to R
   typedef struct packed {
-    logic              sc;
+    logic [ScW-1:0]    sc;
     logic              decerr;
     logic [AxiIdW-1:0] id;
     beats_t            beats;
@@ -107,7 +108,7 @@ module cmb_axi_port_rd
   logic                                     split_idle;
   logic        [     AxiIdW-1:0]            split_run_id;
   logic        [    AxiQosW-1:0]            split_run_qos;
-  logic                                     run_sc;
+  logic        [        ScW-1:0]            run_sc;
   logic                                     run_out_of_range;
 
   // Request FIFOs
@@ -151,6 +152,7 @@ module cmb_axi_port_rd
   logic                                     pick_fire;
 
   // Return banks
+  logic        [      NumSc-1:0]            bank_wr_en;
   logic        [      NumSc-1:0]            bank_rd_en;
   logic        [ReturnSlotW-1:0]            bank_rd_addr;
   logic        [      NumSc-1:0][LineW-1:0] bank_rdata;
@@ -201,7 +203,10 @@ module cmb_axi_port_rd
   assign {split_run_id, split_run_qos} = split_run_user;
 
   // Subchannel and range of the line
-  assign run_sc = ^(split_run_line & sc_mask);
+  for (genvar b = 0; b < ScW; b++) begin : g_run_sc
+    assign run_sc[b] = ^(split_run_line & sc_mask[b]);
+  end
+
   assign run_out_of_range = {1'b0, split_run_line} >= cfg.capacity;
 
   // Slot reservation
@@ -251,7 +256,7 @@ module cmb_axi_port_rd
   assign fifo_push_entry.line  = split_run_line;
 
   for (genvar s = 0; s < NumSc; s++) begin : g_fifo
-    assign fifo_push[s] = alloc_fire && !run_out_of_range && (run_sc == 1'(s));
+    assign fifo_push[s] = alloc_fire && !run_out_of_range && (run_sc == ScW'(s));
 
     cmb_line_fifo #(
         .Width($bits(fifo_entry_t)),
@@ -417,7 +422,7 @@ module cmb_axi_port_rd
   end
 
   // Return banks, one per subchannel, in 64-bit register file slices. A
-  // picked line is read from both banks, because its subchannel comes out of
+  // picked line is read from every bank, because its subchannel comes out of
   // the slot register file with it. The line on R is read again on every
   // cycle it is shown, since read data is only good for the cycle after a
   // read. An entry is read only once its slot is marked ready, so the two
@@ -425,7 +430,8 @@ module cmb_axi_port_rd
   assign bank_rd_addr = pick_fire ? pick_idx : out_slot_q;
 
   for (genvar s = 0; s < NumSc; s++) begin : g_bank
-    assign bank_rd_en[s] = pick_fire || (out_valid_q && !out_pop && (out_head.sc == 1'(s)));
+    assign bank_wr_en[s] = dp_port_ret[s].valid;
+    assign bank_rd_en[s] = pick_fire || (out_valid_q && !out_pop && (out_head.sc == ScW'(s)));
 
     for (genvar k = 0; k < Slices; k++) begin : g_slice
       cmb_ram_rf #(
@@ -433,7 +439,7 @@ module cmb_axi_port_rd
           .Depth(ReturnSlots)
       ) u_bank (
           .clk    (clk),
-          .wr_en  (dp_port_ret[s].valid),
+          .wr_en  (bank_wr_en[s]),
           .wr_addr(dp_port_ret[s].rslot),
           .wr_data(dp_port_ret[s].data[k*SliceW+:SliceW]),
           .rd_en  (bank_rd_en[s]),
@@ -492,9 +498,9 @@ module cmb_axi_port_rd
   // Beat data. An out-of-range line selects no half and reads as zeros.
   always_comb begin
     for (int unsigned s = 0; s < NumSc; s++) begin
-      out_half_sel[s][0] = !out_head.decerr && (out_head.sc == 1'(s)) &&
+      out_half_sel[s][0] = !out_head.decerr && (out_head.sc == ScW'(s)) &&
           !out_head.beats.off[LineOffsetW-1];
-      out_half_sel[s][1] = !out_head.decerr && (out_head.sc == 1'(s)) &&
+      out_half_sel[s][1] = !out_head.decerr && (out_head.sc == ScW'(s)) &&
           out_head.beats.off[LineOffsetW-1];
     end
   end

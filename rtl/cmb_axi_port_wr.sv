@@ -1,25 +1,28 @@
 // Write side of an AXI port. AW bursts are split into line runs, and the W
 // beats of each run are merged under their strobes into a half-line assembly
-// register. The write buffer keeps each half of its 32 lines in a RAM of its
-// own, so a finished half is written there on its own (a fetch from a
-// subchannel wins both RAMs). When the run ends, its strobes go to a register
-// file at the line's index and its request enters the FIFO of its subchannel.
-// B leaves in AW order once every line of its burst has been taken by an
-// arbiter or dropped as out of range.
+// register. Each channel has a write buffer of its own (32 lines with one
+// channel, 16 per channel with two), which keeps each half of its lines in a
+// RAM of its own, so a finished half is written there on its own (a fetch from
+// a subchannel of that channel wins both RAMs). When the run ends, its strobes
+// go to the buffer's register file at the line's index and its request enters
+// the FIFO of its subchannel. B leaves in AW order once every line of its
+// burst has been taken by an arbiter or dropped as out of range.
 module cmb_axi_port_wr
   import cmb_pkg::*;
 #(
-    parameter int unsigned PortIndex = 0,
-    parameter int unsigned NumSc     = 2
+    parameter  int unsigned PortIndex = 0,
+    parameter  int unsigned NumSc     = 2,
+    parameter  int unsigned Channels  = 1,
+    localparam int unsigned ScW       = $clog2(NumSc)
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
+    input logic                              clk,
+    input logic                              rst_n,
     // Only the capacity is read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input cmb_cfg_t                 cfg,
+    input cmb_cfg_t                          cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     [LineAddrW-1:0] sc_mask,
-    input logic                     traffic_ready,
+    input logic     [ScW-1:0][LineAddrW-1:0] sc_mask,
+    input logic                              traffic_ready,
 
     // AXI write address
     input  logic                s_axi_awvalid,
@@ -48,12 +51,13 @@ module cmb_axi_port_wr
     output logic          [NumSc-1:0] port_arb_wr_valid,
     input  logic          [NumSc-1:0] arb_port_wr_ready,
 
-    // Write data fetch. Every buffer line keeps its own strobes, so the
-    // partial flag and strobe index of a fetch are not needed here.
+    // Write data fetch, one read path per channel. Every buffer line keeps
+    // its own strobes, so the partial flag and strobe index of a fetch are
+    // not needed here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cmb_fetch_req_t  [NumSc-1:0] dp_port_fetch_req,
+    input  cmb_fetch_req_t  [   NumSc-1:0] dp_port_fetch_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    output cmb_fetch_data_t             port_dp_fetch_data,
+    output cmb_fetch_data_t [Channels-1:0] port_dp_fetch_data,
 
     output logic wr_idle
 );
@@ -65,10 +69,12 @@ module cmb_axi_port_wr
   localparam int unsigned HalfW = LineW / 2;
   localparam int unsigned HalfBytes = LineBytes / 2;
   localparam int unsigned HalfOffsetW = LineOffsetW - 1;
+  localparam int unsigned BufLines = WriteBufLines / Channels;
+  localparam int unsigned BufIdxW = $clog2(BufLines);
 
   // A finished line as its request needs it
   typedef struct packed {
-    logic                 sc;
+    logic [ScW-1:0]       sc;
     logic                 out_of_range;
     logic                 last;
     logic [BurstW-1:0]    burst;
@@ -86,84 +92,87 @@ module cmb_axi_port_wr
   } fifo_entry_t;
 
   // Splitter
-  logic                                        split_burst_ready;
-  logic                                        split_run_valid;
-  logic        [    LineAddrW-1:0]             split_run_line;
-  logic        [  LineOffsetW-1:0]             split_run_off;
-  logic        [              2:0]             split_run_size;
-  logic        [  LineOffsetW-1:0]             split_run_wmask;
-  logic        [              6:0]             split_run_count;
-  logic                                        split_run_last;
-  logic        [        UserW-1:0]             split_run_user;
-  logic                                        split_idle;
-  logic        [       BurstW-1:0]             split_run_burst;
-  logic        [      AxiQosW-1:0]             split_run_qos;
-  logic                                        aw_fire;
+  logic                                           split_burst_ready;
+  logic                                           split_run_valid;
+  logic        [    LineAddrW-1:0]                split_run_line;
+  logic        [  LineOffsetW-1:0]                split_run_off;
+  logic        [              2:0]                split_run_size;
+  logic        [  LineOffsetW-1:0]                split_run_wmask;
+  logic        [              6:0]                split_run_count;
+  logic                                           split_run_last;
+  logic        [        UserW-1:0]                split_run_user;
+  logic                                           split_idle;
+  logic        [       BurstW-1:0]                split_run_burst;
+  logic        [      AxiQosW-1:0]                split_run_qos;
+  logic                                           aw_fire;
 
   // Burst table
-  logic        [       Bursts-1:0][AxiIdW-1:0] burst_id_q;
-  logic        [       Bursts-1:0]             burst_decerr_q;
-  logic        [       Bursts-1:0]             burst_done_q;
-  logic        [       Bursts-1:0]             burst_valid_q;
-  logic        [       BurstW-1:0]             burst_head_q;
-  logic        [       BurstW-1:0]             burst_tail_q;
-  logic                                        burst_full_q;
-  logic                                        burst_queued;
-  logic                                        b_fire;
+  logic        [       Bursts-1:0][   AxiIdW-1:0] burst_id_q;
+  logic        [       Bursts-1:0]                burst_decerr_q;
+  logic        [       Bursts-1:0]                burst_done_q;
+  logic        [       Bursts-1:0]                burst_valid_q;
+  logic        [       BurstW-1:0]                burst_head_q;
+  logic        [       BurstW-1:0]                burst_tail_q;
+  logic                                           burst_full_q;
+  logic                                           burst_queued;
+  logic                                           b_fire;
 
   // W beat and assembly
-  logic        [              6:0]             beat_count_q;
-  logic        [  LineOffsetW-1:0]             beat_off_q;
-  logic        [  LineOffsetW-1:0]             beat_off;
-  logic        [  HalfOffsetW-1:0]             beat_upper;
-  logic        [  LineOffsetW-1:0]             beat_aligned;
-  logic        [  LineOffsetW-1:0]             beat_next_off;
-  logic                                        beat_high;
-  logic        [    HalfBytes-1:0]             beat_lanes;
-  logic        [    HalfBytes-1:0]             beat_strobe;
-  logic                                        beat_ends_run;
-  logic                                        w_fire;
+  logic        [              6:0]                beat_count_q;
+  logic        [  LineOffsetW-1:0]                beat_off_q;
+  logic        [  LineOffsetW-1:0]                beat_off;
+  logic        [  HalfOffsetW-1:0]                beat_upper;
+  logic        [  LineOffsetW-1:0]                beat_aligned;
+  logic        [  LineOffsetW-1:0]                beat_next_off;
+  logic                                           beat_high;
+  logic        [    HalfBytes-1:0]                beat_lanes;
+  logic        [    HalfBytes-1:0]                beat_strobe;
+  logic                                           beat_ends_run;
+  logic                                           w_fire;
 
   // Half assembly. A half is finished when the run ends or moves on to the
   // other half, and one that cannot be written at once waits in the register.
-  logic                                        asm_full_q;
-  logic                                        asm_high_q;
-  logic                                        asm_last_q;
-  logic        [        HalfW-1:0]             asm_data_q;
-  logic        [    LineBytes-1:0]             asm_strobe_q;
-  logic        [        HalfW-1:0]             asm_data;
-  logic        [    LineBytes-1:0]             asm_strobe;
-  logic                                        half_done;
-  logic                                        half_valid;
-  logic                                        half_high;
-  logic                                        half_last;
-  logic                                        half_room;
-  logic                                        half_store;
-  logic                                        asm_drain;
-  logic                                        line_done;
-  logic                                        line_direct;
-  logic                                        line_valid;
-  logic                                        line_store;
-  logic                                        line_partial;
-  line_info_t                                  line_info;
+  logic                                           asm_full_q;
+  logic                                           asm_high_q;
+  logic                                           asm_last_q;
+  logic        [        HalfW-1:0]                asm_data_q;
+  logic        [    LineBytes-1:0]                asm_strobe_q;
+  logic        [        HalfW-1:0]                asm_data;
+  logic        [    LineBytes-1:0]                asm_strobe;
+  logic                                           half_done;
+  logic                                           half_valid;
+  logic                                           half_high;
+  logic                                           half_last;
+  logic                                           half_room;
+  logic                                           half_store;
+  logic                                           asm_drain;
+  logic                                           line_done;
+  logic                                           line_direct;
+  logic                                           line_valid;
+  logic                                           line_store;
+  logic                                           line_partial;
+  line_info_t                                     line_info;
 
-  // Write buffer. A line whose first half is written keeps its index.
-  logic        [WriteBufLines-1:0]             wbuf_busy_q;
-  logic        [    WriteBufW-1:0]             wbuf_alloc;
-  logic                                        line_open_q;
-  logic        [    WriteBufW-1:0]             line_wbuf_q;
-  logic        [    WriteBufW-1:0]             line_wbuf;
-  logic        [    WriteBufW-1:0]             wbuf_addr;
-  logic                                        fetch_valid;
-  logic                                        fetch_sc;
-  logic        [    WriteBufW-1:0]             fetch_wbuf;
+  // Write buffers. A line whose first half is written keeps its index. A
+  // buffer index is the channel above the line of that channel's buffer, and
+  // the busy flags are kept by buffer index.
+  logic        [WriteBufLines-1:0]                wbuf_busy_q;
+  logic        [     Channels-1:0]                wbuf_full;
+  logic        [     Channels-1:0][  BufIdxW-1:0] wbuf_alloc;
+  logic                                           line_ch;
+  logic                                           line_open_q;
+  logic        [      BufIdxW-1:0]                line_idx_q;
+  logic        [      BufIdxW-1:0]                line_idx;
+  logic        [    WriteBufW-1:0]                line_wbuf;
+  logic        [     Channels-1:0]                fetch_valid;
+  logic        [     Channels-1:0][WriteBufW-1:0] fetch_wbuf;
 
   // Request FIFOs
-  logic        [        NumSc-1:0]             fifo_push;
-  logic        [        NumSc-1:0]             fifo_full;
-  logic        [        NumSc-1:0]             fifo_empty;
-  fifo_entry_t                                 fifo_push_entry;
-  fifo_entry_t [        NumSc-1:0]             fifo_head;
+  logic        [        NumSc-1:0]                fifo_push;
+  logic        [        NumSc-1:0]                fifo_full;
+  logic        [        NumSc-1:0]                fifo_empty;
+  fifo_entry_t                                    fifo_push_entry;
+  fifo_entry_t [        NumSc-1:0]                fifo_head;
 
   // AW split
   assign s_axi_awready = traffic_ready && split_burst_ready && !burst_full_q;
@@ -246,7 +255,10 @@ module cmb_axi_port_wr
   end
 
   // The run stays in the splitter until its line is stored or dropped
-  assign line_info.sc = ^(split_run_line & sc_mask);
+  for (genvar b = 0; b < ScW; b++) begin : g_line_sc
+    assign line_info.sc[b] = ^(split_run_line & sc_mask[b]);
+  end
+
   assign line_info.out_of_range = {1'b0, split_run_line} >= cfg.capacity;
   assign line_info.last = split_run_last;
   assign line_info.burst = split_run_burst;
@@ -289,18 +301,9 @@ module cmb_axi_port_wr
     end
   end
 
-  // Half drain. A fetch owns both RAMs in its cycle. An out-of-range line is
-  // dropped here and only marks its burst.
-  assign fetch_valid = dp_port_fetch_req[0].valid || dp_port_fetch_req[1].valid;
-  assign fetch_sc = !dp_port_fetch_req[0].valid;
-  assign fetch_wbuf = dp_port_fetch_req[fetch_sc].wbuf;
-
-  cmb_first_set #(
-      .Width(WriteBufLines)
-  ) u_wbuf_first (
-      .vector(~wbuf_busy_q),
-      .index (wbuf_alloc)
-  );
+  // Half drain. A fetch owns both RAMs of its channel's buffer in its cycle.
+  // An out-of-range line is dropped here and only marks its burst.
+  assign line_ch = (Channels > 1) ? line_info.sc[ScW-1] : 1'b0;
 
   // A half finished by this beat goes straight to the buffer when the RAM is
   // free, so streaming W loses no cycle unless a fetch takes that cycle. The
@@ -310,8 +313,8 @@ module cmb_axi_port_wr
   assign half_valid = asm_full_q || half_done;
   assign half_high = asm_full_q ? asm_high_q : beat_high;
   assign half_last = asm_full_q ? asm_last_q : beat_ends_run;
-  assign half_room = line_info.out_of_range || (!fetch_valid &&
-      (line_open_q || !(&wbuf_busy_q)) && (!half_last || !fifo_full[line_info.sc]));
+  assign half_room = line_info.out_of_range || (!fetch_valid[line_ch] &&
+      (line_open_q || !wbuf_full[line_ch]) && (!half_last || !fifo_full[line_info.sc]));
   assign half_store = half_valid && half_room && !line_info.out_of_range;
 
   assign asm_drain = asm_full_q && asm_last_q && half_room;
@@ -322,8 +325,8 @@ module cmb_axi_port_wr
   assign line_store = line_valid && !line_info.out_of_range;
   assign line_partial = !(&asm_strobe);
 
-  assign line_wbuf = line_open_q ? line_wbuf_q : wbuf_alloc;
-  assign wbuf_addr = fetch_valid ? fetch_wbuf : line_wbuf;
+  assign line_idx = line_open_q ? line_idx_q : wbuf_alloc[line_ch];
+  assign line_wbuf = WriteBufW'({line_ch, line_idx});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,53 +338,83 @@ module cmb_axi_port_wr
 
   always_ff @(posedge clk) begin
     if (half_store) begin
-      line_wbuf_q <= line_wbuf;
+      line_idx_q <= line_idx;
     end
   end
 
-  cmb_ram_sp #(
-      .Width(HalfW),
-      .Depth(WriteBufLines)
-  ) u_wbuf_low (
-      .clk  (clk),
-      .en   (fetch_valid || (half_store && !half_high)),
-      .we   (!fetch_valid),
-      .addr (wbuf_addr),
-      .wdata(asm_data),
-      .rdata(port_dp_fetch_data.data[HalfW-1:0])
-  );
+  // Buffers. Subchannels 2c and 2c + 1 fetch from channel c's buffer only,
+  // and the fetch rule keeps them out of one cycle.
+  for (genvar c = 0; c < Channels; c++) begin : g_buf
+    logic                fetch_high_sc;
+    logic [ BufIdxW-1:0] fetch_idx;
+    logic [ BufIdxW-1:0] addr;
+    logic                store;
+    logic [BufLines-1:0] busy;
 
-  cmb_ram_sp #(
-      .Width(HalfW),
-      .Depth(WriteBufLines)
-  ) u_wbuf_high (
-      .clk  (clk),
-      .en   (fetch_valid || (half_store && half_high)),
-      .we   (!fetch_valid),
-      .addr (wbuf_addr),
-      .wdata(asm_data),
-      .rdata(port_dp_fetch_data.data[LineW-1:HalfW])
-  );
+    assign fetch_valid[c] = dp_port_fetch_req[2*c].valid || dp_port_fetch_req[2*c+1].valid;
+    assign fetch_high_sc = !dp_port_fetch_req[2*c].valid;
+    assign fetch_wbuf[c] = dp_port_fetch_req[2*c+int'(fetch_high_sc)].wbuf;
+    assign fetch_idx = fetch_wbuf[c][BufIdxW-1:0];
 
-  cmb_ram_rf #(
-      .Width(LineBytes),
-      .Depth(WriteBufLines)
-  ) u_strobe (
-      .clk    (clk),
-      .wr_en  (line_store),
-      .wr_addr(line_wbuf),
-      .wr_data(asm_strobe),
-      .rd_en  (fetch_valid),
-      .rd_addr(fetch_wbuf),
-      .rd_data(port_dp_fetch_data.strobe)
-  );
+    assign busy = wbuf_busy_q[c*BufLines+:BufLines];
+    assign wbuf_full[c] = &busy;
+
+    cmb_first_set #(
+        .Width(BufLines)
+    ) u_wbuf_first (
+        .vector(~busy),
+        .index (wbuf_alloc[c])
+    );
+
+    assign store = half_store && (line_ch == 1'(c));
+    assign addr  = fetch_valid[c] ? fetch_idx : line_idx;
+
+    cmb_ram_sp #(
+        .Width(HalfW),
+        .Depth(BufLines)
+    ) u_wbuf_low (
+        .clk  (clk),
+        .en   (fetch_valid[c] || (store && !half_high)),
+        .we   (!fetch_valid[c]),
+        .addr (addr),
+        .wdata(asm_data),
+        .rdata(port_dp_fetch_data[c].data[HalfW-1:0])
+    );
+
+    cmb_ram_sp #(
+        .Width(HalfW),
+        .Depth(BufLines)
+    ) u_wbuf_high (
+        .clk  (clk),
+        .en   (fetch_valid[c] || (store && half_high)),
+        .we   (!fetch_valid[c]),
+        .addr (addr),
+        .wdata(asm_data),
+        .rdata(port_dp_fetch_data[c].data[LineW-1:HalfW])
+    );
+
+    cmb_ram_rf #(
+        .Width(LineBytes),
+        .Depth(BufLines)
+    ) u_strobe (
+        .clk    (clk),
+        .wr_en  (line_store && (line_ch == 1'(c))),
+        .wr_addr(line_idx),
+        .wr_data(asm_strobe),
+        .rd_en  (fetch_valid[c]),
+        .rd_addr(fetch_idx),
+        .rd_data(port_dp_fetch_data[c].strobe)
+    );
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wbuf_busy_q <= '0;
     end else begin
-      if (fetch_valid) begin
-        wbuf_busy_q[fetch_wbuf] <= 1'b0;
+      for (int unsigned c = 0; c < Channels; c++) begin
+        if (fetch_valid[c]) begin
+          wbuf_busy_q[fetch_wbuf[c]] <= 1'b0;
+        end
       end
       if (half_store) begin
         wbuf_busy_q[line_wbuf] <= 1'b1;
@@ -397,7 +430,7 @@ module cmb_axi_port_wr
   assign fifo_push_entry.line = line_info.line;
 
   for (genvar s = 0; s < NumSc; s++) begin : g_fifo
-    assign fifo_push[s] = line_store && (line_info.sc == 1'(s));
+    assign fifo_push[s] = line_store && (line_info.sc == ScW'(s));
 
     cmb_line_fifo #(
         .Width($bits(fifo_entry_t)),

@@ -2,7 +2,9 @@
 module cmb_axi_port_chk
   import cmb_pkg::*;
 #(
-    parameter int unsigned NumSc = 2
+    parameter  int unsigned NumSc    = 2,
+    parameter  int unsigned Channels = 1,
+    localparam int unsigned ScW      = $clog2(NumSc)
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,6 +42,7 @@ module cmb_axi_port_chk
     input logic           [NumSc-1:0] arb_port_wr_ready,
     input cmb_fetch_req_t [NumSc-1:0] dp_port_fetch_req,
     input cmb_ret_t       [NumSc-1:0] dp_port_ret,
+    input logic           [NumSc-1:0] bank_wr_en,
 
     // Return slots
     input logic [ReturnSlots-1:0]               slot_busy,
@@ -62,6 +65,9 @@ module cmb_axi_port_chk
     input logic [        NumSc-1:0] wr_fifo_push,
     input logic [        NumSc-1:0] wr_fifo_full,
     input logic [WriteBufLines-1:0] wbuf_busy,
+    input logic [     Channels-1:0] wbuf_fetch,
+    input logic                     half_store,
+    input logic                     half_ch,
 
     // Assembly register and subchannel mask
     input logic asm_full,
@@ -69,6 +75,12 @@ module cmb_axi_port_chk
 );
 
   localparam int unsigned SeqW = 32;
+  localparam int unsigned BufIdxW = $clog2(WriteBufLines / Channels);
+
+  // Channel of a buffer index, zero with one channel
+  function automatic int unsigned wbuf_channel(logic [WriteBufW-1:0] wbuf);
+    return 32'(wbuf) >> BufIdxW;
+  endfunction
 
   // Handshake stability
   a_r_stable :
@@ -113,6 +125,39 @@ module cmb_axi_port_chk
     a_fetch_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
         dp_port_fetch_req[s].valid |-> wbuf_busy[dp_port_fetch_req[s].wbuf]);
+
+    // Subchannel s belongs to channel s / 2, and its lines and fetches name
+    // lines of that channel's buffer only
+    a_fetch_channel :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dp_port_fetch_req[s].valid |-> wbuf_channel(
+        dp_port_fetch_req[s].wbuf
+    ) == s / 2);
+
+    a_wr_req_channel :
+    assert property (@(posedge clk) disable iff (!rst_n) port_arb_wr_valid[s] |-> wbuf_channel(
+        port_arb_wr_req[s].wbuf
+    ) == s / 2);
+
+    // No two subchannels return one slot in a cycle
+    for (genvar u = s + 1; u < NumSc; u++) begin : g_pair
+      a_ret_one_slot :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(dp_port_ret[s].valid && dp_port_ret[u].valid &&
+            (dp_port_ret[s].rslot == dp_port_ret[u].rslot)));
+    end
+  end
+
+  // One fetch per channel buffer per cycle, and a fetch never waits for a
+  // W write to its buffer
+  for (genvar c = 0; c < Channels; c++) begin : g_ch
+    a_one_fetch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(dp_port_fetch_req[2*c].valid && dp_port_fetch_req[2*c+1].valid));
+
+    a_fetch_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wbuf_fetch[c] |-> !(half_store && (half_ch == 1'(c))));
   end
 
   // Ready low in reset. With traffic off no new burst is taken, but W beats
@@ -132,11 +177,6 @@ module cmb_axi_port_chk
   a_awsize :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axi_awvalid && s_axi_awready |-> s_axi_awsize <= 3'd5);
-
-  // One fetch per cycle
-  a_one_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(dp_port_fetch_req[0].valid && dp_port_fetch_req[1].valid));
 
   // A line goes to R only as the line before it finishes
   a_r_one_line :
@@ -202,6 +242,46 @@ module cmb_axi_port_chk
 
   a_out_busy_slot :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> slot_busy[out_slot]);
+
+  // A line comes back on the subchannel whose FIFO took its request, so no
+  // slot is lost to a return on another subchannel
+  logic [ReturnSlots-1:0][ScW-1:0] slot_sc_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned s = 0; s < NumSc; s++) begin
+      if (rd_fifo_push[s]) begin
+        slot_sc_q[alloc_idx] <= ScW'(s);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NumSc; s++) begin : g_ret_sc
+    a_ret_subchannel :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dp_port_ret[s].valid |-> slot_sc_q[dp_port_ret[s].rslot] == ScW'(s));
+  end
+
+  // Every returning line is written to its bank entry, so a line picked for
+  // R never reads a stale entry. An out-of-range slot has no entry to wait for.
+  logic [ReturnSlots-1:0] slot_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_written_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumSc; s++) begin
+        if (bank_wr_en[s]) begin
+          slot_written_q[dp_port_ret[s].rslot] <= 1'b1;
+        end
+      end
+      if (alloc_fire) begin
+        slot_written_q[alloc_idx] <= !(|rd_fifo_push);
+      end
+    end
+  end
+
+  a_pick_written :
+  assert property (@(posedge clk) disable iff (!rst_n) leave_valid |-> slot_written_q[leave_idx]);
 
   // Same-ID order. Every slot is stamped with its allocation number, and a
   // line may go to R only when no older line of its ID waits. The line on R
@@ -306,7 +386,8 @@ module cmb_axi_port_chk
 endmodule
 
 bind cmb_axi_port cmb_axi_port_chk #(
-    .NumSc(NumSc)
+    .NumSc   (NumSc),
+    .Channels(Channels)
 ) u_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -340,6 +421,7 @@ bind cmb_axi_port cmb_axi_port_chk #(
     .arb_port_wr_ready(arb_port_wr_ready),
     .dp_port_fetch_req(dp_port_fetch_req),
     .dp_port_ret      (dp_port_ret),
+    .bank_wr_en       (u_rd.bank_wr_en),
     .slot_busy        (u_rd.slot_busy_q),
     .slot_ready       (u_rd.slot_ready_q),
     .slot_key         (u_rd.slot_key_q),
@@ -358,6 +440,9 @@ bind cmb_axi_port cmb_axi_port_chk #(
     .wr_fifo_push     (u_wr.fifo_push),
     .wr_fifo_full     (u_wr.fifo_full),
     .wbuf_busy        (u_wr.wbuf_busy_q),
+    .wbuf_fetch       (u_wr.fetch_valid),
+    .half_store       (u_wr.half_store),
+    .half_ch          (u_wr.line_ch),
     .asm_full         (u_wr.asm_full_q),
     .traffic_ready    (traffic_ready)
 );
