@@ -60,10 +60,11 @@ the same machine.
      - unbounded (k-induction, depth 8)
      - 489 s
    * - axi_port_rd
-     - ``cmb_axi_port_rd`` with all 32 return slots, two IDs, two subchannels
+     - ``cmb_axi_port_rd`` with all 32 return slots, two IDs, four subchannels
+       (two channels)
      - abc bmc3
      - bounded, 12 cycles
-     - 65 s
+     - 29 s
    * - refresh_rh_debt
      - ``cmb_refresh_rh``, row hammer off
      - smtbmc yices
@@ -357,15 +358,16 @@ Same-ID order in the port
 
 The read side of the port is proved with all 32 return slots, because the slot
 count is the package constant ``ReturnSlots``. AR bursts are full width INCR,
-one or two lines long, with ID 0 or 1, in line addresses 0 to 31. Line bit 0
-selects the subchannel and lines from 16 up are out of range, so their slots
-complete at once with DECERR. The subchannel model pops line requests whenever
-it chooses and returns each popped line on its own subchannel at any later
-time, in any order between lines. R ready is free. The return bank slices hold
-only line data, which plays no part in ordering, so they are cut out of the
-model and their read data is left free. The port's subchannel mask is tied to
-line bit 0 instead of being built from the map registers. Registers without
-reset and the slot register files start at zero in the model, as every
+one or two lines long, with ID 0 or 1, in line addresses 0 to 31. Line bits 1
+and 0 select the channel and the subchannel, as in the two-channel build, and
+lines from 16 up are out of range, so their slots complete at once with
+DECERR. The subchannel model pops line requests whenever it chooses and
+returns each popped line on its own subchannel at any later time, in any order
+between lines. R ready is free. The return bank slices hold only line data,
+which plays no part in ordering, so they are cut out of the model and their
+read data is left free. The port's channel and subchannel masks are tied to
+line bits 1 and 0 instead of being built from the map registers. Registers
+without reset and the slot register files start at zero in the model, as every
 register did when all of them were reset. The RTL writes each of them before
 it reads it, so this removes only start states that cannot matter.
 

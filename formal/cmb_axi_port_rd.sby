@@ -1,4 +1,4 @@
-# Port read side with its 32 return slots: same-ID order and one head per ID, bounded to 12 cycles
+# Port read side with its 32 return slots over four subchannels: same-ID order and one head per ID, bounded to 12 cycles
 [options]
 mode bmc
 depth 12

@@ -1,7 +1,10 @@
-// Formal harness of the port read side: same-ID order over two subchannels
+// Formal harness of the port read side: same-ID order over four subchannels
 module cmb_axi_port_rd_prove
   import cmb_pkg::*;
-(
+#(
+    parameter  int unsigned NumSc = 4,
+    localparam int unsigned ScW   = $clog2(NumSc)
+) (
     input logic clk,
 
     input logic             arvalid,
@@ -20,8 +23,8 @@ module cmb_axi_port_rd_prove
 
   always_ff @(posedge clk) rst_n <= 1'b1;
 
-  // Line bit 0 picks the subchannel, and lines from 16 up are out of range.
-  // Line bits 2 and 3 mark the two tracked lines.
+  // Line bits 1:0 pick the subchannel (bit 1 the channel), and lines from 16
+  // up are out of range. Line bits 2 and 3 mark the two tracked lines.
   cmb_cfg_t cfg;
 
   always_comb begin
@@ -52,12 +55,13 @@ module cmb_axi_port_rd_prove
   logic                         idle;
 
   cmb_axi_port_rd #(
-      .PortIndex(0)
+      .PortIndex(0),
+      .NumSc    (NumSc)
   ) u_rd (
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg              (cfg),
-      .sc_mask          (LineAddrW'(1)),
+      .sc_mask          ({LineAddrW'(2), LineAddrW'(1)}),
       .traffic_ready    (1'b1),
       .s_axi_arvalid    (arvalid),
       .s_axi_arready    (arready),
@@ -130,15 +134,15 @@ module cmb_axi_port_rd_prove
 
   // Subchannel model: a popped line comes back on its own subchannel in any
   // order, A's line with SLVERR as its marker
-  logic      [ReturnSlots-1:0] pending_q;
-  logic      [ReturnSlots-1:0] pending_sc_q;
-  logic      [ReturnSlots-1:0] pending_a_q;
-  cmb_resp_e [      NumSc-1:0] ret_resp;
+  logic      [ReturnSlots-1:0]          pending_q;
+  logic      [ReturnSlots-1:0][ScW-1:0] pending_sc_q;
+  logic      [ReturnSlots-1:0]          pending_a_q;
+  cmb_resp_e [      NumSc-1:0]          ret_resp;
 
   always_comb begin
     for (int s = 0; s < NumSc; s++) begin
       if (rst_n && ret_valid[s]) begin
-        assume (pending_q[ret_slot[s]] && pending_sc_q[ret_slot[s]] == 1'(s));
+        assume (pending_q[ret_slot[s]] && pending_sc_q[ret_slot[s]] == ScW'(s));
       end
       ret_resp[s] = pending_a_q[ret_slot[s]] ? RESP_SLVERR : RESP_OKAY;
       ret[s] = '0;
@@ -159,7 +163,7 @@ module cmb_axi_port_rd_prove
         if (ret_valid[s]) pending_q[ret_slot[s]] <= 1'b0;
         if (req_valid[s] && fifo_ready[s]) begin
           pending_q[req[s].rslot]    <= 1'b1;
-          pending_sc_q[req[s].rslot] <= 1'(s);
+          pending_sc_q[req[s].rslot] <= ScW'(s);
           pending_a_q[req[s].rslot]  <= req[s].line[2];
           if (req[s].line[3]) begin
             b_sent_q <= 1'b1;
