@@ -18,7 +18,9 @@ module cmb_ram_sp #(
   localparam int unsigned MacroDepth = 64;
   localparam int unsigned MacroAddrW = 6;
 
-  if (Width * Depth > MacroThreshold) begin : g_macro
+  // An array of exactly the threshold (the two-channel build's 16-line write
+  // buffer halves) still takes a macro, because in flops it costs about 20,000 cells.
+  if (Width * Depth >= MacroThreshold) begin : g_macro
     // Columns of 64 x 256 macros; the unused upper address half is tied low.
     localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
     logic [Columns*MacroWidth-1:0] wdata_pad;
