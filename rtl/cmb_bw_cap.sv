@@ -1,21 +1,24 @@
-// Per-port bandwidth caps over both subchannels. Each port's grants from the two
+// Per-port bandwidth caps over every subchannel. Each port's grants from all
 // arbiters are counted in back-to-back windows of cap_window cycles, and a port
-// that has had its cap_lines is held off both arbiters until the window ends.
+// that has had its cap_lines is held off every arbiter until the window ends.
+// When fewer lines are left than there are arbiters, only as many arbiters as
+// lines may grant the port, taken in an order that rotates every cycle.
 module cmb_bw_cap
   import cmb_pkg::*;
 #(
     parameter int unsigned NumPorts = 4,
     parameter int unsigned NumSc    = 2
 ) (
-    input logic     clk,
-    input logic     rst_n,
+    input logic           clk,
+    input logic           rst_n,
     // Only the cap fields are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input cmb_cfg_t cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input cmb_cfg_t       cfg,
+    // Two subchannels rotate on bit 0 alone
     input logic     [1:0] cycle_count,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    // Grants of both arbiters
+    // Grants of every arbiter
     input logic [NumSc-1:0][NumPorts-1:0] arb_cap_rd_grant,
     input logic [NumSc-1:0][NumPorts-1:0] arb_cap_wr_grant,
 
@@ -24,6 +27,14 @@ module cmb_bw_cap
 );
 
   localparam int unsigned UsedW = CapLinesW + 1;
+  localparam int unsigned RotW = $clog2(NumSc);
+  localparam int unsigned CountW = $clog2(NumSc + 1);
+  localparam int unsigned LeftW = CapLinesW + 2;
+
+  // The rotation follows the cycle count, so it needs a power of two up to four
+  if (NumSc != 2 && NumSc != 4) begin : g_bad_sc
+    $error("cmb_bw_cap: NumSc must be 2 or 4");
+  end
 
   // Window
   // A zero count means the last cycle of a window, so a window starts in the
@@ -42,46 +53,68 @@ module cmb_bw_cap
     else window_left_q <= window_left_q - 1'b1;
   end
 
-  // Lines per port in the current window
-  // Both arbiters can grant one port in the same cycle. When one line is left,
-  // only the subchannel matching the next cycle's parity may take it, so the
-  // window never overshoots and a cap of one line still serves both.
-  logic [NumPorts-1:0][CapLinesW-1:0] used_q;
-  logic [NumPorts-1:0][CapLinesW-1:0] used_d;
+  // Grants per port this cycle
+  // The grants come late from the arbiters, so every sum and compare below is
+  // made for each possible count from registered state, and the count only
+  // selects among them.
+  logic [NumPorts-1:0][CountW-1:0] granted;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      logic [UsedW-1:0] sum;
-      sum = {1'b0, used_q[p]};
+      granted[p] = '0;
       for (int s = 0; s < NumSc; s++) begin
-        sum = sum + UsedW'(arb_cap_rd_grant[s][p] || arb_cap_wr_grant[s][p]);
+        granted[p] += CountW'(arb_cap_rd_grant[s][p] || arb_cap_wr_grant[s][p]);
       end
+    end
+  end
+
+  // Rotation
+  // Arbiter s may take one of the last L lines of a window in a cycle whose
+  // count is c when (s - c) mod NumSc < L. The flags are registered, so they
+  // are made here for the next count.
+  logic [RotW-1:0] rotation_next;
+
+  assign rotation_next = cycle_count[RotW-1:0] + 1'b1;
+
+  // Lines per port in the current window, and the capped flags of the next
+  // cycle
+  logic [NumPorts-1:0][CapLinesW-1:0] used_q;
+  logic [NumPorts-1:0][CapLinesW-1:0] used_d;
+  logic [   NumSc-1:0][ NumPorts-1:0] capped_d;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      logic [NumSc:0][CapLinesW-1:0] used_after;
+      logic [NumSc-1:0][NumSc:0] allowed_after;
+      logic cap_on;
+      cap_on = window_on && (cfg.cap_lines[p] != '0);
+
+      for (int n = 0; n <= NumSc; n++) begin
+        logic [UsedW-1:0] sum;
+        logic signed [LeftW-1:0] left;
+        sum = {1'b0, used_q[p]} + UsedW'(n);
+        used_after[n] = sum[UsedW-1] ? '1 : sum[CapLinesW-1:0];
+        left = window_end ? LeftW'(cfg.cap_lines[p]) :
+            LeftW'(cfg.cap_lines[p]) - LeftW'(used_q[p]) - LeftW'(n);
+        for (int s = 0; s < NumSc; s++) begin
+          logic [RotW-1:0] distance;
+          distance = RotW'(s) - rotation_next;
+          allowed_after[s][n] = left > $signed(LeftW'(distance));
+        end
+      end
+
       if (!window_on || window_end) used_d[p] = '0;
-      else if (sum[UsedW-1]) used_d[p] = '1;
-      else used_d[p] = sum[CapLinesW-1:0];
+      else used_d[p] = used_after[granted[p]];
+
+      for (int s = 0; s < NumSc; s++) begin
+        capped_d[s][p] = cap_on && !allowed_after[s][granted[p]];
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) used_q <= '0;
     else used_q <= used_d;
-  end
-
-  // Capped flags of the next cycle
-  logic [NumSc-1:0][NumPorts-1:0] capped_d;
-
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      logic cap_on;
-      logic full;
-      logic last;
-      cap_on = window_on && (cfg.cap_lines[p] != '0);
-      full   = (used_d[p] >= cfg.cap_lines[p]);
-      last   = (used_d[p] == cfg.cap_lines[p] - 1'b1);
-      for (int s = 0; s < NumSc; s++) begin
-        capped_d[s][p] = cap_on && (full || (last && (s[0] == cycle_count[0])));
-      end
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -12,9 +12,14 @@ module cmb_bw_cap_chk
     input logic                                 rst_n,
     input logic [CapWindowW-1:0]                cap_window,
     input logic [  MaxPorts-1:0][CapLinesW-1:0] cap_lines,
+    input logic [           1:0]                cycle_count,
     input logic [     NumSc-1:0][ NumPorts-1:0] arb_cap_rd_grant,
-    input logic [     NumSc-1:0][ NumPorts-1:0] arb_cap_wr_grant
+    input logic [     NumSc-1:0][ NumPorts-1:0] arb_cap_wr_grant,
+    input logic [     NumSc-1:0][ NumPorts-1:0] cap_arb_capped
 );
+
+  localparam int unsigned CountW = $clog2(NumSc + 1);
+  localparam int unsigned GrantedW = CapLinesW + 2;
 
   // Reference window: back-to-back runs of cap_window cycles, the first starting
   // in the cycle after the cap is turned on. A port is checked only while its
@@ -23,8 +28,8 @@ module cmb_bw_cap_chk
   logic [CapWindowW-1:0]                length_q;
   logic [  NumPorts-1:0][CapLinesW-1:0] lines_q;
   logic                                 valid_q;
-  logic [  NumPorts-1:0][CapLinesW+1:0] granted_q;
-  logic [  NumPorts-1:0][          1:0] granted_now;
+  logic [  NumPorts-1:0][ GrantedW-1:0] granted_q;
+  logic [  NumPorts-1:0][   CountW-1:0] granted_now;
   logic                                 window_last;
 
   assign window_last = valid_q && (position_q == length_q - 1'b1);
@@ -33,7 +38,7 @@ module cmb_bw_cap_chk
     for (int p = 0; p < NumPorts; p++) begin
       granted_now[p] = '0;
       for (int s = 0; s < NumSc; s++) begin
-        granted_now[p] = granted_now[p] + 2'(arb_cap_rd_grant[s][p] || arb_cap_wr_grant[s][p]);
+        granted_now[p] += CountW'(arb_cap_rd_grant[s][p] || arb_cap_wr_grant[s][p]);
       end
     end
   end
@@ -58,17 +63,53 @@ module cmb_bw_cap_chk
     end else begin
       position_q <= position_q + 1'b1;
       for (int p = 0; p < NumPorts; p++) begin
-        granted_q[p] <= granted_q[p] + (CapLinesW + 2)'(granted_now[p]);
+        granted_q[p] <= granted_q[p] + GrantedW'(granted_now[p]);
         if (cap_lines[p] != lines_q[p]) lines_q[p] <= '0;
       end
     end
   end
 
+  // Each arbiter grants at most one head per cycle
+  for (genvar s = 0; s < NumSc; s++) begin : g_sc
+    a_one_grant_per_arbiter :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {arb_cap_rd_grant[s], arb_cap_wr_grant[s]}
+    ));
+  end
+
+  // The window never overshoots, whatever the number of arbiters
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     a_cap_lines :
     assert property (@(posedge clk) disable iff (!rst_n)
         (valid_q && cap_window != '0 && lines_q[p] != '0 && cap_lines[p] == lines_q[p]) |->
-        (granted_q[p] + (CapLinesW + 2)'(granted_now[p]) <= (CapLinesW + 2)'(lines_q[p])));
+        (granted_q[p] + GrantedW'(granted_now[p]) <= GrantedW'(lines_q[p])));
+  end
+
+  // Rotation of the last lines
+  // With L lines left at the start of a cycle whose count is c, exactly the
+  // arbiters s with (s - c) mod NumSc < L may grant the port. The flags were
+  // registered a cycle earlier, so lines_q standing means the cap they were
+  // made from is lines_q.
+  for (genvar p = 0; p < NumPorts; p++) begin : g_rotation_port
+    int left;
+
+    assign left = int'(lines_q[p]) - int'(granted_q[p]);
+
+    for (genvar s = 0; s < NumSc; s++) begin : g_rotation_sc
+      int   distance;
+      logic allowed;
+
+      assign distance = (s + NumSc - (int'(cycle_count) % NumSc)) % NumSc;
+      assign allowed  = left > distance;
+
+      a_allowed_set :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (valid_q && lines_q[p] != '0) |-> (cap_arb_capped[s][p] == !allowed));
+
+      a_capped_not_granted :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cap_arb_capped[s][p] |-> !arb_cap_rd_grant[s][p] && !arb_cap_wr_grant[s][p]);
+    end
   end
 
 endmodule
@@ -82,6 +123,8 @@ bind cmb_bw_cap cmb_bw_cap_chk #(
     .rst_n           (rst_n),
     .cap_window      (cfg.cap_window),
     .cap_lines       (cfg.cap_lines),
+    .cycle_count     (cycle_count),
     .arb_cap_rd_grant(arb_cap_rd_grant),
-    .arb_cap_wr_grant(arb_cap_wr_grant)
+    .arb_cap_wr_grant(arb_cap_wr_grant),
+    .cap_arb_capped  (cap_arb_capped)
 );
