@@ -10,7 +10,7 @@ FORMAL_BUILD ?= $(BUILD)/formal
 FORMAL_LIMIT ?= 1800
 
 FORMAL_PROOFS := txn_queue sched timing_bank timing_group axi_port_rd refresh_rh_debt refresh_rh_count \
-                 refresh_rh_reset sched_rfm
+                 refresh_rh_reset sched_rfm bw_cap
 
 # One-line faults, one per proof
 FORMAL_MUTANTS ?= $(TOP)/formal/cmb_formal_mutants.txt
