@@ -18,10 +18,15 @@ module cmb_scrub_chk
     input logic          [ScrubPassW-1:0] scrub_regs_pass
 );
 
-  cmb_map_addr_t line_addr;
-  logic          accept;
-  logic          accept_q;
-  logic          offer;
+  localparam int unsigned Channels = NumSc / 2;
+  localparam int unsigned WalkW = build_axi_addr_w(Channels) - LineOffsetW;
+  localparam int unsigned TargetW = $clog2(NumSc);
+
+  cmb_map_addr_t               line_addr;
+  logic          [TargetW-1:0] mapped_target;
+  logic                        accept;
+  logic                        accept_q;
+  logic                        offer;
 
   // Reference subchannel from the full address map
   cmb_addr_map u_ref_map (
@@ -41,8 +46,22 @@ module cmb_scrub_chk
   a_one_subchannel :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(scrub_arb_valid));
 
+  // Subchannel 2 x channel + subchannel of the map; one channel ignores ch
+  if (NumSc > 2) begin : g_channel
+    assign mapped_target = {line_addr.ch, line_addr.sc};
+  end else begin : g_one_channel
+    assign mapped_target = line_addr.sc;
+  end
+
   a_mapped_subchannel :
-  assert property (@(posedge clk) disable iff (!rst_n) offer |-> scrub_arb_valid[line_addr.sc]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer |-> (scrub_arb_valid == (NumSc)'(1) << mapped_target));
+
+  // Line bit 30 exists only in the two-channel build
+  if (WalkW < LineAddrW) begin : g_short_walk
+    a_walk_width :
+    assert property (@(posedge clk) disable iff (!rst_n) scrub_regs_addr[LineAddrW-1:WalkW] == '0);
+  end
 
   a_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
