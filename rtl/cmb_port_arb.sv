@@ -180,28 +180,108 @@ module cmb_port_arb
       .map_split_addr(grant_addr)
   );
 
-  // The port already routed the line by its subchannel bit and range check
-  logic unused_map;
+  // Bank of the winner
+  // The timing engine reads the winner's bank in the grant cycle, after the
+  // pick and the winner mux. With eight ports that leaves no time for the
+  // mapper's select and row hash, so there each bank bit is taken as the parity
+  // of the line under one mask that folds its select with the selects of its
+  // hashed row bits. The smaller builds keep the mapper's bank and save the
+  // masks' cells.
+  localparam bit UseBankMasks = NumPorts > 4;
 
-  assign unused_map = ^{grant_addr.sc, grant_addr.out_of_range};
+  logic [BankW-1:0] grant_bank;
 
-  always_comb begin
-    grant_line_req            = '0;
-    grant_line_req.port       = grant_req.port;
-    grant_line_req.write      = grant_req.write;
-    grant_line_req.partial    = grant_req.partial;
-    grant_line_req.scrub      = grant_req.scrub;
-    grant_line_req.wbuf       = grant_req.wbuf;
-    grant_line_req.strobe_idx = grant_req.strobe_idx;
-    grant_line_req.rslot      = grant_req.rslot;
-    grant_line_req.qos        = grant_req.qos;
-    grant_line_req.bg         = grant_addr.bg;
-    grant_line_req.ba         = grant_addr.ba;
-    grant_line_req.row        = grant_addr.row;
-    grant_line_req.col        = grant_addr.col;
+  if (UseBankMasks) begin : g_bank_masks
+    // The masks are rewritten two line bits per cycle while traffic is enabled
+    // and are complete 16 cycles after it is enabled, one cycle before a port
+    // that has rebuilt its own mask accepts a burst. The map can change only
+    // while traffic is disabled and the block is idle, so a rewrite while lines
+    // are still in flight stores the values the masks already hold.
+    localparam int unsigned BitsPerStep = 2;
+    localparam int unsigned Steps = (LineAddrW + BitsPerStep - 1) / BitsPerStep;
+    localparam int unsigned StepW = $clog2(Steps);
+
+    logic [BankW-1:0][  MapSelW-1:0] bank_sel;
+    logic [BankW-1:0][     RowW-1:0] bank_xor;
+    logic [StepW-1:0]                step_q;
+    logic [BankW-1:0][LineAddrW-1:0] bank_mask_q;
+
+    if (Steps >= RowW) begin : g_slow_masks
+      $error("cmb_port_arb: the bank masks must be complete before a port accepts");
+    end
+
+    always_comb begin
+      for (int b = 0; b < BaW; b++) begin
+        bank_sel[b] = cfg.map.ba_sel[b];
+        bank_xor[b] = cfg.map.ba_xor[b];
+      end
+      for (int b = 0; b < BgW; b++) begin
+        bank_sel[BaW+b] = cfg.map.bg_sel[b];
+        bank_xor[BaW+b] = cfg.map.bg_xor[b];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) step_q <= '0;
+      else if (!cfg.traffic_enable || (step_q == StepW'(Steps - 1))) step_q <= '0;
+      else step_q <= step_q + 1'b1;
+    end
+
+    // The masks are data, written before any request can be granted
+    always_ff @(posedge clk) begin
+      if (cfg.traffic_enable) begin
+        for (int k = 0; k < BitsPerStep; k++) begin
+          logic [MapSelW-1:0] line_bit;
+          line_bit = MapSelW'(step_q) * MapSelW'(BitsPerStep) + MapSelW'(k);
+          if (line_bit < MapSelW'(LineAddrW)) begin
+            for (int b = 0; b < BankW; b++) begin
+              logic value;
+              value = bank_sel[b] == line_bit;
+              for (int i = 0; i < RowW; i++) begin
+                value ^= bank_xor[b][i] && (cfg.map.row_sel[i] == line_bit);
+              end
+              bank_mask_q[b][line_bit] <= value;
+            end
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int b = 0; b < BankW; b++) begin
+        grant_bank[b] = ^(grant_req.line & bank_mask_q[b]);
+      end
+    end
+
+    logic unused_bank;
+
+    assign unused_bank = ^{grant_addr.bg, grant_addr.ba};
+  end else begin : g_bank_map
+    assign grant_bank = {grant_addr.bg, grant_addr.ba};
   end
 
-  assign arb_timing_ins_bank_s1  = {grant_addr.bg, grant_addr.ba};
+  // The port already routed the line by its channel and subchannel bits and
+  // range check
+  logic unused_map;
+
+  assign unused_map = ^{grant_addr.ch, grant_addr.sc, grant_addr.out_of_range};
+
+  always_comb begin
+    grant_line_req                         = '0;
+    grant_line_req.port                    = grant_req.port;
+    grant_line_req.write                   = grant_req.write;
+    grant_line_req.partial                 = grant_req.partial;
+    grant_line_req.scrub                   = grant_req.scrub;
+    grant_line_req.wbuf                    = grant_req.wbuf;
+    grant_line_req.strobe_idx              = grant_req.strobe_idx;
+    grant_line_req.rslot                   = grant_req.rslot;
+    grant_line_req.qos                     = grant_req.qos;
+    {grant_line_req.bg, grant_line_req.ba} = grant_bank;
+    grant_line_req.row                     = grant_addr.row;
+    grant_line_req.col                     = grant_addr.col;
+  end
+
+  assign arb_timing_ins_bank_s1  = grant_bank;
   assign arb_timing_ins_valid_s1 = grant_valid;
 
   // Insertion register

@@ -27,7 +27,9 @@ module cmb_port_arb_chk
     input logic          [ QueueIdxW:0] sched_arb_rd_free,
     input logic          [ QueueIdxW:0] sched_arb_wr_free,
     input cmb_line_req_t                arb_sched_ins_req_s2,
-    input logic                         arb_sched_ins_valid_s2
+    input logic                         arb_sched_ins_valid_s2,
+    input logic          [   BankW-1:0] arb_timing_ins_bank_s1,
+    input logic                         arb_timing_ins_valid_s1
 );
 
   localparam int unsigned NumReq = 2 * NumPorts + 1;
@@ -99,7 +101,14 @@ module cmb_port_arb_chk
   end
 
   // The port routed the line by these already
-  assign unused_addr = ^{granted_addr.sc, granted_addr.out_of_range};
+  assign unused_addr = ^{granted_addr.ch, granted_addr.sc, granted_addr.out_of_range};
+
+  // The bank the timing engine reads in the grant cycle is the mapped one, so
+  // the arbiter's bank masks are complete before any grant
+  a_timing_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arb_timing_ins_valid_s1 == (ready_all != '0)) &&
+      ((ready_all == '0) || (arb_timing_ins_bank_s1 == {granted_addr.bg, granted_addr.ba})));
 
   a_insert_valid :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (arb_sched_ins_valid_s2 == $past(
@@ -189,11 +198,15 @@ module cmb_port_arb_chk
     ))'(NumReq));
   end
 
-  // Capped ports are never granted
+  // Capped ports are never granted, and a port's heads carry its own index
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     a_capped :
     assert property (@(posedge clk) disable iff (!rst_n)
         cap_arb_capped[p] |-> !arb_port_rd_ready[p] && !arb_port_wr_ready[p]);
+    a_port_index :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (arb_port_rd_ready[p] -> (port_arb_rd_req[p].port == PortW'(p))) &&
+        (arb_port_wr_ready[p] -> (port_arb_wr_req[p].port == PortW'(p))));
   end
 
 endmodule
@@ -203,21 +216,23 @@ bind cmb_port_arb cmb_port_arb_chk #(
     .NumPorts  (NumPorts),
     .QueueDepth(QueueDepth)
 ) u_port_arb_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .cfg                   (cfg),
-    .port_arb_rd_req       (port_arb_rd_req),
-    .port_arb_rd_valid     (port_arb_rd_valid),
-    .arb_port_rd_ready     (arb_port_rd_ready),
-    .port_arb_wr_req       (port_arb_wr_req),
-    .port_arb_wr_valid     (port_arb_wr_valid),
-    .arb_port_wr_ready     (arb_port_wr_ready),
-    .cap_arb_capped        (cap_arb_capped),
-    .dp_arb_scrub_req      (dp_arb_scrub_req),
-    .dp_arb_scrub_valid    (dp_arb_scrub_valid),
-    .arb_dp_scrub_ready    (arb_dp_scrub_ready),
-    .sched_arb_rd_free     (sched_arb_rd_free),
-    .sched_arb_wr_free     (sched_arb_wr_free),
-    .arb_sched_ins_req_s2  (arb_sched_ins_req_s2),
-    .arb_sched_ins_valid_s2(arb_sched_ins_valid_s2)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .cfg                    (cfg),
+    .port_arb_rd_req        (port_arb_rd_req),
+    .port_arb_rd_valid      (port_arb_rd_valid),
+    .arb_port_rd_ready      (arb_port_rd_ready),
+    .port_arb_wr_req        (port_arb_wr_req),
+    .port_arb_wr_valid      (port_arb_wr_valid),
+    .arb_port_wr_ready      (arb_port_wr_ready),
+    .cap_arb_capped         (cap_arb_capped),
+    .dp_arb_scrub_req       (dp_arb_scrub_req),
+    .dp_arb_scrub_valid     (dp_arb_scrub_valid),
+    .arb_dp_scrub_ready     (arb_dp_scrub_ready),
+    .sched_arb_rd_free      (sched_arb_rd_free),
+    .sched_arb_wr_free      (sched_arb_wr_free),
+    .arb_sched_ins_req_s2   (arb_sched_ins_req_s2),
+    .arb_sched_ins_valid_s2 (arb_sched_ins_valid_s2),
+    .arb_timing_ins_bank_s1 (arb_timing_ins_bank_s1),
+    .arb_timing_ins_valid_s1(arb_timing_ins_valid_s1)
 );
