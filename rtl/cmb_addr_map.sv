@@ -1,8 +1,8 @@
-// Line address to subchannel, bank group, bank, row and column. Every mapped
-// bit picks one line address bit by its select field (30 and 31 give zero),
-// then the masked row bits are folded into the subchannel, bank group and bank
-// bits. One mapper sits behind the arbiter of each subchannel and maps the
-// granted request in the grant cycle.
+// Line address to channel, subchannel, bank group, bank, row and column. Every
+// mapped bit picks one line address bit by its select field (31 gives zero),
+// then the masked row bits are folded into the channel, subchannel, bank group
+// and bank bits. One mapper sits behind the arbiter of each subchannel and maps
+// the granted request in the grant cycle.
 module cmb_addr_map
   import cmb_pkg::*;
 (
@@ -15,7 +15,8 @@ module cmb_addr_map
 );
 
   // The select indexes the line address padded with zeros, so each mapped bit
-  // is one multiplexer and select values 30 and 31 read a zero. A compare
+  // is one multiplexer and select value 31 reads a zero. Line bit 30 is zero in
+  // the single-channel builds, whose ports and scrubber never set it. A compare
   // chain over every select value gives the same function with about a third
   // more cells.
   function automatic logic select_bit(logic [LineAddrW-1:0] line, logic [MapSelW-1:0] sel);
