@@ -28,7 +28,6 @@ module cmb_bw_cap
 
   localparam int unsigned UsedW = CapLinesW + 1;
   localparam int unsigned RotW = $clog2(NumSc);
-  localparam int unsigned CountW = $clog2(NumSc + 1);
   localparam int unsigned LeftW = CapLinesW + 2;
 
   // The rotation follows the cycle count, so it needs a power of two up to four
@@ -53,21 +52,6 @@ module cmb_bw_cap
     else window_left_q <= window_left_q - 1'b1;
   end
 
-  // Grants per port this cycle
-  // The grants come late from the arbiters, so every sum and compare below is
-  // made for each possible count from registered state, and the count only
-  // selects among them.
-  logic [NumPorts-1:0][CountW-1:0] granted;
-
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      granted[p] = '0;
-      for (int s = 0; s < NumSc; s++) begin
-        granted[p] += CountW'(arb_cap_rd_grant[s][p] || arb_cap_wr_grant[s][p]);
-      end
-    end
-  end
-
   // Rotation
   // Arbiter s may take one of the last L lines of a window in a cycle whose
   // count is c when (s - c) mod NumSc < L. The flags are registered, so they
@@ -84,30 +68,24 @@ module cmb_bw_cap
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      logic [NumSc:0][CapLinesW-1:0] used_after;
-      logic [NumSc-1:0][NumSc:0] allowed_after;
+      logic [UsedW-1:0] sum;
+      logic signed [LeftW-1:0] left;
       logic cap_on;
-      cap_on = window_on && (cfg.cap_lines[p] != '0);
 
-      for (int n = 0; n <= NumSc; n++) begin
-        logic [UsedW-1:0] sum;
-        logic signed [LeftW-1:0] left;
-        sum = {1'b0, used_q[p]} + UsedW'(n);
-        used_after[n] = sum[UsedW-1] ? '1 : sum[CapLinesW-1:0];
-        left = window_end ? LeftW'(cfg.cap_lines[p]) :
-            LeftW'(cfg.cap_lines[p]) - LeftW'(used_q[p]) - LeftW'(n);
-        for (int s = 0; s < NumSc; s++) begin
-          logic [RotW-1:0] distance;
-          distance = RotW'(s) - rotation_next;
-          allowed_after[s][n] = left > $signed(LeftW'(distance));
-        end
-      end
-
-      if (!window_on || window_end) used_d[p] = '0;
-      else used_d[p] = used_after[granted[p]];
-
+      sum = {1'b0, used_q[p]};
       for (int s = 0; s < NumSc; s++) begin
-        capped_d[s][p] = cap_on && !allowed_after[s][granted[p]];
+        sum = sum + UsedW'(arb_cap_rd_grant[s][p] || arb_cap_wr_grant[s][p]);
+      end
+      if (!window_on || window_end) used_d[p] = '0;
+      else if (sum[UsedW-1]) used_d[p] = '1;
+      else used_d[p] = sum[CapLinesW-1:0];
+
+      cap_on = window_on && (cfg.cap_lines[p] != '0);
+      left   = LeftW'(cfg.cap_lines[p]) - LeftW'(used_d[p]);
+      for (int s = 0; s < NumSc; s++) begin
+        logic [RotW-1:0] distance;
+        distance       = RotW'(s) - rotation_next;
+        capped_d[s][p] = cap_on && !(left > $signed(LeftW'(distance)));
       end
     end
   end
