@@ -214,15 +214,15 @@ followed by the reason. Only code that no input can reach is excluded.
 
    * - lines
      - reason
-   * - ``cmb_regs.sv`` 134 to 225
+   * - ``cmb_regs.sv`` 155 to 268
      - The functions that build the register write masks and the reset table
-       (``rw_mask``, ``map_row_reset``, ``map_row_word``, ``rw_reset``). They
+       (``cap_lines_mask``, ``rw_mask``, ``map_row_reset``, ``map_row_word``, ``rw_reset``). They
        are called only for localparams, so they are evaluated at elaboration
        and no simulation executes them.
-   * - ``cmb_init_power.sv`` 295
+   * - ``cmb_init_power.sv`` 303
      - Default arm of the power state case. The 4-bit state is reset to
        ``PwrActive`` and loaded only with its nine legal encodings.
-   * - ``cmb_init_power.sv`` 428
+   * - ``cmb_init_power.sv`` 440
      - Default arm of the command-list sequencer state case. The 3-bit state
        is reset to ``SeqIdle`` and loaded only with its seven legal encodings.
 
