@@ -402,7 +402,8 @@ task automatic dual_clear_errors();
   apb.write(RegErrLog0, 0);
 endtask
 
-// ERR_LOG0 of one event: VALID, KIND, the subchannel and channel fields, DEVICE, BG, BA, COL
+// ERR_LOG0 of one event: VALID, KIND, CH (bit 25), SC within the channel (bit 24), DEVICE, BG,
+// BA, COL
 function automatic int unsigned dual_err_log0(int unsigned kind, int unsigned s,
                                               int unsigned device, int unsigned bg,
                                               int unsigned ba, int unsigned col);
@@ -1107,7 +1108,8 @@ task automatic test_dual_list_power();
   dual_list_masks();
   check(dram_reset_n === '1, "a DRAM reset pin low after the list");
   apb.read(RegStatus, st);
-  check(st[3], $sformatf("STATUS 0x%08h after the list", st));
+  check(st[2] && st[5] && st[3], $sformatf(
+        "STATUS 0x%08h after the list: DRAM_RESET_N, DRAM_RESET_N1 and TRAFFIC_EN not all set", st));
 
   // Data over all four subchannels, with refresh on
   cfg.set_reference_refresh();
@@ -1302,7 +1304,8 @@ task automatic test_dual_reset_alone();
   dual_first_apb();
   check(dram_reset_n === '1, "a DRAM reset pin changed with rst_n alone");
   apb.read(RegStatus, st);
-  check(st[2] && !st[3] && st[17:16] == 0, $sformatf("STATUS 0x%08h after rst_n alone", st));
+  check(st[2] && st[5] && !st[3] && st[17:16] == 0, $sformatf("STATUS 0x%08h after rst_n alone",
+                                                               st));
   backpressure(0, 100);
   dual_held_access(base + 32, 1'b0);
   random_traffic(300, 50);
@@ -1337,7 +1340,8 @@ task automatic test_dual_reset_alone();
   dual_first_apb();
   check(dram_reset_n === '0, "a DRAM reset pin high after por_n");
   apb.read(RegStatus, st);
-  check(!st[2] && !st[3] && st[17:16] == 0, $sformatf("STATUS 0x%08h after por_n", st));
+  check(!st[2] && !st[5] && !st[3] && st[17:16] == 0, $sformatf("STATUS 0x%08h after por_n",
+                                                                 st));
   backpressure(0, 100);
   dual_held_access(base + 32, 1'b1);
   check(dram_reset_n === '1, "a DRAM reset pin low after the power-up list");
