@@ -255,10 +255,9 @@ logic   [     1:0] dual_pins_seen     [$];
 bit                dual_pins_on = 1'b0;
 longint            dual_power_cmd     [MaxSc][$];
 
-// Reads of the capped port's lines, by time and subchannel
+// Reads of the capped port's lines, as subchannel (bits 63:56) and cycle
 bit                dual_cap_key       [longint unsigned];
 longint            dual_cap_times     [$];
-int unsigned       dual_cap_sc        [MaxSc];
 
 function automatic void dual_watch_clear();
   dual_wr_count.delete();
@@ -273,7 +272,6 @@ function automatic void dual_watch_clear();
     dual_sc_rd[s] = 0;
     dual_list_cmds[s].delete();
     dual_power_cmd[s].delete();
-    dual_cap_sc[s] = 0;
   end
   dual_cap_times.delete();
 endfunction
@@ -305,10 +303,7 @@ always @(negedge clk) begin
             dual_rd_last[key] = dual_now;
             dual_rd_total++;
             dual_sc_rd[s]++;
-            if (dual_cap_key.exists(key)) begin
-              dual_cap_times.push_back(dual_now);
-              dual_cap_sc[s]++;
-            end
+            if (dual_cap_key.exists(key)) dual_cap_times.push_back((longint'(s) << 56) | dual_now);
           end
         end
         CMD_MRW, CMD_MPC:
@@ -867,16 +862,18 @@ endtask
 // Port 0 is capped at 6 lines per window of 64 cycles and reads distinct lines of all four
 // subchannels, so each window starts with four grants and ends with two lines for four
 // arbiters. Ports 1 to 7 keep the read queue of subchannel 0 full. A line reaches the DRAM
-// only after its grant, so by any cycle the RDs of port 0 cannot pass 6 lines for each window
-// begun. Every subchannel must still get some of port 0's lines.
+// only after its grant, so until the cap is lifted the RDs of port 0's lines can never pass
+// 6 for each window begun. Every subchannel must still get some of port 0's lines.
 task automatic test_dual_cap_rotate();
   localparam int unsigned Window = 64;
   localparam int unsigned CapLines = 6;
   localparam int unsigned Windows = 240;
   longint start;
+  longint lifted;
   longint unsigned next_line;
   int unsigned worst_over;
   int unsigned total;
+  int unsigned per_sc[DualSc];
   longint windows_run;
   int unsigned caps[MaxPorts];
   if (!dual_guard()) return;
@@ -905,29 +902,36 @@ task automatic test_dual_cap_rotate();
                           8'(test_rng.range(7))));
     @(posedge clk);
   end
-  windows_run = (dual_now - start) / Window + 1;
+  lifted = dual_now;
+  windows_run = (lifted - start) / Window;
   apb.write(RegCapWindow, 0);
   drain(400_000);
 
-  // By every RD of port 0's lines, at most CapLines per window begun since the cap was set
+  // Up to the cycle the cap is lifted, at most CapLines per window begun since it was set
   worst_over = 0;
+  total = 0;
+  foreach (per_sc[s]) per_sc[s] = 0;
   foreach (dual_cap_times[i]) begin
+    longint t;
     longint begun;
-    begun = (dual_cap_times[i] - start) / Window + 1;
-    if (longint'(i + 1) > begun * CapLines && i + 1 - begun * CapLines > worst_over)
-      worst_over = i + 1 - begun * CapLines;
+    t = dual_cap_times[i] & ((64'd1 << 56) - 1);
+    if (t > lifted) continue;
+    total++;
+    per_sc[dual_cap_times[i] >> 56]++;
+    begun = (t - start) / Window + 1;
+    if (longint'(total) > begun * CapLines && total - begun * CapLines > worst_over)
+      worst_over = total - begun * CapLines;
   end
-  total = dual_cap_times.size();
-  $display("dual_cap_rotate: port 0 got %0d lines in about %0d windows of %0d (cap %0d), per subchannel %0d %0d %0d %0d, most over the cap %0d",
-           total, windows_run, Window, CapLines, dual_cap_sc[0], dual_cap_sc[1], dual_cap_sc[2],
-           dual_cap_sc[3], worst_over);
+  $display("dual_cap_rotate: port 0 got %0d lines in %0d windows of %0d (cap %0d), per subchannel %0d %0d %0d %0d, most over the cap %0d",
+           total, windows_run, Window, CapLines, per_sc[0], per_sc[1], per_sc[2], per_sc[3],
+           worst_over);
   check(worst_over == 0, $sformatf("port 0 passed its cap by %0d lines", worst_over));
-  check(total * 10 >= Windows * CapLines * 7, $sformatf(
-        "port 0 got %0d lines in %0d windows, far below its cap of %0d each", total, Windows,
+  check(total * 10 >= windows_run * CapLines * 7, $sformatf(
+        "port 0 got %0d lines in %0d windows, far below its cap of %0d each", total, windows_run,
         CapLines));
   for (int s = 0; s < DualSc; s++)
-    check(dual_cap_sc[s] * 20 >= total, $sformatf(
-          "subchannel %0d got %0d of port 0's %0d lines", s, dual_cap_sc[s], total));
+    check(per_sc[s] * 20 >= total, $sformatf("subchannel %0d got %0d of port 0's %0d lines", s,
+                                             per_sc[s], total));
   foreach (caps[p]) caps[p] = 0;
   program_arbiter(0, 0, caps);
 endtask
@@ -938,9 +942,11 @@ endtask
 
 task automatic test_dual_all_ports_write();
   longint unsigned base;
-  longint both_channels;
   if (!dual_guard()) return;
-  dual_hashed_map();
+  dual_reset_map();
+  cfg.ch_xor = 17'h0_0003;
+  cfg.sc_xor = 17'h1_0001;
+  cfg.bg_xor[1] = 17'h0_0421;
   cfg.set_reference_refresh();
   dual_bring_up();
   base = 64'h12_0000;
