@@ -782,7 +782,7 @@ task automatic test_dual_partial_fetch();
   dimm_phy_delays();
   dual_bring_up();
   apb.write(RegPage, 32'h0108_0040);
-  dual_hold_list(hold, 40);
+  dual_hold_list(hold, 80);
 
   together = 0;
   checked = 0;
