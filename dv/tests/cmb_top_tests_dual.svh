@@ -198,20 +198,40 @@ function automatic void dual_hashed_map();
   sb.mem.capacity = DualLines;
 endfunction
 
+// A map write with traffic off. A refresh is subchannel work and clears STATUS.IDLE, so the
+// write can be refused while one runs; firmware then waits for IDLE and writes again.
+int unsigned dual_map_retries = 0;
+
+task automatic dual_map_write(int unsigned addr, int unsigned data);
+  int unsigned rdata;
+  bit slverr;
+  for (int attempt = 0; attempt < 20; attempt++) begin
+    apb.access(1'b1, addr, data, 4'hF, rdata, slverr);
+    if (!slverr) return;
+    dual_map_retries++;
+    apb.read(RegStatus, rdata);
+    $display("map write of 0x%0h to 0x%03h refused with STATUS 0x%08h, written again once idle",
+             data, addr, rdata);
+    apb.wait_idle();
+  end
+  check(1'b0, $sformatf("map write to 0x%03h refused 20 times with traffic off", addr));
+endtask
+
 // Every map register from the configuration, the channel select and hash included
 task automatic dual_program_map();
-  apb.write(RegMapSel0, cfg.sel_word(cfg.sc_sel, cfg.bg_sel[0], cfg.bg_sel[1], cfg.bg_sel[2]));
-  apb.write(RegMapSel1, cfg.sel_word(cfg.ba_sel[0], cfg.ba_sel[1], 0, 0));
-  apb.write(RegMapCol0, cfg.sel_word(cfg.col_sel[0], cfg.col_sel[1], cfg.col_sel[2],
-                                     cfg.col_sel[3]));
-  apb.write(RegMapCol1, cfg.sel_word(cfg.col_sel[4], cfg.col_sel[5], cfg.col_sel[6], 0));
-  for (int i = 0; i < 5; i++) apb.write(RegMapRow0 + 4 * i, cfg.row_word(i));
-  apb.write(RegXorSc, cfg.sc_xor);
-  for (int i = 0; i < BgW; i++) apb.write(RegXorBg0 + 4 * i, cfg.bg_xor[i]);
-  for (int i = 0; i < BaW; i++) apb.write(RegXorBa0 + 4 * i, cfg.ba_xor[i]);
-  apb.write(RegMapCh, cfg.ch_sel);
-  apb.write(RegXorCh, cfg.ch_xor);
-  apb.write(RegCapacity, 32'(cfg.capacity));
+  dual_map_write(RegMapSel0, cfg.sel_word(cfg.sc_sel, cfg.bg_sel[0], cfg.bg_sel[1],
+                                          cfg.bg_sel[2]));
+  dual_map_write(RegMapSel1, cfg.sel_word(cfg.ba_sel[0], cfg.ba_sel[1], 0, 0));
+  dual_map_write(RegMapCol0, cfg.sel_word(cfg.col_sel[0], cfg.col_sel[1], cfg.col_sel[2],
+                                          cfg.col_sel[3]));
+  dual_map_write(RegMapCol1, cfg.sel_word(cfg.col_sel[4], cfg.col_sel[5], cfg.col_sel[6], 0));
+  for (int i = 0; i < 5; i++) dual_map_write(RegMapRow0 + 4 * i, cfg.row_word(i));
+  dual_map_write(RegXorSc, cfg.sc_xor);
+  for (int i = 0; i < BgW; i++) dual_map_write(RegXorBg0 + 4 * i, cfg.bg_xor[i]);
+  for (int i = 0; i < BaW; i++) dual_map_write(RegXorBa0 + 4 * i, cfg.ba_xor[i]);
+  dual_map_write(RegMapCh, cfg.ch_sel);
+  dual_map_write(RegXorCh, cfg.ch_xor);
+  dual_map_write(RegCapacity, 32'(cfg.capacity));
 endtask
 
 // The test's map and the testbench's own map must agree on every line the test uses
@@ -1407,23 +1427,28 @@ task automatic test_dual_device_fault();
     dual_clear_errors();
     dimm_inject_device(s, device, value, 1'b1);
 
-    // The first line alone, so the log holds it, then the rest from several ports
+    // The first line alone, so the log holds it, then the rest from several ports, which
+    // leave the log as it is and set OVERFLOW
+    a = dual_loc(lines[s][0]);
     send(s, line_read(s, lines[s][0], 8'h40));
     drain();
+    apb.read(RegErrLog0, log0);
+    apb.read(RegErrLog1, log1);
+    check(log0 == dual_err_log0(0, s, device, a.bg, a.ba, a.col), $sformatf(
+          "ERR_LOG0 0x%08h after device %0d failed on channel %0d subchannel %0d, expected 0x%08h",
+          log0, device, s / 2, s % 2, dual_err_log0(0, s, device, a.bg, a.ba, a.col)));
+    check(log1 == a.row, $sformatf("ERR_LOG1 0x%08h, expected row 0x%0h", log1, a.row));
     for (int i = 1; i < lines[s].size(); i++)
       send((s + i) % NumPorts, line_read((s + i) % NumPorts, lines[s][i], 8'(i)));
     drain();
     dimm_inject_device(s, device, 8'h00, 1'b0);
 
-    a = dual_loc(lines[s][0]);
     apb.read(RegErrLog0, log0);
-    apb.read(RegErrLog1, log1);
     apb.read(RegErrStatus, status);
     for (int i = 0; i < 4; i++) apb.read(RegErrCountCorr + 4 * i, counts[i]);
-    check(log0 == dual_err_log0(0, s, device, a.bg, a.ba, a.col), $sformatf(
-          "ERR_LOG0 0x%08h after device %0d failed on channel %0d subchannel %0d, expected 0x%08h",
-          log0, device, s / 2, s % 2, dual_err_log0(0, s, device, a.bg, a.ba, a.col)));
-    check(log1 == a.row, $sformatf("ERR_LOG1 0x%08h, expected row 0x%0h", log1, a.row));
+    check(log0 == (dual_err_log0(0, s, device, a.bg, a.ba, a.col) | (expected > 1 ? 32'h4000_0000 : 0)),
+          $sformatf("ERR_LOG0 0x%08h after %0d corrected reads on channel %0d subchannel %0d",
+                    log0, expected, s / 2, s % 2));
     check(status == 32'h1, $sformatf("ERR_STATUS 0x%0h after a failed device on s%0d", status, s));
     check(counts[0] == expected && counts[1] == 0 && counts[2] == 0 && counts[3] == 0, $sformatf(
           "s%0d: counters %0d %0d %0d %0d, expected %0d corrected", s, counts[0], counts[1],
@@ -1449,6 +1474,7 @@ task automatic dual_map_traffic(longint unsigned base);
   longint unsigned lines[$];
   for (int i = 0; i < 32; i++) lines.push_back(base + 37 * i);
   dual_check_maps(lines);
+  dual_settle();
   dual_watch_clear();
   foreach (lines[i]) send(i % NumPorts, line_write(i % NumPorts, lines[i], 8'(i)));
   drain();
@@ -1527,11 +1553,11 @@ task automatic test_dual_map_refused();
   cfg.sc_xor = 17'h0_8810;
   new_sel0 = cfg.sel_word(cfg.sc_sel, cfg.bg_sel[0], cfg.bg_sel[1], cfg.bg_sel[2]);
   new_row0 = cfg.row_word(0);
-  apb.write(RegMapCh, cfg.ch_sel);
-  apb.write(RegXorCh, cfg.ch_xor);
-  apb.write(RegMapSel0, new_sel0);
-  apb.write(RegMapRow0, new_row0);
-  apb.write(RegXorSc, cfg.sc_xor);
+  dual_map_write(RegMapCh, cfg.ch_sel);
+  dual_map_write(RegXorCh, cfg.ch_xor);
+  dual_map_write(RegMapSel0, new_sel0);
+  dual_map_write(RegMapRow0, new_row0);
+  dual_map_write(RegXorSc, cfg.sc_xor);
   apb.read_expect(RegMapCh, 14, 32'h1F);
   apb.read_expect(RegXorCh, cfg.ch_xor, 32'h1FFFF);
   apb.read_expect(RegMapSel0, new_sel0, 32'h1F1F1F1F);
