@@ -1505,7 +1505,7 @@ task automatic test_dual_map_refused();
   sel0 = cfg.sel_word(cfg.sc_sel, cfg.bg_sel[0], cfg.bg_sel[1], cfg.bg_sel[2]);
   row0 = cfg.row_word(0);
 
-  // Traffic enabled, with and without bursts in flight
+  // Traffic enabled, with and without bursts in flight, and in self-refresh
   expect_refused(RegMapCh, 5);
   expect_refused(RegXorCh, 17'h0_0F0F);
   expect_refused(RegMapSel0, sel0 ^ 32'h0000_0001);
@@ -1523,6 +1523,16 @@ task automatic test_dual_map_refused();
     end
   join
   drain();
+
+  // Self-refresh with traffic enabled is no exception
+  apb.wait_idle();
+  apb.write(RegPowerCmd, SrEnter);
+  wait_power(PowerSelfRefresh);
+  expect_refused(RegMapCh, 14);
+  expect_refused(RegXorCh, 17'h1_0001);
+  expect_refused(RegMapSel0, 32'h0B0A_0901);
+  apb.write(RegPowerCmd, SrExit);
+  wait_power(PowerActive);
   apb.read_expect(RegMapCh, 1, 32'h1F);
   apb.read_expect(RegXorCh, 0, 32'h1FFFF);
   apb.read_expect(RegMapSel0, sel0, 32'h1F1F1F1F);
