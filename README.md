@@ -3,7 +3,8 @@
 Cumbrae-DDRC is a DDR5 RDIMM memory controller in SystemVerilog. It connects
 four 256-bit AXI4 ports (two in the edge build) to one DDR5 channel of two
 40-bit subchannels at 333 MHz, and ends at a decoded command-slot and data
-interface to the PHY. Each subchannel has its own queues, scheduler, timing
+interface to the PHY. The two-channel build connects eight ports to two
+interleaved channels. Each subchannel has its own queues, scheduler, timing
 engine, slot packer, refresh manager and RS(10,8) ECC data path.
 
 ```
@@ -42,9 +43,16 @@ Known issues.
 |---|---|---|---|---|
 | server | `Edge=0` | 4 | x4, chipkill | 32 read, 32 write |
 | edge | `Edge=1` | 2 | x8, single symbol correction | 16 read, 16 write |
+| dual (two channels, four subchannels, 37-bit AXI address) | `Edge=0 Channels=2` | 8 | x4, chipkill | 32 read, 32 write |
 
-File lists: `rtl/cmb_ddrc_server.f` and `rtl/cmb_ddrc_edge.f` (the same
-sources; the build is chosen by the top-level parameter `Edge`). Bound
+File lists: `rtl/cmb_ddrc_server.f`, `rtl/cmb_ddrc_edge.f` and
+`rtl/cmb_ddrc_dual.f` (the same sources; the build is chosen by the top-level
+parameters `Edge` and `Channels`). In the two-channel build the port computes
+a channel bit beside the subchannel bit, keeps a 16-line write buffer per
+channel and a 32-line return bank per subchannel, and the caps, scrubber,
+command list and power states cover both channels, each with its own
+`dram_reset_n`. Lines interleave over the channels by the map register
+`MAP_CH`. Bound
 assertion checkers are listed in `rtl/chk/cmb_chk.f`. Software sees the
 registers through `include/cmb_ddrc_regs.h`.
 
@@ -65,8 +73,8 @@ registers through `include/cmb_ddrc_regs.h`.
 ## Running
 
 ```
-make lint      # Verilator -Wall and slang, both builds
-make test      # unit benches and top-level tests, both builds
+make lint      # Verilator -Wall and slang, all three builds
+make test      # unit benches and top-level tests, all three builds
 make elab      # Yosys read_slang: no latch, loop, undriven or multiply driven net
 make coverage  # line, branch and cover-point coverage, from the runs of make test
 make formal    # SymbiYosys proofs
@@ -75,8 +83,8 @@ make model     # Murphi models (outside CI)
 make synth-<build>            # flat synthesis on ASAP7, the whole-build cell count (outside CI)
 make synth-<build>-units      # hierarchical synthesis, the per-unit table (outside CI)
 make sta-<build>              # static timing of the flat netlist at 333 MHz (outside CI)
-make synth-unit UNIT=<module> [BUILD_KIND=edge]   # one unit alone, as the flow does it
-make test-seeds               # random top-level tests on 20 seeds, both builds (outside CI)
+make synth-unit UNIT=<module> [BUILD_KIND=edge|dual]   # one unit alone, as the flow does it
+make test-seeds               # random top-level tests on 20 seeds, all three builds (outside CI)
 make pnr                      # unit-by-unit layout with the stock flow (outside CI)
 make pnr-unit UNIT=<module> [BUILD_KIND=edge]     # one unit's layout and its report check
 make gate-xcheck-<build>      # flat netlist from X in Icarus: control outputs known after reset
