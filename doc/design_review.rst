@@ -1295,8 +1295,8 @@ each subchannel four of the eight ports in every cycle, no pipeline stage is
 added to the idle page-hit read, and the per-unit cell lines with the overruns
 measured so far come to about 450,000 cells, under the limit of 500,000.
 Nothing was run for the review. The tests named below run on the two-channel
-build alone (``make test-top TB_BUILDS=dual TB_TESTS=<name>``) and had not been
-run when this table was written.
+build alone (``make test-top TB_BUILDS=dual TB_TESTS=<name>``), and all five
+passed in the ``.ci/run`` that landed the build.
 
 .. list-table::
    :header-rows: 1

@@ -920,7 +920,7 @@ task automatic test_bypass_return();
   bring_up();
   for (int p = 0; p < int'(NumPorts); p++)
   for (int c = 0; c < int'(Lines); c++)
-  for (int s = 0; s < NumSc; s++) send(p, line_write(p, cfg.line_of(s, 3 + p, 1, 17'h5A + p, c)));
+  for (int s = 0; s < NumSc; s++) send(p, line_write(p, cfg.line_of(s, (3 + p) % NumBg, 1, 17'h5A + p, c)));
   drain();
   beats_before = sb.n_r_beats;
   both_before = mon_both_rdata;
@@ -931,9 +931,9 @@ task automatic test_bypass_return();
   for (int c = 0; c < int'(Lines); c++) begin
     int unsigned first;
     first = c % 2;
-    send(p, line_read(p, cfg.line_of(first, 3 + p, 1, 17'h5A + p, c), 8'(2 * c)));
+    send(p, line_read(p, cfg.line_of(first, (3 + p) % NumBg, 1, 17'h5A + p, c), 8'(2 * c)));
     wait_cycles((c / 2) % 4);
-    send(p, line_read(p, cfg.line_of(1 - first, 3 + p, 1, 17'h5A + p, c), 8'(2 * c + 1)));
+    send(p, line_read(p, cfg.line_of(1 - first, (3 + p) % NumBg, 1, 17'h5A + p, c), 8'(2 * c + 1)));
     reads += 2;
     drain(20_000);
   end
@@ -941,8 +941,8 @@ task automatic test_bypass_return();
   // Both ports at once, each with its own pair
   for (int c = 0; c < int'(Lines); c++) begin
     for (int p = 0; p < int'(NumPorts); p++) begin
-      send(p, line_read(p, cfg.line_of(0, 3 + p, 1, 17'h5A + p, c), 8'h40));
-      send(p, line_read(p, cfg.line_of(1, 3 + p, 1, 17'h5A + p, Lines - 1 - c), 8'h41));
+      send(p, line_read(p, cfg.line_of(0, (3 + p) % NumBg, 1, 17'h5A + p, c), 8'h40));
+      send(p, line_read(p, cfg.line_of(1, (3 + p) % NumBg, 1, 17'h5A + p, Lines - 1 - c), 8'h41));
       reads += 2;
     end
     drain(20_000);

@@ -93,7 +93,7 @@ make mutant-proof MUTANT=m39  # sequential miter of a surviving mutant
 ```
 
 CI runs `.ci/run`, which installs the Debian package `ccache` and the Python
-package `galois`. It runs four lanes side by side: the two top-level testbench
+package `galois`. It runs four lanes side by side: the three top-level testbench
 builds, then `make test` and `make coverage`; the top-level share of the
 mutants once those builds are done; the scheduler's share; and `make lint`,
 `make elab`, the unit benches with coverage, `make formal` and the ECC and
@@ -137,27 +137,26 @@ byte for byte at every level, and so were their logs apart from the times.
 | `-O1` | 501 s (1,043 processor-s) | 14.0 | 12.0 s | 31.3 s | 5.3 s |
 | `-O2` | 857 s (2,244 processor-s) | 8.0 | 9.8 s | 24.4 s | 4.0 s |
 
-The last `.ci/run` of this release took 2,143 s (36 minutes) on a clean clone
-of commit dfd4039 with an empty HOME (the later commits of the release change
-only documents), on the 8-core machine while the AXI
-port's layout shared it for its first 24 minutes. The previous release's took
-4,156 s with the testbench at `-O0`.
-Its parts, from the table that `.ci/run` prints (load is the mean load average
-while the part ran, start is seconds from the start of the run):
+The `.ci/run` that added the two-channel build took 2,607 s (43 minutes) on a
+clean clone of commit 0a2641d with an empty HOME, on the 8-core machine with
+other work on it, against 2,143 s for release 1.0 (commit dfd4039). The third
+testbench build and the 66 runs of the two-channel build added most of the
+difference. Its parts, from the table that `.ci/run` prints (load is the mean
+load average while the part ran, start is seconds from the start of the run):
 
 | part | make target | time | load | start |
 |---|---|---|---|---|
-| top-level testbench builds with coverage, cold object cache | `make -j2 tb-build TB_JOBS=4` | 854 s | 8.0 | 0 s |
-| top-level and unit tests | `make -j8 test` | 840 s | 16.5 | 854 s |
-| unit benches with coverage | `make -j2 coverage-units` | 543 s | 8.7 | 0 s |
-| coverage merge and thresholds | `make -j8 coverage` | 4 s | 8.9 | 1,694 s |
-| lint, both builds | `make -j2 lint` | 25 s | 7.3 | 543 s |
-| elaboration, both builds | `make -j2 elab` | 19 s | 7.2 | 568 s |
-| proofs | `make formal` | 235 s | 6.5 | 587 s |
-| ECC mutants | `make mutants-unit UNIT=ecc JOBS=2` | 63 s | 7.8 | 822 s |
-| register mutants | `make mutants-unit UNIT=regs JOBS=2` | 388 s | 18.0 | 885 s |
-| scheduler mutants | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` | 477 s | 8.8 | 0 s |
-| top-level mutants | `make mutants-unit UNIT=top JOBS=3 MUTANT_JOBS=2 MUTANT_TIMEOUT=3600` | 1,287 s | 12.3 | 856 s |
+| top-level testbench builds with coverage, cold object cache | `make -j3 tb-build TB_JOBS=4` | 1,236 s | 5.8 | 0 s |
+| top-level and unit tests | `make -j8 test` | 1,035 s | 13.0 | 1,236 s |
+| unit benches with coverage | `make -j2 coverage-units` | 510 s | 7.1 | 0 s |
+| coverage merge and thresholds | `make -j8 coverage` | 9 s | 10.2 | 2,271 s |
+| lint, three builds | `make -j2 lint` | 100 s | 6.5 | 510 s |
+| elaboration, three builds | `make -j2 elab` | 64 s | 5.0 | 610 s |
+| proofs | `make formal` | 305 s | 4.3 | 674 s |
+| ECC mutants | `make mutants-unit UNIT=ecc JOBS=2` | 77 s | 4.6 | 979 s |
+| register mutants | `make mutants-unit UNIT=regs JOBS=2` | 362 s | 8.1 | 1,056 s |
+| scheduler mutants | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` | 560 s | 7.1 | 0 s |
+| top-level mutants | `make mutants-unit UNIT=top JOBS=3 MUTANT_JOBS=2 MUTANT_TIMEOUT=3600` | 1,371 s | 11.4 | 1,236 s |
 
 The lane of the testbench builds, `make test` and `make coverage` sets the
 time, and the half hour that the project aims at is not reached (see Known
@@ -166,21 +165,25 @@ issues).
 ## Measured results
 
 Unless a row says otherwise, these figures come from the run of `.ci/run` on
-a clean clone of the release commit described above (5,767 checks passed, 0
-failed).
+a clean clone of commit 0a2641d with an empty HOME, which added the
+two-channel build (7,693 checks passed, 4 failed). The four failures were
+`dual.bypass_return`, whose test asked for bank group 10 with eight ports and
+was fixed afterwards, `dual.sched_watermark_share`, now a listed known
+failure, and the `test` and `coverage` parts that counted them. The release's
+own figures, where they differ, follow in parentheses.
 
 | measurement | figure | make target |
 |---|---|---|
-| Lint, both builds | clean | `make lint` |
-| Elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
+| Lint, three builds | clean | `make lint` |
+| Elaboration, three builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | ECC codeword and line tests against the galois vectors, poison proof | 2,242 passed, 0 failed | `make test-ecc`, `make ecc-vectors-check` |
 | Scheduler testbench (14 server and 12 edge runs) | 26 passed, 0 failed | `make test-sched` |
-| Register test through the C header (DPI-C), both builds | 1,601 passed, 0 failed each | `make test-regs` |
+| Register test through the C header (DPI-C), three builds | 1,637 passed on server and on edge, 1,787 on the two-channel build, 0 failed (1,601 each) | `make test-regs` |
 | DIMM model self-test | 139 passed, 0 failed | `make test-dimm` |
-| Top-level tests, 54 per build | 108 passed, 0 failed | `make test-top` |
-| SymbiYosys proofs, 9 | 9 passed in 235 s: `txn_queue` 2 s, `sched` 41 s, `timing_bank` 32 s, `timing_group` 22 s, `axi_port_rd` (same-ID order, bounded at 12 cycles) 23 s, `refresh_rh_debt` 2 s, `refresh_rh_count` 18 s, `refresh_rh_reset` 20 s, `sched_rfm` (RFM service bound, bounded at 28 cycles) 75 s | `make formal` |
+| Top-level tests, 54 on server and on edge, 66 on the two-channel build (its 12 own tests and every other test) | 172 passed, 2 failed, both on the two-channel build (108 passed) | `make test-top` |
+| SymbiYosys proofs, 10 | 10 passed in 305 s: `txn_queue` 1 s, `sched` 25 s, `timing_bank` 43 s, `timing_group` 26 s, `axi_port_rd` (same-ID order over four subchannels, bounded at 12 cycles) 34 s, `refresh_rh_debt` 3 s, `refresh_rh_count` 25 s, `refresh_rh_reset` 21 s, `sched_rfm` (RFM service bound, bounded at 28 cycles) 126 s, `bw_cap` (cap window with four arbiters, k-induction) 1 s | `make formal` |
 | One-line faults of the formal proofs (13 rows), outside CI | 13 caught, in 3 min 47 s | `make formal-mutants` |
-| Coverage of lines and of if, case and `?:` arms, both builds, and the 35 cover points, from the 108 passing top-level runs and the unit benches | lines 97.6% of 2,164 and arms 93.4% of 1,006 on each build (need 90%), 35 of 35 cover points, 3 excluded ranges with reasons | `make coverage` |
+| Coverage of lines and of if, case and `?:` arms, three builds, and the 35 cover points, from the 172 passing top-level runs and the unit benches | lines 97.1% of 2,198 and arms 92.8% of 1,020 on server and on edge, lines 97.3% of 2,231 and arms 92.5% of 1,029 on the two-channel build (need 90%), 35 of 35 cover points, 3 excluded ranges with reasons (97.6% and 93.4%) | `make coverage` |
 | Mutants of the ECC testbench's units (7 rows) | 7 killed | `make mutants-unit UNIT=ecc` |
 | Mutants of the register testbench's units (3 rows) | 2 killed, m39 proven equivalent by a sequential miter | `make mutants-unit UNIT=regs` |
 | Mutants of the scheduler testbench's units (6 rows) | 5 killed, m19 proven equivalent by eqy | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` |
@@ -194,13 +197,13 @@ same AxQOS on every port, from `make test-top` (tests `perf_*` and
 `watermark_qos`) in the same `.ci/run`. The testbench is built with coverage,
 which changes speed only.
 
-| measure | target (server) | server | edge (of its two-port ceiling) |
-|---|---|---|---|
-| streaming reads, all ports | 90% of peak | 90.5% | 48.4% (96.8%) |
-| uniformly random 64-byte reads | 65% | 72.8% | 48.4% (96.7%) |
-| random 2:1 read-write mix | 55% | 57.4% | 45.5% (90.9%) |
-| idle page-hit read, AR to first R beat minus RD_LAT | at most 10 cycles | 10 | 10 |
-| reads under a write stream (`watermark_qos`), read and write bursts per 1,000 cycles | none stated | 170.8 and 404.8 | 155.8 and 305.5 |
+| measure | target (server and two-channel) | server | edge (of its two-port ceiling) | two-channel, eight ports, of four lines per cycle |
+|---|---|---|---|---|
+| streaming reads, all ports | 90% of peak | 90.5% | 48.4% (96.8%) | 91.0% |
+| uniformly random 64-byte reads | 65% | 72.8% | 48.4% (96.7%) | 72.1% |
+| random 2:1 read-write mix | 55% | 57.4% | 45.5% (90.9%) | 56.9% |
+| idle page-hit read, AR to first R beat minus RD_LAT | at most 10 cycles | 10 | 10 | 10 |
+| reads under a write stream (`watermark_qos`), read and write bursts per 1,000 cycles | none stated | 170.8 and 404.8 | 155.8 and 305.5 | 163.2 and 1,315.2 |
 
 The 2:1 mix gained from two scheduler changes of this release. Stage one now
 judges the CAS counters and bank waits at the cycle its picks are placed in,
@@ -225,6 +228,30 @@ plain polarity.
 |---|---|---|---|---|
 | edge | 122,295 | 73 | below 130,000 | `make synth-edge` |
 | server | 189,603 | 115 | below 250,000 | `make synth-server` |
+| edge, package widened for the two-channel build | 123,416 | 73 | below 130,000 | `make synth-edge` |
+| server, package widened for the two-channel build | 189,931 | 115 | below 250,000 | `make synth-server` |
+| two-channel | not run | | below 500,000 | `make synth-dual` |
+
+The two rows of the widened package ran on the commit that widened the port
+index to three bits and the line address to 31 bits for the two-channel build,
+before its units changed (the other units change nothing in the
+single-channel builds, but that was not measured). The two-channel build has
+not been synthesized whole. Its changed units, one instance each, with `make
+synth-unit UNIT=<module> BUILD_KIND=dual` and `make sta-unit` on each unit's
+own branch before it was merged, gave:
+
+| unit | cells | macros | setup slack, slow corner | server build, same target |
+|---|---|---|---|---|
+| AXI port (`cmb_axi_port`) | 13,906 | 40 | +502.1 ps | |
+| port arbiter with mapper (`cmb_port_arb`) | 8,493 | | +397.3 ps | 4,330, +146.4 ps |
+| bandwidth caps (`cmb_bw_cap`) | 1,663 | | +1,364 ps | 614 |
+| data path (`cmb_datapath`) | 12,461 | 10 | +898.7 ps | 10,968 |
+| init and power (`cmb_init_power`) | 1,138 | 1 | +1,130.5 ps | 1,040 |
+| registers (`cmb_regs`) | 5,967 | | +795.0 ps | 5,406, +778.9 ps |
+
+The AXI port's figure needs its two 16-line write buffer halves per channel
+(4,096 bits each) in macros. The RAM wrapper now maps an array of exactly
+4,096 bits to a macro, and the port came to 98,270 cells before that.
 
 The two extra macros per build are the open-row register files, which
 synthesis used to remove while nothing read them. Per unit, one instance,
@@ -299,6 +326,46 @@ checked with `make pnr-check`.
 
 ## Known issues
 
+The two-channel build.
+
+- The build's closure has not been done: its flat synthesis and static
+  timing (`make synth-dual`, `make sta-dual`, target below 500,000 cells at
+  333 MHz), the layouts of the units it changed, the gate-level checks of its
+  netlist, coverage figures of its own with cover points for its new cases,
+  mutants drawn over the lines it added, and a seed sweep of its random
+  tests. Its performance figures below come from the same tests as the server
+  build's and are not yet judged against its targets.
+- `sched_watermark_share` fails on the two-channel build with "scenario not
+  reached" on every subchannel. Its read stream was written for two
+  subchannels, and spread over four it leaves a cycle with no ready read in
+  every read batch that follows a capped write batch, so no batch is judged.
+  No checked rule failed and the DIMM models saw no violation. It is listed in
+  `dv/tests/known_failures.txt`.
+- The performance tests run on the two-channel build with the server build's
+  patrol scrub interval (one pass a day over 2^29 lines), which scrubs a
+  quarter of the two-channel capacity a day.
+- `dual_cap_rotate` checks strictly that a capped port never passes its cap
+  in a window, and only loosely that every subchannel gets a share of its
+  lines, because its read pattern spreads the lines evenly by itself.
+- The port model's second two-channel case (a read accepted in the cycle
+  an earlier line of its ID returns, `doc/protocol_models.rst`) has no
+  directed test of its own. The two-channel port has no direct path into R,
+  so the case is the ordinary return race that `same_id_split`,
+  `same_id_reverse` and `dual_same_id_split` run into without sweeping that
+  cycle.
+- `dual_map_full` saw a map write refused about 60 cycles after it had read
+  `STATUS.IDLE` as set with traffic disabled, while a subchannel closed banks
+  for the page timeout. The specification does not say that such a close
+  clears `STATUS.IDLE`. The test retries a refused write, and the cause was
+  not traced.
+- The four arbiters of the two-channel build each keep an identical set of
+  folded bank masks (about 1,300 cells each). Building them once in the top
+  would save about 3,900 cells but needs a new port on the arbiter and the
+  subchannel.
+- The dual testbench's RFM slot monitor is split into two blocks of about
+  185,000 generated lines each, and a build of the dual testbench takes 10 to
+  17 minutes on a loaded machine.
+
 Misses against the requirements and the unit lines.
 
 - `make pnr` has not run as one command, which would take about six hours.
@@ -336,9 +403,10 @@ Misses against the requirements and the unit lines.
   all, well inside the range between seeds (design review, Trace of the
   watermark figures, `make test-seeds TB_BUILDS=server
   SEED_TESTS="watermark_qos sched_watermark_share" SEED_COUNT=10`).
-- `.ci/run` aims at about half an hour and took 36 minutes in its last run
-  on the shared 8-core machine (timing table above), and 50 minutes in the
-  run before it. The testbench at `-O1` cut the runs to about a fifth of
+- `.ci/run` aims at about half an hour and took 43 minutes in its last run,
+  with the two-channel build added, on the shared 8-core machine (timing
+  table above), 36 minutes in release 1.0's and 50 minutes in the run before
+  that. The testbench at `-O1` cut the runs to about a fifth of
   their processor time, and the builds now set the time. After three
   attempts (130 minutes, then 42 without coverage and the top-level mutants,
   then 69 and 50 with them) this is listed.
