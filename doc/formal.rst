@@ -2,7 +2,8 @@ Formal verification
 ===================
 
 We prove the queues, the per-bank timing, the same-ID order of the port, the
-refresh debt and activation counts and the RFM service bound with SymbiYosys. Each proof wraps one unit (or the timing engine with the packer) in
+refresh debt and activation counts, the RFM service bound and the bandwidth cap
+window with SymbiYosys. Each proof wraps one unit (or the timing engine with the packer) in
 a small harness in ``formal/``. The harness drives the unit's inputs freely,
 constrains them with assumptions only where the unit's contract in the
 specification requires legal use, and keeps its own reference bookkeeping,
@@ -86,6 +87,12 @@ the same machine.
      - smtbmc bitwuzla
      - bounded, 28 cycles
      - 136 s
+   * - bw_cap
+     - ``cmb_bw_cap`` with two ports and four arbiters, windows of 1 to 63
+       cycles, any cap
+     - smtbmc bitwuzla
+     - unbounded (k-induction, depth 4)
+     - 1 s
 
 Transaction queue
 -----------------
@@ -557,6 +564,24 @@ before about step 10.
 
 The count run leaves the refresh free, and its RFM and refresh-first rules
 only decide when the harness may place an RFM.
+
+Bandwidth cap window
+--------------------
+
+The caps harness wraps ``cmb_bw_cap`` as the two-channel build uses it, with
+four arbiters, and keeps its own count of each port's grants in the current
+window beside the top's cycle count. The window length (up to 63 cycles) and
+the caps are free in every cycle, and the grants are free except that an
+arbiter grants at most one head a cycle and never a port that it was told is
+capped, which is the arbiter's side of the contract. A port is judged in a
+window only while its cap stays as the window found it. The proof shows that
+the unit's window position and count equal the harness's, that a port's grants
+in a window never pass its cap, and that in every cycle an arbiter may grant a
+port exactly when the port's lines left exceed the arbiter's distance from the
+cycle's rotation start, so with L lines left (0 < L < 4) exactly L arbiters
+may. The
+same properties run as concurrent SVA in ``cmb_bw_cap_chk`` in every
+simulation.
 
 Mutation check
 --------------
