@@ -40,10 +40,11 @@ Known issues.
 The two-channel build, the first item of the later work, is in RTL and
 tested at the top level. Its twelve own tests and every other top-level test
 run on it, and all pass but `sched_watermark_share` (see Known issues). It
-meets the server build's performance targets over four subchannels in the
-same tests. Its closure (flat synthesis and timing, layouts, gate-level
-checks, cover points of its own, mutants over its lines and a seed sweep) has
-not been done, so it is not yet part of a release.
+reaches the server build's performance targets over four subchannels in the
+same tests, which keep the server build's scrub interval. Its closure (flat
+synthesis and timing, layouts, gate-level checks, cover points of its own,
+mutants over its lines and a seed sweep) has not been done, so it is not yet
+part of a release.
 
 ## Builds
 
