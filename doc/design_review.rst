@@ -1296,7 +1296,7 @@ added to the idle page-hit read, and the per-unit cell lines with the overruns
 measured so far come to about 450,000 cells, under the limit of 500,000.
 Nothing was run for the review. The tests named below run on the two-channel
 build alone (``make test-top TB_BUILDS=dual TB_TESTS=<name>``), and all five
-passed in the ``.ci/run`` that landed the build.
+passed in the ``.ci/run`` of the commit that landed the build.
 
 .. list-table::
    :header-rows: 1

@@ -146,26 +146,26 @@ byte for byte at every level, and so were their logs apart from the times.
 | `-O1` | 501 s (1,043 processor-s) | 14.0 | 12.0 s | 31.3 s | 5.3 s |
 | `-O2` | 857 s (2,244 processor-s) | 8.0 | 9.8 s | 24.4 s | 4.0 s |
 
-The `.ci/run` that added the two-channel build took 2,607 s (43 minutes) on a
-clean clone of commit 0a2641d with an empty HOME, on the 8-core machine with
-other work on it, against 2,143 s for release 1.0 (commit dfd4039). The third
+The `.ci/run` that added the two-channel build took 2,558 s (43 minutes) on a
+clean clone of commit 50761e1 with an empty HOME, on the 8-core machine, against
+2,143 s for release 1.0 (commit dfd4039). The third
 testbench build and the 66 runs of the two-channel build added most of the
 difference. Its parts, from the table that `.ci/run` prints (load is the mean
 load average while the part ran, start is seconds from the start of the run):
 
 | part | make target | time | load | start |
 |---|---|---|---|---|
-| top-level testbench builds with coverage, cold object cache | `make -j3 tb-build TB_JOBS=4` | 1,236 s | 5.8 | 0 s |
-| top-level and unit tests | `make -j8 test` | 1,035 s | 13.0 | 1,236 s |
-| unit benches with coverage | `make -j2 coverage-units` | 510 s | 7.1 | 0 s |
-| coverage merge and thresholds | `make -j8 coverage` | 9 s | 10.2 | 2,271 s |
-| lint, three builds | `make -j2 lint` | 100 s | 6.5 | 510 s |
-| elaboration, three builds | `make -j2 elab` | 64 s | 5.0 | 610 s |
-| proofs | `make formal` | 305 s | 4.3 | 674 s |
-| ECC mutants | `make mutants-unit UNIT=ecc JOBS=2` | 77 s | 4.6 | 979 s |
-| register mutants | `make mutants-unit UNIT=regs JOBS=2` | 362 s | 8.1 | 1,056 s |
-| scheduler mutants | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` | 560 s | 7.1 | 0 s |
-| top-level mutants | `make mutants-unit UNIT=top JOBS=3 MUTANT_JOBS=2 MUTANT_TIMEOUT=3600` | 1,371 s | 11.4 | 1,236 s |
+| top-level testbench builds with coverage, cold object cache | `make -j3 tb-build TB_JOBS=4` | 1,154 s | 5.7 | 0 s |
+| top-level and unit tests | `make -j8 test` | 1,086 s | 13.2 | 1,154 s |
+| unit benches with coverage | `make -j2 coverage-units` | 465 s | 7.0 | 0 s |
+| coverage merge and thresholds | `make -j8 coverage` | 8 s | 10.0 | 2,240 s |
+| lint, three builds | `make -j2 lint` | 93 s | 6.3 | 465 s |
+| elaboration, three builds | `make -j2 elab` | 54 s | 5.3 | 558 s |
+| proofs | `make formal` | 305 s | 4.4 | 612 s |
+| ECC mutants | `make mutants-unit UNIT=ecc JOBS=2` | 79 s | 4.5 | 917 s |
+| register mutants | `make mutants-unit UNIT=regs JOBS=2` | 381 s | 9.0 | 996 s |
+| scheduler mutants | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` | 511 s | 7.0 | 0 s |
+| top-level mutants | `make mutants-unit UNIT=top JOBS=3 MUTANT_JOBS=2 MUTANT_TIMEOUT=3600` | 1,401 s | 11.3 | 1,156 s |
 
 The lane of the testbench builds, `make test` and `make coverage` sets the
 time, and the half hour that the project aims at is not reached (see Known
@@ -174,12 +174,12 @@ issues).
 ## Measured results
 
 Unless a row says otherwise, these figures come from the run of `.ci/run` on
-a clean clone of commit 0a2641d with an empty HOME, which added the
-two-channel build (7,693 checks passed, 4 failed). The four failures were
-`dual.bypass_return`, whose test asked for bank group 10 with eight ports and
-was fixed afterwards, `dual.sched_watermark_share`, now a listed known
-failure, and the `test` and `coverage` parts that counted them. The release's
-own figures, where they differ, follow in parentheses.
+a clean clone of commit 50761e1 with an empty HOME, which added the
+two-channel build (7,694 checks passed, 0 failed, `dual.sched_watermark_share`
+reported as a known failure). An earlier run on commit 0a2641d had also failed
+`dual.bypass_return`, whose test asked for bank group 10 with eight ports; the
+test was fixed before this run. The release's own figures, where they differ,
+follow in parentheses.
 
 | measurement | figure | make target |
 |---|---|---|
@@ -189,10 +189,10 @@ own figures, where they differ, follow in parentheses.
 | Scheduler testbench (14 server and 12 edge runs) | 26 passed, 0 failed | `make test-sched` |
 | Register test through the C header (DPI-C), three builds | 1,637 passed on server and on edge, 1,787 on the two-channel build, 0 failed (1,601 each) | `make test-regs` |
 | DIMM model self-test | 139 passed, 0 failed | `make test-dimm` |
-| Top-level tests, 54 on server and on edge, 66 on the two-channel build (its 12 own tests and every other test) | 172 passed, 2 failed, both on the two-channel build (108 passed) | `make test-top` |
+| Top-level tests, 54 on server and on edge, 66 on the two-channel build (its 12 own tests and every other test) | 173 passed, 0 failed, 1 known failure on the two-channel build (108 passed) | `make test-top` |
 | SymbiYosys proofs, 10 | 10 passed in 305 s: `txn_queue` 1 s, `sched` 25 s, `timing_bank` 43 s, `timing_group` 26 s, `axi_port_rd` (same-ID order over four subchannels, bounded at 12 cycles) 34 s, `refresh_rh_debt` 3 s, `refresh_rh_count` 25 s, `refresh_rh_reset` 21 s, `sched_rfm` (RFM service bound, bounded at 28 cycles) 126 s, `bw_cap` (cap window with four arbiters, k-induction) 1 s | `make formal` |
 | One-line faults of the formal proofs (13 rows), outside CI | 13 caught, in 3 min 47 s | `make formal-mutants` |
-| Coverage of lines and of if, case and `?:` arms, three builds, and the 35 cover points, from the 172 passing top-level runs and the unit benches | lines 97.1% of 2,198 and arms 92.8% of 1,020 on server and on edge, lines 97.3% of 2,231 and arms 92.5% of 1,029 on the two-channel build (need 90%), 35 of 35 cover points, 3 excluded ranges with reasons (97.6% and 93.4%) | `make coverage` |
+| Coverage of lines and of if, case and `?:` arms, three builds, and the 35 cover points, from the 173 passing top-level runs and the unit benches | lines 97.1% of 2,198 and arms 92.8% of 1,020 on server and on edge, lines 97.3% of 2,231 and arms 92.5% of 1,029 on the two-channel build (need 90%), 35 of 35 cover points, 3 excluded ranges with reasons (97.6% and 93.4%) | `make coverage` |
 | Mutants of the ECC testbench's units (7 rows) | 7 killed | `make mutants-unit UNIT=ecc` |
 | Mutants of the register testbench's units (3 rows) | 2 killed, m39 proven equivalent by a sequential miter | `make mutants-unit UNIT=regs` |
 | Mutants of the scheduler testbench's units (6 rows) | 5 killed, m19 proven equivalent by eqy | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` |
