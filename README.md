@@ -190,7 +190,7 @@ follow in parentheses.
 | Register test through the C header (DPI-C), three builds | 1,637 passed on server and on edge, 1,787 on the two-channel build, 0 failed (1,601 each) | `make test-regs` |
 | DIMM model self-test | 139 passed, 0 failed | `make test-dimm` |
 | Top-level tests, 54 on server and on edge, 66 on the two-channel build (its 12 own tests and every other test) | 173 passed, 0 failed, 1 known failure on the two-channel build (108 passed) | `make test-top` |
-| SymbiYosys proofs, 10 | 10 passed in 305 s: `txn_queue` 1 s, `sched` 25 s, `timing_bank` 43 s, `timing_group` 26 s, `axi_port_rd` (same-ID order over four subchannels, bounded at 12 cycles) 34 s, `refresh_rh_debt` 3 s, `refresh_rh_count` 25 s, `refresh_rh_reset` 21 s, `sched_rfm` (RFM service bound, bounded at 28 cycles) 126 s, `bw_cap` (cap window with four arbiters, k-induction) 1 s | `make formal` |
+| SymbiYosys proofs, 10 | 10 passed in 305 s: `txn_queue` 2 s, `sched` 36 s, `timing_bank` 35 s, `timing_group` 28 s, `axi_port_rd` (same-ID order over four subchannels, bounded at 12 cycles) 25 s, `refresh_rh_debt` 3 s, `refresh_rh_count` 27 s, `refresh_rh_reset` 24 s, `sched_rfm` (RFM service bound, bounded at 28 cycles) 124 s, `bw_cap` (cap window with four arbiters, k-induction) 1 s | `make formal` |
 | One-line faults of the formal proofs (13 rows), outside CI | 13 caught, in 3 min 47 s | `make formal-mutants` |
 | Coverage of lines and of if, case and `?:` arms, three builds, and the 35 cover points, from the 173 passing top-level runs and the unit benches | lines 97.1% of 2,198 and arms 92.8% of 1,020 on server and on edge, lines 97.3% of 2,231 and arms 92.5% of 1,029 on the two-channel build (need 90%), 35 of 35 cover points, 3 excluded ranges with reasons (97.6% and 93.4%) | `make coverage` |
 | Mutants of the ECC testbench's units (7 rows) | 7 killed | `make mutants-unit UNIT=ecc` |
