@@ -51,25 +51,16 @@ module cmb_scrub
   assign restart   = !in_range && (line_q != '0);
 
   // Channel and subchannel masks
-  // The subchannel bit of a line is the parity of the line bits in a mask that
-  // follows from the map registers alone: the bit that sc_sel picks and the
-  // bits that row_sel picks for the row bits in sc_xor. The channel bit has its
-  // own mask from ch_sel and ch_xor. The masks are rebuilt one line bit per
-  // cycle while traffic is enabled, so they are complete WalkW cycles after
-  // traffic is enabled and the map can no longer change.
+  // Bit b of the target is the parity of the line bits under mask b, which
+  // follows from the map registers alone: mask 0 from the bit that sc_sel
+  // picks and the bits that row_sel picks for the row bits in sc_xor, and,
+  // with two channels, mask 1 from ch_sel and ch_xor. The masks are rebuilt
+  // one line bit per cycle while traffic is enabled, so they are complete
+  // WalkW cycles after traffic is enabled and the map can no longer change.
   localparam int unsigned MaskBitW = $clog2(WalkW);
 
-  logic [   WalkW-1:0] sc_mask_q;
   logic [MaskBitW-1:0] mask_bit_q;
   logic                mask_fresh_q;
-  logic                sc_mask_value;
-
-  always_comb begin
-    sc_mask_value = cfg.map.sc_sel == MapSelW'(mask_bit_q);
-    for (int i = 0; i < RowW; i++) begin
-      sc_mask_value ^= cfg.map.sc_xor[i] && (cfg.map.row_sel[i] == MapSelW'(mask_bit_q));
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,37 +77,39 @@ module cmb_scrub
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (cfg.traffic_enable) begin
-      sc_mask_q[mask_bit_q] <= sc_mask_value;
-    end
-  end
-
-  // Subchannel of the current line
+  // Target of the current line
   // The parity is registered, so a new line is offered one cycle after it is
   // loaded at the earliest.
   logic [TargetW-1:0] target;
 
-  if (NumSc > 2) begin : g_channel
-    logic [WalkW-1:0] ch_mask_q;
-    logic             ch_mask_value;
+  for (genvar b = 0; b < TargetW; b++) begin : g_mask
+    logic [MapSelW-1:0] base_sel;
+    logic [   RowW-1:0] row_xor;
+    logic [  WalkW-1:0] mask_q;
+    logic               mask_value;
+
+    if (b == 0) begin : g_sc
+      assign base_sel = cfg.map.sc_sel;
+      assign row_xor  = cfg.map.sc_xor;
+    end else begin : g_ch
+      assign base_sel = cfg.map.ch_sel;
+      assign row_xor  = cfg.map.ch_xor;
+    end
 
     always_comb begin
-      ch_mask_value = cfg.map.ch_sel == MapSelW'(mask_bit_q);
+      mask_value = base_sel == MapSelW'(mask_bit_q);
       for (int i = 0; i < RowW; i++) begin
-        ch_mask_value ^= cfg.map.ch_xor[i] && (cfg.map.row_sel[i] == MapSelW'(mask_bit_q));
+        mask_value ^= row_xor[i] && (cfg.map.row_sel[i] == MapSelW'(mask_bit_q));
       end
     end
 
     always_ff @(posedge clk) begin
       if (cfg.traffic_enable) begin
-        ch_mask_q[mask_bit_q] <= ch_mask_value;
+        mask_q[mask_bit_q] <= mask_value;
       end
     end
 
-    assign target = {^(line_q & ch_mask_q), ^(line_q & sc_mask_q)};
-  end else begin : g_one_channel
-    assign target = ^(line_q & sc_mask_q);
+    assign target[b] = ^(line_q & mask_q);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
