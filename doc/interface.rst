@@ -240,7 +240,11 @@ traffic was enabled. A write to a map register (``MAP_SEL0`` to ``XOR_BA1``,
 and ``MAP_CH`` and ``XOR_CH`` in the two-channel build) or to ``CAPACITY`` is
 refused with PSLVERR while ``CTRL.TRAFFIC_EN`` is set or ``STATUS.IDLE`` is
 clear. This holds in every build, and self-refresh and power-down are no
-exception. In the single-channel builds the addresses of ``MAP_CH`` and
+exception. Refreshes, RFMs and page-timeout closes are subchannel work that
+clears ``STATUS.IDLE`` while a subchannel picks and sends them, also with
+traffic disabled, so a map write shortly after a read of ``STATUS.IDLE`` as set
+can still be refused. Firmware repeats a refused write until it completes
+without PSLVERR. In the single-channel builds the addresses of ``MAP_CH`` and
 ``XOR_CH`` are unmapped.
 
 Two-channel map
@@ -1381,8 +1385,9 @@ or the B response of that burst has left and its lines have left the port,
 while traffic is disabled (``CTRL.TRAFFIC_EN`` clear), while the
 ``dram_reset_n`` of any channel is low, while the command list runs, and when
 self-refresh is left. In a cycle in which only a subchannel has work, such as a
-refresh or a patrol scrub request, it neither counts nor restarts, so periodic
-refreshes and scrubs do not keep the block out of self-refresh. The count stops
+refresh, the precharge that closes an open bank at its ``PAGE_TIMEOUT``, or a
+patrol scrub request, it neither counts nor restarts, so periodic refreshes,
+closes and scrubs do not keep the block out of self-refresh. The count stops
 at 2^24 - 1.
 
 The scrub interval does not run while ``POWER`` is not 0, so the scrubber
