@@ -1,9 +1,11 @@
-// Test-plan cover points, seen at the controller ports only
+// Test-plan cover points, seen at the controller ports and, for the two-channel cases that
+// the ports cannot show, at named signals inside cmb_ddrc
 module cmb_cover
   import cmb_pkg::*;
 #(
     parameter int unsigned NumPorts = 4,
-    parameter int unsigned NumSc = 2
+    parameter int unsigned NumSc = 2,
+    parameter int unsigned Channels = 1
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -36,7 +38,8 @@ module cmb_cover
     input logic                                       pready,
     input logic                                       pslverr,
     input cmb_slot_vec_t [   NumSc-1:0]               phy_slot,
-    input logic          [   NumSc-1:0]               phy_rddata_valid
+    input logic          [   NumSc-1:0]               phy_rddata_valid,
+    input logic          [Channels-1:0]               dram_reset_n
 );
 
   localparam int unsigned OpenW = 16;
@@ -401,11 +404,110 @@ module cmb_cover
   cov_rfm_kept_pd :
   cover property (@(posedge clk) disable iff (!rst_n) |kept_pd_hit);
 
+  // Two-channel cases, present in that build only. The port and cap signals are read through
+  // hierarchical references into cmb_ddrc, because the ports do not show return bank writes,
+  // return slots or the lines left in a cap window.
+  if (Channels > 1) begin : g_dual
+    localparam int unsigned ScW = $clog2(NumSc);
+
+    logic [NumPorts-1:0] return_four;
+    logic [NumPorts-1:0] outstanding_one_sc;
+    logic [NumPorts-1:0] cap_rotation;
+    logic                reset_pins_apart;
+    logic [   NumSc-1:0] self_refresh_q;
+    logic [   NumSc-1:0] self_refresh_next;
+
+    for (genvar p = 0; p < NumPorts; p++) begin : g_port
+      logic [            NumSc-1:0]          bank_write;
+      logic [      ReturnSlots-1:0]          slot_busy;
+      logic                                  alloc_fire;
+      logic [      ReturnSlotW-1:0]          alloc_index;
+      logic [              ScW-1:0]          alloc_sc;
+      logic                                  alloc_out_of_range;
+      logic [      ReturnSlots-1:0]          slot_sent_q;
+      logic [      ReturnSlots-1:0][ScW-1:0] slot_sc_q;
+      logic                                  slots_one_sc;
+      logic [            NumSc-1:0]          waiting;
+      logic                                  cap_on;
+      int                                    lines_left;
+
+      assign bank_write         = cmb_ddrc.g_port[p].u_axi_port.u_rd.bank_wr_en;
+      assign slot_busy          = cmb_ddrc.g_port[p].u_axi_port.u_rd.slot_busy_q;
+      assign alloc_fire         = cmb_ddrc.g_port[p].u_axi_port.u_rd.alloc_fire;
+      assign alloc_index        = cmb_ddrc.g_port[p].u_axi_port.u_rd.alloc_idx;
+      assign alloc_sc           = cmb_ddrc.g_port[p].u_axi_port.u_rd.run_sc;
+      assign alloc_out_of_range = cmb_ddrc.g_port[p].u_axi_port.u_rd.run_out_of_range;
+
+      // Every subchannel writes a line into this port's return banks
+      assign return_four[p] = &bank_write;
+
+      // Subchannel of each return slot, noted when the slot is taken. An out-of-range line
+      // takes a slot but goes to no subchannel.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_sent_q <= '0;
+          slot_sc_q   <= '0;
+        end else if (alloc_fire) begin
+          slot_sent_q[alloc_index] <= !alloc_out_of_range;
+          slot_sc_q[alloc_index]   <= alloc_sc;
+        end
+      end
+
+      // All 32 return slots busy with lines of one subchannel
+      always_comb begin
+        slots_one_sc = &slot_busy;
+        for (int t = 0; t < int'(ReturnSlots); t++)
+          if (!slot_sent_q[t] || slot_sc_q[t] != slot_sc_q[0]) slots_one_sc = 1'b0;
+      end
+
+      assign outstanding_one_sc[p] = slots_one_sc;
+
+      // Lines left in the cap window against the subchannels the port has lines waiting for.
+      // With fewer lines left than that, the rotation picks the arbiters that may grant.
+      assign waiting = cmb_ddrc.port_arb_rd_valid[p] | cmb_ddrc.port_arb_wr_valid[p];
+      assign cap_on = cmb_ddrc.u_bw_cap.window_on && (cmb_ddrc.regs_cfg.cap_lines[p] != '0);
+      assign lines_left = int'(cmb_ddrc.regs_cfg.cap_lines[p]) - int'(cmb_ddrc.u_bw_cap.used_q[p]);
+      assign cap_rotation[p] = cap_on && lines_left > 0 && lines_left < int'(NumSc) &&
+          int'($countones(waiting)) > lines_left;
+    end
+
+    // Channel reset pins apart
+    assign reset_pins_apart = |dram_reset_n && !(&dram_reset_n);
+
+    // Self-refresh per subchannel, from SRE to SRX in the command slots
+    always_comb begin
+      self_refresh_next = self_refresh_q;
+      for (int s = 0; s < int'(NumSc); s++) begin
+        for (int k = 0; k < int'(SlotsPerCycle); k++) begin
+          if (phy_slot[s][k].valid && phy_slot[s][k].cmd == CMD_SRE) self_refresh_next[s] = 1'b1;
+          if (phy_slot[s][k].valid && phy_slot[s][k].cmd == CMD_SRX) self_refresh_next[s] = 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) self_refresh_q <= '0;
+      else self_refresh_q <= self_refresh_next;
+    end
+
+    cov_dual_return_four :
+    cover property (@(posedge clk) disable iff (!rst_n) |return_four);
+    cov_dual_outstanding_32 :
+    cover property (@(posedge clk) disable iff (!rst_n) |outstanding_one_sc);
+    cov_dual_cap_rotate :
+    cover property (@(posedge clk) disable iff (!rst_n) |cap_rotation);
+    cov_dual_reset_pins_apart :
+    cover property (@(posedge clk) disable iff (!rst_n) reset_pins_apart);
+    cov_dual_self_refresh_both :
+    cover property (@(posedge clk) disable iff (!rst_n) &self_refresh_q);
+  end
+
 endmodule
 
 bind cmb_ddrc cmb_cover #(
     .NumPorts(NumPorts),
-    .NumSc   (NumSc)
+    .NumSc   (NumSc),
+    .Channels(Channels)
 ) u_cover (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -438,5 +540,6 @@ bind cmb_ddrc cmb_cover #(
     .pready          (pready),
     .pslverr         (pslverr),
     .phy_slot        (phy_slot),
-    .phy_rddata_valid(phy_rddata_valid)
+    .phy_rddata_valid(phy_rddata_valid),
+    .dram_reset_n    (dram_reset_n)
 );
