@@ -8,6 +8,9 @@ import sys
 from collections import defaultdict
 
 COVER_FILE = "dv/tb/cmb_cover.sv"
+# Cover points of the two-channel cases exist only in the build of that name
+DUAL_PREFIX = "cov_dual_"
+DUAL_BUILD = "dual"
 
 
 def parse_data(path, problems):
@@ -212,16 +215,17 @@ def main():
 
     # Points of one source location are merged over instances and benches, per build
     states = {}
-    cover = defaultdict(int)
+    cover = {}
     for item in args.data:
         build, _, path = item.partition("=")
         if not path or not os.path.exists(path):
             data_problems.append(f"no data file for the {build} build ({path or 'none given'})")
             continue
         points = parse_data(path, data_problems)
+        cover[build] = defaultdict(int)
         for point in points:
             if point.get("t", "") == "user" and os.path.normpath(point.get("f", "")) == os.path.normpath(COVER_FILE):
-                cover[point.get("o", "?")] += point["count"]
+                cover[build][point.get("o", "?")] += point["count"]
         states[build] = measure(points, ranges, used, data_problems)
     # A unit that one build measures and another lacks points to a missing or partial data file
     units = {build: {key[0] for key in line_state} | {key[0] for key in branch_state}
@@ -248,22 +252,40 @@ def main():
     if args.uncovered:
         write_uncovered(args.uncovered, states)
 
-    # Every cover property of the test plan must appear in the data, hit or not
+    # Every build's data must hold each cover property of its build, hit or not. A common
+    # point must be hit on some build, and a two-channel point on the two-channel build.
     plan_problems = []
     declared = declared_cover_points(plan_problems)
+    builds = list(cover)
+    print(f"cover points, {', '.join(builds)}:")
+    required = []
+    for label in sorted(declared | {label for counts in cover.values() for label in counts}):
+        dual_only = label.startswith(DUAL_PREFIX)
+        states_text = []
+        for build in builds:
+            counts = cover[build]
+            expected = label in declared and (not dual_only or build == DUAL_BUILD)
+            if label not in counts:
+                states_text.append(f"{build} MISSING" if expected else f"{build} -")
+                if expected:
+                    plan_problems.append(f"cover point {label} missing from the {build} data")
+            else:
+                states_text.append(f"{build} hit {counts[label]}" if counts[label] else f"{build} NOT HIT")
+                if label in declared and not expected:
+                    plan_problems.append(f"two-channel cover point {label} in the {build} data")
+        if label in declared and (not dual_only or DUAL_BUILD in builds):
+            where = [DUAL_BUILD] if dual_only else builds
+            required.append((label, any(cover[build].get(label) for build in where)))
+        print(f"  {label:<28} " + ", ".join(states_text))
     for problem in plan_problems:
         print(f"ERROR {problem}")
     data_problems += plan_problems
-    print("cover points, both builds:")
-    for label in sorted(declared | set(cover)):
-        state = f"hit {cover[label]}" if cover.get(label) else ("NOT HIT" if label in cover else "MISSING")
-        print(f"  {label:<24} {state}")
 
     checks += [
         ("data", not data_problems and len(states) == len(args.data),
          f"{len(states)} of {len(args.data)} builds read, {len(data_problems)} problems"),
-        ("cover points", bool(declared) and all(cover.get(label) for label in declared),
-         f"{sum(1 for label in declared if cover.get(label))} of {len(declared)} hit"),
+        ("cover points", bool(declared) and len(states) == len(args.data) and all(hit for _, hit in required),
+         f"{sum(hit for _, hit in required)} of {len(required)} hit"),
         ("exclusions", not problems, f"{len(ranges)} ranges, {len(problems)} problems"),
     ]
     passed = 0
