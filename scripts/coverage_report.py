@@ -271,7 +271,9 @@ def main():
                     plan_problems.append(f"cover point {label} missing from the {build} data")
             else:
                 states_text.append(f"{build} hit {counts[label]}" if counts[label] else f"{build} NOT HIT")
-                if label in declared and not expected:
+                if label not in declared:
+                    plan_problems.append(f"cover point {label} of the {build} data not found in {COVER_FILE}")
+                elif not expected:
                     plan_problems.append(f"two-channel cover point {label} in the {build} data")
         if label in declared and (not dual_only or DUAL_BUILD in builds):
             where = [DUAL_BUILD] if dual_only else builds
