@@ -38,12 +38,14 @@ What is counted
 ---------------
 
 Only the design files ``rtl/*.sv`` are counted. The bound checkers in
-``rtl/chk`` and the testbench are not. Each build is measured on its own: the
+``rtl/chk`` and the testbench are not. Each build is measured on its own. The
 server figures merge the server runs of the top-level testbench and of the
 scheduler and register benches with the ECC bench, and the edge figures do the
-same with the edge runs. Within one build, points of one source location are
-merged over instances and benches. Both builds must reach the thresholds, so a
-line that only one build can reach counts as uncovered in the other.
+same with the edge runs. The two-channel build has no scheduler or register
+bench runs of its own, so its figures merge its top-level runs with the ECC
+bench. Within one build, points of one source location are merged over
+instances and benches. Every build must reach the thresholds, so a line that
+only one build can reach counts as uncovered in the others.
 
 Verilator 5.052 writes the following points with ``--coverage-line``. Its own
 split between line and branch points does not follow the code's structure: an
@@ -89,8 +91,10 @@ the classification cannot silently drop code.
 
 The report prints line and branch figures per unit and in total for each
 build, the branch arms split into ``if`` arms, ``case`` items and ``?:`` arms,
-then the cover points, and ends with seven checks and
-``coverage: N passed, N failed``:
+then the count of each cover point per build (``-`` where the build has no
+such point), and ends with two checks per build and three more, then
+``coverage: N passed, N failed``. With the server, edge and two-channel builds
+that makes nine checks:
 
 .. list-table::
    :header-rows: 1
@@ -98,17 +102,19 @@ then the cover points, and ends with seven checks and
 
    * - check
      - passes when
-   * - lines server, lines edge
+   * - lines server, lines edge, lines dual
      - at least 90% of the build's counted lines are covered
-   * - branches server, branches edge
+   * - branches server, branches edge, branches dual
      - at least 90% of the build's counted branch arms are covered
    * - data
      - the merged data file of each build exists, every line of it parses,
-       every point on a design file is of a known kind, and every unit that
-       one build measures has points in the other
+       every point on a design file is of a known kind, every unit that one
+       build measures has points in the others, and each build's data holds
+       exactly the cover properties of that build
    * - cover points
-     - every cover property of ``dv/tb/cmb_cover.sv`` appears in the data and
-       was hit at least once on either build
+     - every common cover property of ``dv/tb/cmb_cover.sv`` was hit at least
+       once on some build, and every ``cov_dual_`` property was hit on the
+       two-channel build
    * - exclusions
      - every exclusion has a reason and still excludes at least one point
 
@@ -143,12 +149,36 @@ On each build the branch arms split into 652 of 684 ``if`` arms, 72 of 90
 ``case`` items and 216 of 232 ``?:`` arms. Every one of the 35 cover points
 was hit.
 
+The two-channel build was measured on its own, with its five points in the
+testbench, by ``make test-top TB_BUILDS=dual`` and then ``make coverage
+TB_BUILDS=dual``. Of its 66 top-level tests 65 passed, and
+``sched_watermark_share``, a known failure, added no data. Its figures merge
+the 65 passing runs with the ECC bench run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 22 22
+
+   * - build
+     - data
+     - lines
+     - branch arms
+   * - dual
+     - 65 top-level runs, ECC bench
+     - 97.3% (2,163 of 2,224)
+     - 92.5% (950 of 1,027)
+
+Its branch arms split into 666 of 705 ``if`` arms, 71 of 90 ``case`` items and
+213 of 232 ``?:`` arms. All 40 of its cover points were hit, the 35 common ones
+and its own five.
+
 Cover points
 ------------
 
 The test plan's cover points are cover properties in ``dv/tb/cmb_cover.sv``,
-bound to ``cmb_ddrc`` and looking at its ports only. Each one counts the cycles
-in which its event was seen on any port or subchannel.
+bound to ``cmb_ddrc``. Each one counts the cycles in which its event was seen
+on any port or subchannel. The 35 points below are common to every build and
+look at the ports of ``cmb_ddrc`` only.
 
 .. list-table::
    :header-rows: 1
@@ -201,6 +231,69 @@ urgent refresh, that refresh covers l before any RFMSB l, so the point is not
 hit. A controller reset restarts these counts at 0, below the controller's own
 counts (see Counts across a controller reset in the specification), which can
 hide the case but never fakes it.
+
+Two-channel points
+~~~~~~~~~~~~~~~~~~
+
+Five more points cover the new cases of the two-channel build. They sit in a
+generate block on ``Channels``, so only that build has them, and the server
+and edge builds keep their 35. The report requires them on the build named
+``dual`` and reports an error if another build's data holds them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 20
+
+   * - cover property
+     - event
+     - hit by
+   * - ``cov_dual_return_four``
+     - all four subchannels write a read line into one port's return banks in
+       one cycle
+     - ``dual_return_four``
+   * - ``cov_dual_outstanding_32``
+     - all 32 return slots of one port are busy, every one with a line of the
+       same subchannel
+     - ``dual_outstanding_32``
+   * - ``cov_dual_cap_rotate``
+     - a capped port has 1 to 3 lines left in its window and lines waiting for
+       more subchannels than that, so the rotation decides which arbiters may
+       grant it
+     - ``dual_cap_rotate``
+   * - ``cov_dual_reset_pins_apart``
+     - the two ``dram_reset_n`` pins at different levels
+     - ``dual_list_power``
+   * - ``cov_dual_self_refresh_both``
+     - every subchannel of both channels has had an SRE in the command slots
+       and no SRX since
+     - ``dual_list_power``, ``dual_reset_midburst_sr``
+
+The last two are seen at the ports. The first three cannot be, so they read
+signals inside ``cmb_ddrc`` through hierarchical references from the bound
+module:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 60
+
+   * - cover property
+     - signals read
+   * - ``cov_dual_return_four``
+     - ``bank_wr_en`` of each port's ``u_rd``, one bit per subchannel
+   * - ``cov_dual_outstanding_32``
+     - ``slot_busy_q``, ``alloc_fire``, ``alloc_idx``, ``run_sc`` and
+       ``run_out_of_range`` of each port's ``u_rd``
+   * - ``cov_dual_cap_rotate``
+     - ``window_on`` and ``used_q`` of ``u_bw_cap``, the ``cap_lines`` field of
+       ``regs_cfg``, and ``port_arb_rd_valid`` and ``port_arb_wr_valid``
+
+The port keeps a slot's subchannel only in its slot register file, which is
+read when the line goes to R. The cover module therefore keeps its own copy,
+noting ``run_sc`` each time a slot is taken, or that the line is out of range
+and goes to no subchannel. The lines left are ``cap_lines`` less ``used_q``,
+the lines granted in the earlier cycles of the window, as the specification
+defines them under Bandwidth caps. A renamed signal breaks the testbench build
+of the two-channel build, so these references cannot go stale silently.
 
 Exclusions
 ----------
