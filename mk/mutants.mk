@@ -20,8 +20,8 @@ mutants:
 	@$(MUTANTS) report
 
 mutants-unit:
-	@case "$(MUTANT_TARGET)" in ecc|sched|regs|top) ;; \
-	  *) echo "mutants-unit: set UNIT to ecc, sched, regs or top"; exit 1 ;; esac
+	@case "$(MUTANT_TARGET)" in ecc|sched|regs|top|dual) ;; \
+	  *) echo "mutants-unit: set UNIT to ecc, sched, regs, top or dual"; exit 1 ;; esac
 	@$(MUTANTS) ids --target $(MUTANT_TARGET) --longest-first | \
 	  xargs -r -P $(JOBS) -n 1 $(MUTANTS) run --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) || true
 	@$(MUTANTS) report --target $(MUTANT_TARGET)

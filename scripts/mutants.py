@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Mutation testing of the RTL: draw one-line faults, apply one to a copy, run its test.
 
-  draw [--seed S] [--add N]   write dv/mutants/mutants.tsv, or add N rows to it
+  draw [--seed S] [--add N] [--since REV] [--build B]
+                              write dv/mutants/mutants.tsv, or add N rows to it, drawn
+                              from the lines changed since REV, top-level rows on build B
   apply ID DIR                copy the sources into DIR with mutant ID applied
   run ID [--timeout S]        apply into build/mutants/ID, build and run its test, then
                               try the row's equivalence proof (dv/mutants/ID.eqy) if it survived
@@ -38,9 +40,10 @@ EXCLUDED = {"cmb_pkg.sv", "cmb_ddrc.sv", "cmb_subchannel.sv", "cmb_ram_sp.sv", "
 
 EXIT_KILLED, EXIT_SURVIVED, EXIT_NO_BUILD, EXIT_LINE_GONE, EXIT_TIMEOUT, EXIT_ERROR, EXIT_EQUIVALENT = range(7)
 
-# A top-level row runs one build, the first of these on which the most of its tests pass
-# without the fault
-TOP_BUILDS = ["server", "edge"]
+# A top-level row runs the build its test names (TB_BUILDS=dual). A row that names none
+# runs the first of AUTO_BUILDS on which the most of its tests pass without the fault.
+TOP_BUILDS = ["server", "edge", "dual"]
+AUTO_BUILDS = ["server", "edge"]
 # At most this many rows may be waived, each with its reason
 WAIVER_CAP = 2
 
@@ -339,6 +342,29 @@ def candidate_units():
     return sorted(p for p in (REPO / "rtl").glob("*.sv") if p.name not in EXCLUDED)
 
 
+HUNK_RE = re.compile(r"^@@ -\d+(?:,\d+)? \+(\d+)(?:,(\d+))? @@")
+
+
+def changed_lines(since):
+    """Per unit, the numbers of the lines that were added or changed since a commit."""
+    result = subprocess.run(["git", "-C", str(REPO), "diff", "-U0", "--no-color", "--no-ext-diff", since,
+                             "--", "rtl"], capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit(f"mutants: git diff against {since} failed: {result.stderr.strip()}")
+    changed = {}
+    unit = None
+    for raw in result.stdout.split("\n"):
+        if raw.startswith("+++ "):
+            name = raw[4:].strip()
+            unit = None if name == "/dev/null" else Path(name).name
+            continue
+        match = HUNK_RE.match(raw)
+        if match and unit:
+            start, count = int(match.group(1)), int(match.group(2) or 1)
+            changed.setdefault(unit, set()).update(range(start, start + count))
+    return changed
+
+
 # ---------------------------------------------------------------------------
 # Operators
 # ---------------------------------------------------------------------------
@@ -569,14 +595,35 @@ TOP_DEFAULT = {
 }
 
 
-def test_for(unit, text):
+# Rows on the two-channel build try its own tests first, then the rules above
+DUAL_RULES = [
+    ("cmb_axi_port_rd.sv", r"youngest|head|link|match|next|handoff|leave|alloc|id_q|chain", "dual_same_id_split"),
+    ("cmb_axi_port_wr.sv", r"merge|mbuf|strobe|partial|wstrb|assembl|fetch", "dual_partial_fetch"),
+]
+DUAL_DEFAULT = {
+    "cmb_addr_map.sv": "dual_map_full",
+    "cmb_axi_port.sv": "dual_map_full+random_mix",
+    "cmb_axi_port_rd.sv": "dual_return_four+dual_outstanding_32",
+    "cmb_axi_port_wr.sv": "dual_all_ports_write+dual_partial_fetch",
+    "cmb_bw_cap.sv": "dual_cap_rotate",
+    "cmb_datapath.sv": "dual_all_ports_write+dual_partial_fetch",
+    "cmb_port_arb.sv": "dual_all_ports_write+random_mix",
+    "cmb_sc_mask.sv": "dual_map_full",
+    "cmb_scrub.sv": "scrub+dual_map_full",
+}
+
+
+def test_for(unit, text, build=None):
     if unit in UNIT_TARGET:
         return UNIT_TARGET[unit]
     lowered = text.lower()
-    for rule_unit, pattern, test in TOP_RULES:
+    prefix = f"make test-top TB_BUILDS={build}" if build else "make test-top"
+    rules = (DUAL_RULES if build == "dual" else []) + TOP_RULES
+    for rule_unit, pattern, test in rules:
         if (rule_unit is None or rule_unit == unit) and re.search(pattern, lowered):
-            return f"make test-top TB_TESTS={test}"
-    return f"make test-top TB_TESTS={TOP_DEFAULT.get(unit, 'random_mix')}"
+            return f"{prefix} TB_TESTS={test}"
+    defaults = DUAL_DEFAULT if build == "dual" else TOP_DEFAULT
+    return f"{prefix} TB_TESTS={defaults.get(unit, 'random_mix')}"
 
 
 # ---------------------------------------------------------------------------
@@ -625,6 +672,19 @@ def target_of(row):
     return match.group(1)[len("test-"):] if match else ""
 
 
+def build_of(row):
+    """The top-level build a row names, or None."""
+    match = re.search(r"TB_BUILDS=(\w+)", row["test"])
+    return match.group(1) if match else None
+
+
+def share_of(row):
+    """The row's share of the table for make mutants-unit: its test target, except that the
+    top-level rows on the two-channel build form a share of their own."""
+    target = target_of(row)
+    return "dual" if target == "top" and build_of(row) == "dual" else target
+
+
 # ---------------------------------------------------------------------------
 # draw
 # ---------------------------------------------------------------------------
@@ -646,6 +706,16 @@ def shuffled(keys, seed):
     return result.stdout.split()
 
 
+SINCE_RE = re.compile(r"^# draw \d+: .*, since (\w+),.*, rows m(\d+) to m(\d+)$")
+
+
+def rows_since(header, rows, since):
+    """Rows of the earlier draws over the lines changed since the same commit."""
+    ranges = [(int(m.group(2)), int(m.group(3))) for m in map(SINCE_RE.match, header)
+              if m and m.group(1) == since]
+    return [row for row in rows if any(low <= int(row["id"][1:]) <= high for low, high in ranges)]
+
+
 def command_draw(args):
     adding = args.add is not None
     if TABLE.exists() and not adding:
@@ -654,15 +724,26 @@ def command_draw(args):
         sys.exit("mutants: no table to add to")
     if adding and args.seed == DEFAULT_SEED:
         sys.exit("mutants: a later draw needs a seed of its own")
+    if args.build and args.build not in TOP_BUILDS:
+        sys.exit(f"mutants: no build {args.build}; the builds are {', '.join(TOP_BUILDS)}")
     header, rows = read_table() if adding else ([], [])
     size = args.add if adding else DRAW_SIZE
+    since = None
+    if args.since:
+        resolved = subprocess.run(["git", "-C", str(REPO), "rev-parse", "--short=7", "--verify",
+                                   f"{args.since}^{{commit}}"], capture_output=True, text=True)
+        if resolved.returncode != 0:
+            sys.exit(f"mutants: no commit {args.since}")
+        since = resolved.stdout.strip()
+        changed = changed_lines(since)
     taken = {(row["unit"], row["old"]) for row in rows} | {(row["unit"], row["line"]) for row in rows}
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
 
     lines = {}
     for path in candidate_units():
         for line in scan_unit(path):
-            lines[f"{line.unit}:{line.number}"] = line
+            if since is None or line.number in changed.get(line.unit, ()):
+                lines[f"{line.unit}:{line.number}"] = line
     keys = sorted(lines, key=lambda k: (k.split(":")[0], int(k.split(":")[1])))
     digest = hashlib.sha256("\n".join(keys).encode()).hexdigest()[:16]
     shuf_version = subprocess.run(["shuf", "--version"], capture_output=True, text=True).stdout.split("\n")[0]
@@ -670,11 +751,14 @@ def command_draw(args):
     # Walk the shuffled lines once. A line that no operator changes is passed over
     # and the next line is drawn; so is a line whose class or unit is already full.
     # The class quota and the unit cap count the rows already in the table, so the
-    # whole table stays half control logic.
+    # whole table stays half control logic. A draw over the lines changed since a
+    # commit counts only the rows drawn since the same commit toward the cap, because
+    # the earlier rows already fill most of the files that such work touches.
     control_due = max(0, min(size, (len(rows) + size) // 2 - sum(row["class"] == "control" for row in rows)))
     quota = {"control": control_due, "other": size - control_due}
+    capped = rows if since is None else rows_since(header, rows, since)
     per_unit = {}
-    for row in rows:
+    for row in capped:
         per_unit[row["unit"]] = per_unit.get(row["unit"], 0) + 1
     new_rows = []
     no_operator = 0
@@ -698,8 +782,8 @@ def command_draw(args):
         per_unit[line.unit] = per_unit.get(line.unit, 0) + 1
         new_rows.append({
             "id": f"m{next_id:02d}", "unit": line.unit, "line": line.number, "class": line.klass,
-            "operator": operator, "old": line.text, "new": new_text, "test": test_for(line.unit, line.text),
-            "result": NOT_RUN,
+            "operator": operator, "old": line.text, "new": new_text,
+            "test": test_for(line.unit, line.text, args.build), "result": NOT_RUN,
         })
         next_id += 1
     if any(quota.values()):
@@ -707,8 +791,11 @@ def command_draw(args):
 
     batch = sum(1 for h in header if h.startswith("# draw ")) + 1
     header = header or ["# Generated by scripts/mutants.py draw. Rows are deliberate one-line RTL faults."]
-    header.append(f"# draw {batch}: seed {args.seed}, {shuf_version}, {len(keys)} candidate lines "
-                  f"(sha256 {digest}), passed over for want of an operator: {no_operator}")
+    scope = f", since {since}" if since else ""
+    scope += f", top-level rows on the {args.build} build" if args.build else ""
+    drawn = f", rows {new_rows[0]['id']} to {new_rows[-1]['id']}" if since and new_rows else ""
+    header.append(f"# draw {batch}: seed {args.seed}{scope}, {shuf_version}, {len(keys)} candidate lines "
+                  f"(sha256 {digest}), passed over for want of an operator: {no_operator}{drawn}")
     write_table(header, rows + new_rows)
     print(f"mutants: {len(new_rows)} rows drawn into {TABLE.relative_to(REPO)}")
 
@@ -770,9 +857,12 @@ def command_apply(args):
 BINARIES = {
     "ecc": ["build/ecc/obj/Vtb_ecc"],
     "sched": ["build/sched/server/Vcmb_sched_tb", "build/sched/edge/Vcmb_sched_tb"],
-    "regs": ["build/regs/server/Vregs_tb", "build/regs/edge/Vregs_tb"],
-    "top": ["build/tb/server/Vcmb_tb_top", "build/tb/edge/Vcmb_tb_top"],
+    "regs": ["build/regs/server/Vregs_tb", "build/regs/edge/Vregs_tb", "build/regs/dual/Vregs_tb"],
+    "top": [f"build/tb/{build}/Vcmb_tb_top" for build in TOP_BUILDS],
 }
+
+# Shares of the table for make mutants-unit
+SHARES = sorted(BINARIES) + ["dual"]
 
 KILL_PATTERNS = {
     "ecc": r"^ecc: \d+ passed, [1-9]\d* failed|Assertion failed|watchdog expired",
@@ -813,7 +903,7 @@ def verdict_logs(copy, target, row, builds=None, tests=None):
         logs = [p for p in (build / "sched").glob("*.log") if not p.name.endswith(".build.log")]
         return sorted(logs, key=lambda p: (not p.name.startswith("server."), p.name))
     if target == "regs":
-        return [build / "regs" / b / "run.log" for b in ("server", "edge")]
+        return [build / "regs" / b / "run.log" for b in ("server", "edge", "dual")]
     return [build / "tb" / "run" / f"{b}.{t}.log" for b in (builds or TOP_BUILDS)
             for t in (tests or runnable_tests(row, b))]
 
@@ -823,6 +913,9 @@ def make_command(copy, target, row, jobs, build=None, tests=None, limit=None):
     command = ["make", "-k", "-C", str(copy), f"BUILD={copy / 'build'}", f"JOBS={jobs}", f"test-{target}"]
     if build:
         command.append("TB_TESTS=" + " ".join(tests or runnable_tests(row, build)))
+        # The two-channel list adds its own tests to TB_TESTS, so they are cleared to
+        # run exactly the row's test
+        command.append("TB_TESTS_DUAL_OWN=")
         command += [f"TB_BUILDS={build}", f"TB_JOBS={max(1, jobs)}"]
         # The row's own wall-clock limit governs, because a watchdog kill can take longer
         # than make test-top's limit of one run on a busy machine
@@ -996,10 +1089,12 @@ def command_run(args):
     if apply_row(row, copy) == EXIT_LINE_GONE:
         return finish("line gone", f"{row['unit']}:{row['line']} no longer matches", EXIT_LINE_GONE)
     # A test that already fails without the fault cannot kill it, so it is left out
-    # and the table says so. Of the two builds only one is run, the first on which the
-    # most of the row's tests pass.
+    # and the table says so. Only one build is run, the one the row names, or else
+    # the first on which the most of the row's tests pass.
     if target == "top":
-        build = max(TOP_BUILDS, key=lambda b: len(runnable_tests(row, b)))
+        build = build_of(row) or max(AUTO_BUILDS, key=lambda b: len(runnable_tests(row, b)))
+        if build not in TOP_BUILDS:
+            return finish("error", f"the row names no known build ({build})", EXIT_ERROR)
         tests = runnable_tests(row, build)
         skipped = [f"{build}.{t}" for t in row_tests(row) if t not in tests]
         if skipped:
@@ -1015,7 +1110,7 @@ def command_run(args):
             limit = max(60, int(deadline - time.monotonic()))
             status = run_limited(make_command(copy, target, row, args.jobs, build, [test], limit), log, deadline,
                                  lambda: kill_seen(copy, target, row, [build], [test]))
-            if not (copy / BINARIES[target][TOP_BUILDS.index(build)]).exists():
+            if not (copy / "build" / "tb" / build / "Vcmb_tb_top").exists():
                 if status is None:
                     return finish("timeout", f"wall-clock limit reached while building ({build})", EXIT_TIMEOUT)
                 return finish("no build", f"the mutant copy does not compile ({build})", EXIT_NO_BUILD)
@@ -1079,7 +1174,7 @@ def prove_equivalent(row, copy, log, deadline):
 # ---------------------------------------------------------------------------
 
 def command_report(args):
-    rows = [r for r in read_table()[1] if not args.target or target_of(r) == args.target]
+    rows = [r for r in read_table()[1] if not args.target or share_of(r) == args.target]
     counts = {"killed": 0, "equivalent": 0, "survived": 0, "other": 0, "waived": 0}
     listed = known_survivors()
     waived = waivers()
@@ -1144,7 +1239,7 @@ def recorded_seconds(row):
 
 
 def command_ids(args):
-    rows = [row for row in read_table()[1] if not args.target or target_of(row) == args.target]
+    rows = [row for row in read_table()[1] if not args.target or share_of(row) == args.target]
     # Longest recorded run first, so a parallel run does not end on one long row; rows
     # without a recorded time count as longest
     if args.longest_first:
@@ -1160,6 +1255,8 @@ def main():
     draw = sub.add_parser("draw")
     draw.add_argument("--seed", default=DEFAULT_SEED)
     draw.add_argument("--add", type=int)
+    draw.add_argument("--since", help="draw only from lines added or changed since this commit")
+    draw.add_argument("--build", help="the build that the drawn top-level rows run on")
     apply = sub.add_parser("apply")
     apply.add_argument("id")
     apply.add_argument("dir")
@@ -1168,11 +1265,11 @@ def main():
     run.add_argument("--timeout", type=int, default=int(os.environ.get("MUTANT_TIMEOUT", "2400")))
     run.add_argument("--jobs", type=int, default=1)
     report = sub.add_parser("report")
-    report.add_argument("--target", choices=sorted(BINARIES))
+    report.add_argument("--target", choices=SHARES)
     record = sub.add_parser("record")
     record.add_argument("ids", nargs="*")
     ids = sub.add_parser("ids")
-    ids.add_argument("--target", choices=sorted(BINARIES))
+    ids.add_argument("--target", choices=SHARES)
     ids.add_argument("--longest-first", action="store_true")
     args = parser.parse_args()
     handler = {"draw": command_draw, "apply": command_apply, "run": command_run,
