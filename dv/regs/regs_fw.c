@@ -34,7 +34,8 @@ enum {
   OBS_CFG = 80,        /* + configuration field, see check_config_fields */
   OBS_CMD_COUNT = 200, /* + subchannel */
   OBS_LAST_CMD = 210,  /* + subchannel */
-  OBS_PREV_CMD = 220   /* + subchannel */
+  OBS_PREV_CMD = 220,  /* + subchannel */
+  OBS_TIM = 240        /* + timing register */
 };
 
 /* Configuration fields the testbench reads from the block's cfg output */
@@ -463,6 +464,33 @@ static void check_map_lock(int edge) {
     wr(CMB_REG_MAP_CH, CMB_MAP_CH_RESET_DUAL, "channel select restored");
     wr(CMB_REG_XOR_CH, CMB_XOR_RESET, "channel XOR restored");
     rd(CMB_REG_MAP_CH, CMB_MAP_CH_RESET_DUAL, 0xFFFFFFFFu, "channel select after restore");
+  }
+}
+
+/* Each timing field the units see must follow its TIM register up to the top
+   bit of the register's value mask */
+static void check_timing_fields(void) {
+  unsigned i;
+  int pass;
+  int r;
+  for (pass = 0; pass < 2; pass++) {
+    for (i = 0; i < CMB_TIM_COUNT; i++) {
+      wr(CMB_REG_TIM(i), pass == 0 ? 0xFFFFFFFFu : 0u, "config timing register");
+    }
+    for (i = 0; i < CMB_TIM_COUNT; i++) {
+      for (r = 0; r < num_regs; r++) {
+        if (regs[r].addr == CMB_REG_TIM(i)) {
+          char what[64];
+          snprintf(what, sizeof(what), "config %s %s", regs[r].name, pass == 0 ? "ones" : "zeros");
+          observe(OBS_TIM + i, pass == 0 ? regs[r].writable : 0u, what);
+        }
+      }
+    }
+  }
+  for (r = 0; r < num_regs; r++) {
+    if (regs[r].addr >= CMB_REG_TIM(0) && regs[r].addr < CMB_REG_TIM(CMB_TIM_COUNT)) {
+      wr(regs[r].addr, regs[r].reset, "config timing register restored");
+    }
   }
 }
 
@@ -1374,6 +1402,7 @@ void fw_init(int edge, int channels, int whole_top) {
   check_reset_values("power-on");
   check_read_write();
   if (!tb_whole_top) check_config_fields(edge);
+  if (!tb_whole_top) check_timing_fields();
   check_map_lock(edge);
   check_timing_lock();
   check_unmapped();

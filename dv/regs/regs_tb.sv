@@ -37,6 +37,7 @@ module regs_tb
   localparam int ObsCmdCount = 200;
   localparam int ObsLastCmd = 210;
   localparam int ObsPrevCmd = 220;
+  localparam int ObsTim = 240;
 
   localparam int unsigned CmdLog = 8;
 
@@ -508,6 +509,29 @@ module regs_tb
     if ((which >= ObsCmdAddr) && (which < ObsCmdAddr + 8 * NumSc)) begin
       return int'(cmd_addr[(which-ObsCmdAddr)/8][(which-ObsCmdAddr)%8]);
     end
+    case (which - ObsTim)
+      0: return int'(regs_cfg.tim.rcd);
+      1: return int'(regs_cfg.tim.rp);
+      2: return int'(regs_cfg.tim.ras);
+      3: return int'(regs_cfg.tim.rc);
+      4: return int'(regs_cfg.tim.rrd_s);
+      5: return int'(regs_cfg.tim.rrd_l);
+      6: return int'(regs_cfg.tim.ccd_s);
+      7: return int'(regs_cfg.tim.ccd_l);
+      8: return int'(regs_cfg.tim.wtr_s);
+      9: return int'(regs_cfg.tim.wtr_l);
+      10: return int'(regs_cfg.tim.faw);
+      11: return int'(regs_cfg.tim.rtp);
+      12: return int'(regs_cfg.tim.wr);
+      13: return int'(regs_cfg.tim.rfc_ab);
+      14: return int'(regs_cfg.tim.rfc_sb);
+      15: return int'(regs_cfg.tim.rtw);
+      16: return int'(regs_cfg.tim.cwl);
+      17: return int'(regs_cfg.tim.xs);
+      18: return int'(regs_cfg.tim.xp);
+      19: return int'(regs_cfg.tim.refsbrd);
+      default: ;
+    endcase
     case (which - ObsCfg)
       0: return int'(regs_cfg.wq_high);
       1: return int'(regs_cfg.wq_low);
