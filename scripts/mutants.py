@@ -1031,6 +1031,11 @@ def kill_seen(copy, target, row, builds=None, tests=None):
     return False
 
 
+def log_name(log):
+    """A log's name for the table, with its build where every build has one of that name."""
+    return f"{log.parent.name}/{log.name}" if log.name == "run.log" else log.name
+
+
 def classify_run(copy, target, row, status, builds=None, tests=None):
     logs = verdict_logs(copy, target, row, builds, tests)
     kill = re.compile(KILL_PATTERNS[target], re.M)
@@ -1040,16 +1045,16 @@ def classify_run(copy, target, row, status, builds=None, tests=None):
         text = log.read_text(errors="replace") if log.exists() else ""
         hit = setup.search(text)
         if hit:
-            return "error", f"{log.name}: {hit.group(0)}"
+            return "error", f"{log_name(log)}: {hit.group(0)}"
     for log in logs:
         text = log.read_text(errors="replace") if log.exists() else ""
         hit = kill.search(text)
         if hit:
             check = re.search(CHECK_PATTERNS[target], text, re.M) or hit
-            return "killed", f"{log.name}: {check.group(0).strip()[:160]}"
+            return "killed", f"{log_name(log)}: {check.group(0).strip()[:160]}"
     if status is None:
         return "timeout", "wall-clock limit reached"
-    missing = [log.name for log in logs if not log.exists() or not passed.search(log.read_text(errors="replace"))]
+    missing = [log_name(log) for log in logs if not log.exists() or not passed.search(log.read_text(errors="replace"))]
     if status == 0 and logs and not missing:
         return "survived", f"{len(logs)} runs passed"
     return "error", f"no verdict in {', '.join(missing) or 'the logs'} (make exit {status})"
