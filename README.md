@@ -42,8 +42,8 @@ tested at the top level. Its twelve own tests and every other top-level test
 run on it, and all pass but `sched_watermark_share` (see Known issues). It
 reaches the server build's performance targets over four subchannels in the
 same tests, which keep the server build's scrub interval. Its closure (flat
-synthesis and timing, layouts, gate-level checks, cover points of its own,
-mutants over its lines and a seed sweep) has not been done, so it is not yet
+synthesis and timing, layouts, gate-level checks, cover points of its own
+and a seed sweep) has not been done, so it is not yet
 part of a release.
 
 ## Builds
@@ -87,7 +87,7 @@ make test      # unit benches and top-level tests, all three builds
 make elab      # Yosys read_slang: no latch, loop, undriven or multiply driven net
 make coverage  # line, branch and cover-point coverage, from the runs of make test
 make formal    # SymbiYosys proofs
-make mutants-unit UNIT=<ecc|regs|sched|top>       # one share of the mutant table
+make mutants-unit UNIT=<ecc|regs|sched|top|dual>  # one share of the mutant table (dual outside CI)
 make model     # Murphi models (outside CI)
 make synth-<build>            # flat synthesis on ASAP7, the whole-build cell count (outside CI)
 make synth-<build>-units      # hierarchical synthesis, the per-unit table (outside CI)
@@ -197,6 +197,7 @@ follow in parentheses.
 | Mutants of the register testbench's units (3 rows) | 2 killed, m39 proven equivalent by a sequential miter | `make mutants-unit UNIT=regs` |
 | Mutants of the scheduler testbench's units (6 rows) | 5 killed, m19 proven equivalent by eqy | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` |
 | Mutants checked by top-level tests (14 rows, one build and one test each) | 11 killed, m30 proven equivalent by eqy, m06 and m38 survived as waived | `make mutants-unit UNIT=top` |
+| Mutants over the lines of the two-channel work (m41 to m52: 4 register rows, and 8 top-level rows on the two-channel build that run outside CI), on the RTL of commit fd56d71 | 11 killed (m45 once the register test checked the timing fields), m49 proven equivalent by eqy; the 8 two-channel rows took 3,592 s one after another | `scripts/mutants.py run <row>` row by row, as `make mutants-unit UNIT=dual` and `UNIT=regs` do |
 | Random top-level tests on 20 seeds, both builds (outside CI): `random_mix`, `random_hot`, `backpressure`, `reset_traffic` and `perf_mix`, testbench without coverage at `-O1` | 200 passed, 0 failed, in 10.5 minutes and 1,727 processor-seconds after a 12-minute build | `make tb-build TB_COVERAGE=`, then `make test-seeds TB_COVERAGE= -j3` |
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
@@ -341,8 +342,7 @@ The two-channel build.
   timing (`make synth-dual`, `make sta-dual`, target below 500,000 cells at
   333 MHz), the layouts of the units it changed, the gate-level checks of its
   netlist, coverage figures of its own with cover points for its new cases,
-  mutants drawn over the lines it added, and a seed sweep of its random
-  tests. Its performance figures below come from the same tests as the server
+  and a seed sweep of its random tests. Its performance figures below come from the same tests as the server
   build's and are not yet judged against its targets.
 - `sched_watermark_share` fails on the two-channel build with "scenario not
   reached" on every subchannel. Its read stream was written for two
