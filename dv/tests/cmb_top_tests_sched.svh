@@ -861,7 +861,7 @@ endtask
 // Ready reads of the watermark test, per subchannel and cycle, from the ports and the slots.
 // The testbench cannot see a read enter its queue, so a line counts as queued ReadyGrace cycles
 // after it may go: after its AR handshake and after the line ReturnSlots ahead of it in the
-// port has returned its last R beat. ReadyGrace is the idle read's bound from AR to its RD.
+// same port has returned its last R beat. ReadyGrace is the idle read's bound from AR to its RD.
 // A line with a write to it accepted at AW and not yet on the slots counts as not ready.
 localparam int unsigned ReadyGrace = 10;
 localparam int unsigned ReturnSlots = 32;
@@ -869,15 +869,23 @@ localparam int unsigned ReturnSlots = 32;
 bit              ready_on = 1'b0;
 int unsigned     ready_cap = 0;
 cmb_axi_burst    ready_reads[$];
-int              ready_reads_seen = 0;
 cmb_axi_burst    ready_writes_new[$];
 int              ready_write_open[longint unsigned];
 
-// Read lines of the port in AR order, with the cycle each returned its last R beat
+// Read bursts of each port in AR order, as indices into ready_reads
+int              ready_port_bursts[MaxPorts][$];
+int              ready_port_seen[MaxPorts];
+
+// Read lines in the order their handshakes were seen, with the cycle each returned its last R
+// beat (-1 before), and each port's lines in AR order. Every port reads with one ID, so its
+// lines return in AR order.
 int              ready_line_burst[$];
 int              ready_line_piece[$];
 longint unsigned ready_line_keys[$];
+int              ready_line_seq[$];
 longint          ready_line_done[$];
+int              ready_port_lines[MaxPorts][$];
+int              ready_port_done[MaxPorts];
 
 // Lines not yet served by a RD
 int              ready_open[$];
@@ -941,14 +949,20 @@ int unsigned     batch_reports = 0;
 
 function void ready_reset();
   ready_reads.delete();
-  ready_reads_seen = 0;
   ready_writes_new.delete();
   ready_write_open.delete();
   ready_line_burst.delete();
   ready_line_piece.delete();
   ready_line_keys.delete();
+  ready_line_seq.delete();
   ready_line_done.delete();
   ready_open.delete();
+  for (int p = 0; p < MaxPorts; p++) begin
+    ready_port_bursts[p].delete();
+    ready_port_seen[p] = 0;
+    ready_port_lines[p].delete();
+    ready_port_done[p] = 0;
+  end
   for (int s = 0; s < NumSc; s++) begin
     ready_now[s] = 1'b0;
     ready_witness[s] = -1;
@@ -981,13 +995,23 @@ function void ready_reset();
   batch_reports = 0;
 endfunction
 
+// A read burst of the watermark test, tracked from its AR handshake
+function void ready_add_read(cmb_axi_burst b);
+  ready_port_bursts[b.port].push_back(ready_reads.size());
+  ready_reads.push_back(b);
+endfunction
+
 // Cycle from which line n may sit in its queue, or -1 while it waits for a return slot
 function longint ready_release(int n);
   longint from;
+  int p;
+  int ahead;
   from = ready_reads[ready_line_burst[n]].addr_time;
-  if (n >= int'(ReturnSlots)) begin
-    if (ready_line_done.size() <= n - int'(ReturnSlots)) return -1;
-    if (ready_line_done[n-ReturnSlots] > from) from = ready_line_done[n-ReturnSlots];
+  if (ready_line_seq[n] >= int'(ReturnSlots)) begin
+    p = ready_reads[ready_line_burst[n]].port;
+    ahead = ready_port_lines[p][ready_line_seq[n]-ReturnSlots];
+    if (ready_line_done[ahead] < 0) return -1;
+    if (ready_line_done[ahead] > from) from = ready_line_done[ahead];
   end
   return from;
 endfunction
@@ -1005,23 +1029,32 @@ function void ready_report(int s);
 endfunction
 
 function void ready_step();
-  // Handshakes of the last edge
-  while (ready_reads_seen < ready_reads.size() && ready_reads[ready_reads_seen].addr_time >= 0) begin
-    foreach (ready_reads[ready_reads_seen].piece_line[k]) begin
-      ready_open.push_back(ready_line_burst.size());
-      ready_line_burst.push_back(ready_reads_seen);
-      ready_line_piece.push_back(k);
-      ready_line_keys.push_back(cfg.line_key(ready_reads[ready_reads_seen].piece_line[k]));
+  // Handshakes and returns of the last edge, port by port
+  for (int p = 0; p < MaxPorts; p++) begin
+    while (ready_port_seen[p] < ready_port_bursts[p].size()) begin
+      int r;
+      r = ready_port_bursts[p][ready_port_seen[p]];
+      if (ready_reads[r].addr_time < 0) break;
+      foreach (ready_reads[r].piece_line[k]) begin
+        ready_open.push_back(ready_line_burst.size());
+        ready_port_lines[p].push_back(ready_line_burst.size());
+        ready_line_seq.push_back(ready_port_lines[p].size() - 1);
+        ready_line_burst.push_back(r);
+        ready_line_piece.push_back(k);
+        ready_line_keys.push_back(cfg.line_key(ready_reads[r].piece_line[k]));
+        ready_line_done.push_back(-1);
+      end
+      ready_port_seen[p]++;
     end
-    ready_reads_seen++;
-  end
-  while (ready_line_done.size() < ready_line_burst.size()) begin
-    cmb_axi_burst b;
-    int n;
-    n = ready_line_done.size();
-    b = ready_reads[ready_line_burst[n]];
-    if (b.r_seen <= b.piece_last_beat[ready_line_piece[n]]) break;
-    ready_line_done.push_back(cycle);
+    while (ready_port_done[p] < ready_port_lines[p].size()) begin
+      cmb_axi_burst b;
+      int n;
+      n = ready_port_lines[p][ready_port_done[p]];
+      b = ready_reads[ready_line_burst[n]];
+      if (b.r_seen <= b.piece_last_beat[ready_line_piece[n]]) break;
+      ready_line_done[n] = cycle;
+      ready_port_done[p]++;
+    end
   end
   for (int i = ready_writes_new.size() - 1; i >= 0; i--) begin
     if (ready_writes_new[i].addr_time < 0) continue;
@@ -1231,41 +1264,51 @@ end
 // going, as in watermark_qos. While a read stays ready on a subchannel, a write batch places
 // at most STARVE_CAP + 2 WR, and after a write batch ended at its cap the reads place at least
 // STARVE_CAP RD before the next WR. The reads' share of the data bus is reported.
+// A read stream of one ID returns in order, so each stream stays on the two subchannels of
+// one channel, as in the server build. The two-channel build runs one stream per channel,
+// port 0 on channel 0 and port 1 on channel 1 by the channel bit of the reset map, with the
+// same read and write load per subchannel as the server build.
 task automatic test_sched_watermark_share();
   // The edge build's 16-entry write queue drains to WQ_LOW long before 32 WR, so the edge build
   // gets a cap that its write batches reach
   localparam int unsigned StarveCap = Edge ? 6 : 32;
   localparam int unsigned WqHigh = Edge ? 12 : 24;
   localparam int unsigned WqLow = Edge ? 2 : 8;
-  longint unsigned next_line;
-  int unsigned reads_start;
+  localparam int unsigned ReadPorts = NumSc / 2;
+  longint unsigned next_line[ReadPorts];
+  int unsigned reads_start[ReadPorts];
+  int unsigned reads_done;
   int unsigned writes_start;
   int unsigned writes_done;
+  longint window_reads;
+  longint window_writes;
+  string runs;
   real read_share;
   cfg.set_reference_refresh();
   bring_up();
   apb.write(RegSched, WqHigh | (WqLow << 8) | (StarveCap << 16));
-  next_line = 64'h8_0000;
+  for (int p = 0; p < int'(ReadPorts); p++) next_line[p] = 64'h8_0000 + 2 * p;
   ready_reset();
   ready_cap = StarveCap;
   ready_wq_low = WqLow;
   ready_on = 1'b1;
   for (int c = 0; c < 8000; c++) begin
     if (c == 4000) begin
-      reads_start = sb.rd_done[0];
+      for (int p = 0; p < int'(ReadPorts); p++) reads_start[p] = sb.rd_done[p];
       writes_start = 0;
-      for (int p = 1; p < int'(NumPorts); p++) writes_start += sb.b_count[p];
+      for (int p = ReadPorts; p < int'(NumPorts); p++) writes_start += sb.b_count[p];
       wr_run_on = 1'b1;
     end
-    if (master[0].ar_q.size() < 2) begin
+    for (int p = 0; p < int'(ReadPorts); p++)
+    if (master[p].ar_q.size() < 2) begin
       cmb_axi_burst b;
-      b = line_read(0, next_line, 8'h1, 2);
+      b = line_read(p, next_line[p], 8'h1, 2);
       b.qos = 4'hF;
-      send(0, b);
-      ready_reads.push_back(b);
-      next_line += 2;
+      send(p, b);
+      ready_add_read(b);
+      next_line[p] += 2 * ReadPorts;
     end
-    for (int p = 1; p < int'(NumPorts); p++)
+    for (int p = ReadPorts; p < int'(NumPorts); p++)
     if (master[p].aw_q.size() < 4) begin
       cmb_axi_burst b;
       b = line_write(p, {test_rng.next(), test_rng.next()} % 64'h10_0000, 8'(p));
@@ -1277,13 +1320,22 @@ task automatic test_sched_watermark_share();
   end
   wr_run_on = 1'b0;
   ready_on = 1'b0;
+  reads_done = 0;
+  for (int p = 0; p < int'(ReadPorts); p++) reads_done += sb.rd_done[p] - reads_start[p];
   writes_done = 0;
-  for (int p = 1; p < int'(NumPorts); p++) writes_done += sb.b_count[p];
+  for (int p = ReadPorts; p < int'(NumPorts); p++) writes_done += sb.b_count[p];
   writes_done -= writes_start;
-  read_share = 100.0 * real'(window_rd[0] + window_rd[1])
-      / real'(window_rd[0] + window_rd[1] + window_wr[0] + window_wr[1] + 1);
-  $display("watermark share: %0d read and %0d write bursts done in 4000 cycles, longest write runs %0d and %0d",
-           sb.rd_done[0] - reads_start, writes_done, wr_run_max[0], wr_run_max[1]);
+  window_reads = 0;
+  window_writes = 0;
+  runs = "";
+  for (int s = 0; s < NumSc; s++) begin
+    window_reads += window_rd[s];
+    window_writes += window_wr[s];
+    runs = {runs, (s == 0) ? "" : (s == NumSc - 1) ? " and " : ", ", $sformatf("%0d", wr_run_max[s])};
+  end
+  read_share = 100.0 * real'(window_reads) / real'(window_reads + window_writes + 1);
+  $display("watermark share: %0d read and %0d write bursts done in 4000 cycles, longest write runs %s",
+           reads_done, writes_done, runs);
   for (int s = 0; s < NumSc; s++)
   $display("sc%0d: a read ready in %0d of 8000 cycles, longest stretch %0d cycles, longest WR run in it %0d",
            s, ready_cycles[s], ready_stretch_max[s], ready_run_max[s]);
@@ -1304,7 +1356,8 @@ task automatic test_sched_watermark_share();
           "sc%0d ended %0d read batches after a capped write batch with fewer than %0d RD while a read stayed ready",
           s, batch_broken[s], StarveCap));
   end
-  check(sb.rd_done[0] > reads_start, "top-QoS read stream stalled");
+  for (int p = 0; p < int'(ReadPorts); p++)
+    check(sb.rd_done[p] > reads_start[p], $sformatf("top-QoS read stream of port %0d stalled", p));
   check(writes_done > 0, "writes starved");
   drain();
 endtask
