@@ -27,6 +27,8 @@ class cmb_apb_driver;
   // Set once patrol scrub has been enabled, so that the PHY monitor expects scrub traffic
   bit                scrub_seen = 1'b0;
   longint            last_idle_read = -1;
+  // Testbench cycle of the last access cycle (PSEL, PENABLE and PREADY high)
+  longint            access_cycle = -1;
 
   function new(virtual cmb_apb_if vif, cmb_tb_cfg cfg);
     this.vif = vif;
@@ -64,7 +66,10 @@ class cmb_apb_driver;
     waited = 0;
     forever begin
       #0.1;
-      if (vif.pready === 1'b1) break;
+      if (vif.pready === 1'b1) begin
+        access_cycle = tb_now;
+        break;
+      end
       @(negedge vif.clk);
       waited++;
       if (waited > timeout) begin

@@ -80,6 +80,14 @@ function int count_class(logic [639:0] word, cmb_cw_class_e what);
   return n;
 endfunction
 
+// Testbench cycle at which controller_reset last released rst_n. The controller's cycle 0
+// holds the third falling edge after it, because the release passes a two-flop synchronizer.
+longint reset_release_cycle = 0;
+
+function longint ctrl_cycle(longint tb_cycle);
+  return tb_cycle - reset_release_cycle - 3;
+endfunction
+
 // Reset from time zero, or in mid-operation: asserted between edges, released between edges
 task automatic controller_reset(int unsigned cycles);
   #0.7;
@@ -92,6 +100,7 @@ task automatic controller_reset(int unsigned cycles);
   repeat (cycles) @(posedge clk);
   #0.7;
   rst_n = 1'b1;
+  reset_release_cycle = cycle;
 endtask
 
 // Program the block, run the power-up list, then turn refresh on

@@ -279,6 +279,9 @@ longint            dual_power_cmd     [MaxSc][$];
 bit                dual_cap_key       [longint unsigned];
 longint            dual_cap_times     [$];
 
+// Cycles of the REF and RFM commands of each subchannel
+longint            dual_maint_times   [MaxSc][$];
+
 function automatic void dual_watch_clear();
   dual_wr_count.delete();
   dual_rd_count.delete();
@@ -292,6 +295,7 @@ function automatic void dual_watch_clear();
     dual_sc_rd[s] = 0;
     dual_list_cmds[s].delete();
     dual_power_cmd[s].delete();
+    dual_maint_times[s].delete();
   end
   dual_cap_times.delete();
 endfunction
@@ -330,6 +334,7 @@ always @(negedge clk) begin
         dual_list_cmds[s].push_back((longint'(slot.cmd) << 32) | longint'(slot.addr));
         CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX:
         dual_power_cmd[s].push_back((longint'(slot.cmd) << 48) | dual_now);
+        CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB: dual_maint_times[s].push_back(dual_now);
         default: ;
       endcase
     end
@@ -879,79 +884,292 @@ endtask
 // Bandwidth cap over four arbiters
 // ---------------------------------------------------------------------------
 
-// Port 0 is capped at 6 lines per window of 64 cycles and reads distinct lines of all four
-// subchannels, so each window starts with four grants and ends with two lines for four
-// arbiters. Ports 1 to 7 keep the read queue of subchannel 0 full. A line reaches the DRAM
-// only after its grant, so until the cap is lifted the RDs of port 0's lines can never pass
-// 6 for each window begun. Every subchannel must still get some of port 0's lines.
+// Port 0 is capped at 6 lines per window of 65 cycles and keeps lines waiting for all four
+// subchannels. Ports 1 to 7 keep the read queue of subchannel 0 full at a higher QoS, so port
+// 0's lines there stay held, and the lines left late in each window must still reach the other
+// subchannels by the rotation. The window is not a multiple of four cycles, so the rotation
+// starts each window at the next subchannel, and subchannel 0 falls in the allowed set with
+// fewer lines left than subchannels. Port 0 sends its lines for subchannels 1 to 3 in the order
+// of the grants that the rotation rule gives, ahead of them, so each of those arbiters grants
+// port 0 in every cycle it may, and the rule alone fixes the cycle of every grant. Every line's
+// RD must follow its grant, and come within Slack cycles of it unless a REF or RFM on its
+// subchannel ran between. A long first window takes six lines, two for each of subchannels 1
+// to 3, so the test knows which lines each later window grants.
+
+// Line j of port 0 on subchannel s: one row per subchannel, the banks in turn
+function automatic longint unsigned dual_cap_line(int unsigned s, int unsigned j);
+  return dual_line_of(s, j % 8, (j / 8) % 4, 17'h2000 + s, (j / 32) % 128);
+endfunction
+
+// Ports 1 to 7 read subchannel 0 at the top QoS
+function automatic void dual_cap_load();
+  for (int p = 1; p < int'(NumPorts); p++)
+    if (master[p].ar_q.size() < 2)
+      send(p, qos_read(p, dual_line_of(0, test_rng.range(7), test_rng.range(3),
+                                       17'h1000 + test_rng.range(255), test_rng.range(127)),
+                       4'hF, 8'(test_rng.range(7))));
+endfunction
+
+function automatic bit dual_maint_between(int unsigned s, longint from, longint upto);
+  foreach (dual_maint_times[s][i]) begin
+    longint t;
+    t = ctrl_cycle(dual_maint_times[s][i]);
+    if (t >= from && t <= upto) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Grant cycles by the rotation rule for windows from cycle first, with L lines left at the
+// start of cycle c: subchannel s may take one when L >= 4 or (s - c) mod 4 < L. Subchannels 1
+// to 3 take one whenever they may, subchannel 0 never. The grants also go into one list in
+// order, as 4 x cycle + subchannel.
+function automatic void dual_cap_rule(longint first, int unsigned windows, int unsigned window,
+                                      int unsigned cap, ref longint grant_at[DualSc][$],
+                                      ref longint order[$]);
+  foreach (grant_at[s]) grant_at[s].delete();
+  order.delete();
+  for (int k = 0; k < int'(windows); k++) begin
+    int left;
+    left = cap;
+    for (longint c = first + k * window; c < first + (k + 1) * window && left > 0; c++) begin
+      int taken;
+      taken = 0;
+      for (int s = 1; s < DualSc; s++)
+        if (left >= int'(DualSc) || (s + DualSc - int'(c % DualSc)) % DualSc < left) begin
+          grant_at[s].push_back(c);
+          order.push_back(DualSc * c + s);
+          taken++;
+        end
+      left -= taken;
+    end
+  end
+endfunction
+
+// Lines of port 0 whose RD came before or in the cycle of their grant by the rule, and lines
+// whose RD came more than slack cycles after it with no REF or RFM from busy cycles before it
+function automatic void dual_cap_judge(longint unsigned lines[DualSc][$], longint grant_at[DualSc][$],
+                                       int unsigned skip, int unsigned slack, int unsigned busy,
+                                       bit show,
+                                       output int unsigned early, output int unsigned late,
+                                       output int unsigned excused, output int unsigned missing,
+                                       output longint fewest, output longint most);
+  early = 0;
+  late = 0;
+  excused = 0;
+  missing = 0;
+  fewest = -1;
+  most = 0;
+  for (int s = 1; s < DualSc; s++)
+    foreach (grant_at[s][j]) begin
+      longint unsigned key;
+      longint g;
+      longint r;
+      if (skip + j >= lines[s].size()) break;
+      key = dual_key(lines[s][skip+j]);
+      g = grant_at[s][j];
+      if (!dual_rd_last.exists(key)) begin
+        missing++;
+        continue;
+      end
+      r = ctrl_cycle(dual_rd_last[key]);
+      if (r <= g) begin
+        early++;
+        if (show && early <= 5)
+          $display("sc%0d line %0d of the windows: RD in cycle %0d, its grant by the rotation in cycle %0d",
+                   s, j, r, g);
+      end else if (r > g + slack) begin
+        if (dual_maint_between(s, g - busy, r)) excused++;
+        else begin
+          late++;
+          if (show && late <= 5)
+            $display("sc%0d line %0d of the windows: RD in cycle %0d, %0d cycles after its grant by the rotation in cycle %0d, no REF or RFM from cycle %0d",
+                     s, j, r, r - g, g, g - busy);
+        end
+      end
+      if (r > g && (fewest < 0 || r - g < fewest)) fewest = r - g;
+      if (r > g && r - g > most) most = r - g;
+    end
+endfunction
+
 task automatic test_dual_cap_rotate();
-  localparam int unsigned Window = 64;
+  localparam int unsigned Window = 65;
   localparam int unsigned CapLines = 6;
-  localparam int unsigned Windows = 240;
-  longint start;
+  localparam int unsigned Windows = 200;
+  localparam int unsigned FirstWindow = 512;
+  localparam int unsigned FirstLines = 2;
+  localparam int unsigned Lead = 40;
+  localparam int unsigned Slack = 32;
+  longint unsigned lines[DualSc][$];
+  longint grant_at[DualSc][$];
+  longint order[$];
+  int unsigned next;
+  int unsigned busy;
+  int unsigned per_sc[DualSc];
+  int unsigned expect_sc[DualSc];
+  longint first;
+  longint ruled;
   longint lifted;
-  longint unsigned next_line;
+  longint waited;
+  longint fewest;
+  longint most;
+  int unsigned early;
+  int unsigned late;
+  int unsigned excused;
+  int unsigned missing;
   int unsigned worst_over;
   int unsigned total;
-  int unsigned per_sc[DualSc];
-  longint windows_run;
   int unsigned caps[MaxPorts];
+  string pattern;
   if (!dual_guard()) return;
   dual_reset_map();
   cfg.set_reference_refresh();
   dual_bring_up();
   dual_watch_clear();
 
-  // Cap port 0 only
+  // Cap port 0 only, aging off. WINDOW is in force from the cycle after the write's access
+  // cycle, and the first window starts in the cycle after that.
+  apb.write(RegArbAge, 0);
   apb.write(RegCapLines, CapLines);
   apb.write(RegCapLines1, 0);
-  start = dual_now;
-  apb.write(RegCapWindow, Window);
+  apb.write(RegCapWindow, FirstWindow);
+  first = ctrl_cycle(apb.access_cycle) + 2;
+  ruled = first + FirstWindow;
 
-  next_line = 64'h40_0000;
-  for (int c = 0; c < int'(Window * Windows); c++) begin
-    if (master[0].ar_q.size() < 4) begin
-      for (int k = 0; k < 4; k++) dual_cap_key[dual_key(next_line + k)] = 1'b1;
-      send(0, line_read(0, next_line, 8'(c % 8), 4));
-      next_line += 4;
+  // The first window's six lines
+  for (int s = 1; s < DualSc; s++)
+    for (int j = 0; j < int'(FirstLines); j++) begin
+      longint unsigned line;
+      line = dual_cap_line(s, j);
+      dual_cap_key[dual_key(line)] = 1'b1;
+      send(0, qos_read(0, line, 4'h0, 8'(s)));
+      lines[s].push_back(line);
     end
-    for (int p = 1; p < int'(NumPorts); p++)
-      if (master[p].ar_q.size() < 2)
-        send(p, line_read(p, dual_line_of(0, test_rng.range(7), test_rng.range(3),
-                                          17'h1000 + test_rng.range(255), test_rng.range(127)),
-                          8'(test_rng.range(7))));
+  waited = 0;
+  for (int s = 1; s < DualSc; s++)
+    foreach (lines[s][j])
+      while (!dual_rd_count.exists(dual_key(lines[s][j])) && waited < 2000) begin
+        dual_cap_load();
+        @(posedge clk);
+        waited++;
+      end
+  check(waited < 2000, "the first window's lines did not reach the DRAM in 2000 cycles");
+
+  // From the end of the first window on, windows of Window cycles
+  apb.write(RegCapWindow, Window);
+  check(ctrl_cycle(apb.access_cycle) + 1 < ruled, $sformatf(
+        "WINDOW = %0d written in cycle %0d, not before the first window ends in cycle %0d",
+        Window, ctrl_cycle(apb.access_cycle), ruled));
+
+  // Two lines that subchannel 0 holds back, with an ID of their own so that nothing waits
+  // behind them in R
+  for (int k = 0; k < 2; k++) begin
+    longint unsigned line;
+    line = dual_line_of(0, k, 0, 17'h3000, k);
+    dual_cap_key[dual_key(line)] = 1'b1;
+    send(0, qos_read(0, line, 4'h0, 8'h0F));
+    lines[0].push_back(line);
+  end
+
+  dual_cap_rule(ruled, Windows, Window, CapLines, grant_at, order);
+  pattern = "";
+  for (int k = 0; k < int'(DualSc); k++) begin
+    pattern = {pattern, $sformatf(" window %0d:", k)};
+    foreach (order[i]) begin
+      longint c;
+      c = order[i] / DualSc;
+      if (c >= ruled + k * Window && c < ruled + (k + 1) * Window)
+        pattern = {pattern, $sformatf(" sc%0d +%0d", order[i] % DualSc, c - ruled - k * Window)};
+    end
+  end
+
+  // Port 0's lines in grant order, each sent Lead cycles before its grant. A port's small
+  // FIFOs fill in AR order, so a line sent out of that order could hold up the lines behind it.
+  next = 0;
+  while (ctrl_cycle(cycle) < ruled + Windows * Window) begin
+    while (next < order.size() && order[next] / DualSc <= ctrl_cycle(cycle) + Lead) begin
+      longint unsigned line;
+      int unsigned s;
+      s = order[next] % DualSc;
+      line = dual_cap_line(s, lines[s].size());
+      dual_cap_key[dual_key(line)] = 1'b1;
+      send(0, qos_read(0, line, 4'h0, 8'(s)));
+      lines[s].push_back(line);
+      next++;
+    end
+    dual_cap_load();
     @(posedge clk);
   end
-  lifted = dual_now;
-  windows_run = (lifted - start) / Window;
   apb.write(RegCapWindow, 0);
+  lifted = ctrl_cycle(apb.access_cycle) + 1;
   drain(400_000);
 
-  // Up to the cycle the cap is lifted, at most CapLines per window begun since it was set
+  // Up to the cycle the cap is lifted, at most CapLines per window begun
   worst_over = 0;
   total = 0;
   foreach (per_sc[s]) per_sc[s] = 0;
   foreach (dual_cap_times[i]) begin
     longint t;
     longint begun;
-    t = dual_cap_times[i] & ((64'd1 << 56) - 1);
-    if (t > lifted) continue;
+    t = ctrl_cycle(dual_cap_times[i] & ((64'd1 << 56) - 1));
+    if (t >= lifted) continue;
     total++;
     per_sc[dual_cap_times[i] >> 56]++;
-    begun = (t - start) / Window + 1;
+    begun = (t < ruled) ? 1 : 2 + (t - ruled) / Window;
     if (longint'(total) > begun * CapLines && total - begun * CapLines > worst_over)
       worst_over = total - begun * CapLines;
   end
-  $display("dual_cap_rotate: port 0 got %0d lines in %0d windows of %0d (cap %0d), per subchannel %0d %0d %0d %0d, most over the cap %0d",
-           total, windows_run, Window, CapLines, per_sc[0], per_sc[1], per_sc[2], per_sc[3],
-           worst_over);
+
+  // Every line granted by the rule: its RD after the grant, and within Slack cycles of it
+  foreach (expect_sc[s]) expect_sc[s] = 0;
+  for (int s = 1; s < DualSc; s++) begin
+    expect_sc[s] = FirstLines + grant_at[s].size();
+    check(lines[s].size() >= expect_sc[s], $sformatf(
+          "port 0 sent %0d lines to subchannel %0d, fewer than the %0d the rule grants",
+          lines[s].size(), s, expect_sc[s]));
+  end
+  // A REF or RFM closes its banks for up to tRFC_AB
+  busy = (cfg.tim[13] + 7) / 8 + 8;
+  dual_cap_judge(lines, grant_at, FirstLines, Slack, busy, 1'b1, early, late, excused, missing,
+                 fewest, most);
+
+  // The same judgement with the windows one or two cycles away, to show how far a mismatch is
+  if (early + late > 0)
+    for (int shift = -2; shift <= 2; shift++) begin
+      longint other_at[DualSc][$];
+      longint other_order[$];
+      int unsigned other_early;
+      int unsigned other_late;
+      int unsigned other_excused;
+      int unsigned other_missing;
+      longint other_fewest;
+      longint other_most;
+      if (shift == 0) continue;
+      dual_cap_rule(ruled + shift, Windows, Window, CapLines, other_at, other_order);
+      dual_cap_judge(lines, other_at, FirstLines, Slack, busy, 1'b0, other_early, other_late,
+                     other_excused, other_missing, other_fewest, other_most);
+      $display("dual_cap_rotate: with the windows %0d cycles later, %0d lines early and %0d late",
+               shift, other_early, other_late);
+    end
+
+  $display("dual_cap_rotate: windows of %0d cycles from cycle %0d (cycle mod 4 = %0d), grants by the rule:%s, and so on",
+           Window, ruled, ruled % DualSc, pattern);
+  $display("dual_cap_rotate: port 0 got %0d lines before the cap was lifted in cycle %0d, per subchannel %0d %0d %0d %0d, by the rule %0d %0d %0d %0d and more in the window the lift ended, most over the cap %0d",
+           total, lifted, per_sc[0], per_sc[1], per_sc[2], per_sc[3], expect_sc[0], expect_sc[1],
+           expect_sc[2], expect_sc[3], worst_over);
+  $display("dual_cap_rotate: RD %0d to %0d cycles after the grant, %0d before or in it, %0d later than %0d cycles with no REF or RFM near (%0d more with one), %0d never read",
+           fewest, most, early, late, Slack, excused, missing);
   check(worst_over == 0, $sformatf("port 0 passed its cap by %0d lines", worst_over));
-  check(total * 10 >= windows_run * CapLines * 7, $sformatf(
-        "port 0 got %0d lines in %0d windows, far below its cap of %0d each", total, windows_run,
+  check(total * 10 >= (Windows + 1) * CapLines * 7, $sformatf(
+        "port 0 got %0d lines in %0d windows, far below its cap of %0d each", total, Windows + 1,
         CapLines));
-  for (int s = 0; s < DualSc; s++)
-    check(per_sc[s] * 20 >= total, $sformatf("subchannel %0d got %0d of port 0's %0d lines", s,
-                                             per_sc[s], total));
+  check(early == 0, $sformatf("%0d lines of port 0 reached the DRAM before the rotation granted them",
+                              early));
+  check(late == 0, $sformatf("%0d lines of port 0 reached the DRAM more than %0d cycles after the rotation granted them",
+                             late, Slack));
+  check(missing == 0, $sformatf("%0d lines of port 0 never reached the DRAM", missing));
+  check(per_sc[0] == 0, $sformatf(
+        "subchannel 0 granted %0d of port 0's lines under the cap, against higher-QoS heads",
+        per_sc[0]));
   foreach (caps[p]) caps[p] = 0;
   program_arbiter(0, 0, caps);
 endtask
