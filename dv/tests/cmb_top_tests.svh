@@ -1083,9 +1083,12 @@ localparam int unsigned PerfWindow = 50_000;
 
 // Reference conditions: same-bank refresh at the fine-granularity interval and patrol scrub
 // on. Until the block has those registers the runs fall back to all-bank refresh without scrub,
-// and say so. The scrub interval is one pass a day over a 32 GiB channel (2^29 lines), and
-// every port uses one AxQOS, because the targets are for traffic of equal priority.
-localparam int unsigned PerfScrubInterval = 53_600;
+// and say so. The scrub interval gives one pass a day over a 32 GiB channel (2^29 lines), and
+// over the 2^31 lines of the two-channel build at a quarter of that interval. The edge build
+// keeps the server interval. Every port uses one AxQOS, because the targets are for traffic of
+// equal priority.
+localparam int unsigned PerfScrubInterval = (Channels > 1) ? 13_400 : 53_600;
+localparam int unsigned PerfScrubLinesLog2 = (Channels > 1) ? 31 : 29;
 localparam int unsigned PerfQos = 0;
 
 task automatic perf_setup();
@@ -1108,9 +1111,11 @@ task automatic perf_setup();
   for (int p = 0; p < int'(NumMasters); p++) master[p].qos_fixed = PerfQos;
   mode = same_bank_missing ? "all-bank" : "same-bank";
   scrub = scrub_missing ? "off (no SCRUB_CTRL register)" :
-      $sformatf("on, interval %0d (one pass a day over 2^29 lines)", PerfScrubInterval);
+      $sformatf("on, interval %0d (one pass a day over 2^%0d lines)", PerfScrubInterval,
+                PerfScrubLinesLog2);
   $display("perf conditions: %s refresh every %0d cycles, patrol scrub %s, AxQOS %0d on every port",
            mode, cfg.ref_interval, scrub, PerfQos);
+  if (!scrub_missing) $display("PERF scrub_interval_cycles %0d", PerfScrubInterval);
   apb.write(RegPage, 32'h0000_FFFF, 4'b0011);
   backpressure(0, 100);
   sb.max_reports = 10;
