@@ -39,12 +39,12 @@ Known issues.
 
 The two-channel build, the first item of the later work, is in RTL and
 tested at the top level. Its twelve own tests and every other top-level test
-run on it, and all pass but `sched_watermark_share` (see Known issues). It
-reaches the server build's performance targets over four subchannels in the
-same tests, which keep the server build's scrub interval. Its closure (flat
-synthesis and timing, layouts, gate-level checks, cover points of its own,
-mutants over its lines and a seed sweep) has not been done, so it is not yet
-part of a release.
+run on it. All passed in the `.ci/run` below but `sched_watermark_share`,
+which passes since its read stream was split over the two channels. It meets
+the performance targets over four subchannels in the same tests, with a
+patrol scrub interval of its own. Its closure (flat synthesis and timing,
+layouts, gate-level checks, cover points of its own, mutants over its lines
+and a seed sweep) has not been done, so it is not yet part of a release.
 
 ## Builds
 
@@ -201,16 +201,21 @@ follow in parentheses.
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
 same-bank refresh at the fine-granularity interval (650 cycles), patrol scrub
-on at one pass a day over a 32 GiB channel (interval 53,600 cycles) and the
-same AxQOS on every port, from `make test-top` (tests `perf_*` and
-`watermark_qos`) in the same `.ci/run`. The testbench is built with coverage,
-which changes speed only.
+on at one pass a day and the same AxQOS on every port. The scrub interval is
+53,600 cycles for a 32 GiB channel, which the edge build keeps, and 13,400
+cycles for the 128 GiB of the two-channel build. The server and edge figures
+come from `make test-top` (tests `perf_*` and `watermark_qos`) in the same
+`.ci/run`. The two-channel `perf_*` figures were measured on commit 602b4d8
+with `make $PWD/build/tb/run/dual.<test>.res TB_BUILDS=dual` for each test,
+and its `watermark_qos` figure comes from the `.ci/run`, where the same tests with the server interval had given 91.0%,
+72.1%, 56.9% and 10 cycles. The testbench is built with coverage, which
+changes speed only.
 
 | measure | target (server and two-channel) | server | edge (of its two-port ceiling) | two-channel, eight ports, of four lines per cycle |
 |---|---|---|---|---|
 | streaming reads, all ports | 90% of peak | 90.5% | 48.4% (96.8%) | 91.0% |
 | uniformly random 64-byte reads | 65% | 72.8% | 48.4% (96.7%) | 72.1% |
-| random 2:1 read-write mix | 55% | 57.4% | 45.5% (90.9%) | 56.9% |
+| random 2:1 read-write mix | 55% | 57.4% | 45.5% (90.9%) | 56.5% |
 | idle page-hit read, AR to first R beat minus RD_LAT | at most 10 cycles | 10 | 10 | 10 |
 | reads under a write stream (`watermark_qos`), read and write bursts per 1,000 cycles | none stated | 170.8 and 404.8 | 155.8 and 305.5 | 163.2 and 1,315.2 |
 
@@ -342,20 +347,17 @@ The two-channel build.
   333 MHz), the layouts of the units it changed, the gate-level checks of its
   netlist, coverage figures of its own with cover points for its new cases,
   mutants drawn over the lines it added, and a seed sweep of its random
-  tests. Its performance figures below come from the same tests as the server
-  build's and are not yet judged against its targets.
-- `sched_watermark_share` fails on the two-channel build with "scenario not
-  reached" on every subchannel. Its read stream was written for two
-  subchannels, and spread over four it leaves a cycle with no ready read in
-  every read batch that follows a capped write batch, so no batch is judged.
-  No checked rule failed and the DIMM models saw no violation. It is listed in
-  `dv/tests/known_failures.txt`.
-- The performance tests run on the two-channel build with the server build's
-  patrol scrub interval (one pass a day over 2^29 lines), which scrubs a
-  quarter of the two-channel capacity a day.
-- `dual_cap_rotate` checks strictly that a capped port never passes its cap
-  in a window, and only loosely that every subchannel gets a share of its
-  lines, because its read pattern spreads the lines evenly by itself.
+  tests.
+- `dual_cap_rotate` takes every grant cycle of the capped port from the
+  rotation rule, which needs the cycle in which the first window starts. The
+  test reads "the cycle after `WINDOW` becomes nonzero" as two cycles after
+  the APB access cycle of the write, because a register takes effect in the
+  cycle after the write, and it passes on that reading. The specification
+  does not name that cycle outright. The test also needs the capped port to
+  have a line at the head of its FIFO in every cycle an arbiter may grant it,
+  up to three lines in three cycles to one subchannel. The port sends the
+  lines in grant order and the runs show no gap, but the specification does
+  not promise how fast small FIFOs filled in AR order refill.
 - The port model's second two-channel case (a read accepted in the cycle
   an earlier line of its ID returns, `doc/protocol_models.rst`) has no
   directed test of its own. The two-channel port has no direct path into R,
