@@ -355,9 +355,9 @@ The two-channel build.
   cycle after the write, and it passes on that reading. The specification
   does not name that cycle outright. The test also needs the capped port to
   have a line at the head of its FIFO in every cycle an arbiter may grant it,
-  up to three lines in three cycles to one subchannel. The port sends the
-  lines in grant order and the runs show no gap, but the specification does
-  not promise how fast small FIFOs filled in AR order refill.
+  up to three lines in three cycles to one subchannel. The test sends the
+  lines in grant order and its run shows no gap, but the specification does
+  not promise how fast the port's small FIFOs, filled in AR order, refill.
 - The port model's second two-channel case (a read accepted in the cycle
   an earlier line of its ID returns, `doc/protocol_models.rst`) has no
   directed test of its own. The two-channel port has no direct path into R,
