@@ -13,10 +13,6 @@ read_slang @GATE@/cmb_pkg.sv @GATE@/cmb_slot_packer.sv --top cmb_slot_packer
 prep -top cmb_slot_packer
 memory_map
 
-[strategy simple]
-use sat
-depth 5
-
 [strategy sby]
 use sby
 depth 2

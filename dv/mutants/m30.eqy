@@ -11,10 +11,6 @@ read_slang @GATE@/cmb_pkg.sv @GATE@/cmb_refresh_rh.sv --top cmb_refresh_rh
 prep -top cmb_refresh_rh
 memory_map
 
-[strategy simple]
-use sat
-depth 5
-
 [strategy sby]
 use sby
 depth 2
