@@ -63,32 +63,55 @@ formal-mutants:
 	echo "formal-mutants: $$caught caught, $$missed missed"; \
 	[ $$missed -eq 0 ]
 
-# Sequential equivalence of a surviving mutant with the original, for the mutant
-# runner: make mutant-proof MUTANT=m39 [GATE=<mutant copy>/rtl]. Without GATE the
-# row is applied to a fresh copy first. The mutant's module is renamed so that
-# both copies sit side by side in one miter.
+# Equivalence of a surviving mutant with the original, for the mutant runner:
+# make mutant-proof MUTANT=m19 [GATE=<mutant copy>/rtl] [AGAINST=m14]. Without GATE
+# the row (or the row AGAINST, to show that the proof finds a real fault) is applied
+# to a fresh copy first. A row proves by eqy (dv/mutants/ID.eqy) or by a sequential
+# miter (ID.sby), in which the mutant's module is renamed so that both copies sit
+# side by side. An eqy proof that uses the sat strategy is refused, because that
+# strategy starts a gold flop unknown, and an unknown value matches any gate value,
+# so it can pass a partition around a flop that differs.
 MUTANT_PROOF_UNIT_m39 := cmb_init_power
-MUTANT_PROOF_WORK      = $(BUILD)/mutant-proof/$(MUTANT)
+MUTANT_PROOF_JOBS     ?= 2
+MUTANT_PROOF_WORK      = $(BUILD)/mutant-proof/$(MUTANT)$(if $(AGAINST),-$(AGAINST))
+MUTANT_PROOF_EQY       = $(TOP)/dv/mutants/$(MUTANT).eqy
 
 mutant-proof:
-	@test -n "$(MUTANT_PROOF_UNIT_$(MUTANT))" || { echo "mutant-proof: no proof for '$(MUTANT)'"; exit 1; }
+	@test -f $(MUTANT_PROOF_EQY) -o -n "$(MUTANT_PROOF_UNIT_$(MUTANT))" || \
+	  { echo "mutant-proof: no proof for '$(MUTANT)'"; exit 1; }
+	@! grep -qE '^[[:space:]]*use[[:space:]]+sat\b' $(MUTANT_PROOF_EQY) 2> /dev/null || \
+	  { echo "mutant-proof $(MUTANT): refused, $(MUTANT).eqy uses the sat strategy"; exit 1; }
 	@rm -rf $(MUTANT_PROOF_WORK)
 	@mkdir -p $(MUTANT_PROOF_WORK)/gate
 	@gate="$(GATE)"; \
 	if [ -z "$$gate" ]; then \
-	  $(PYTHON) scripts/mutants.py apply $(MUTANT) $(MUTANT_PROOF_WORK)/copy > /dev/null || exit 1; \
+	  $(PYTHON) scripts/mutants.py apply $(or $(AGAINST),$(MUTANT)) $(MUTANT_PROOF_WORK)/copy > /dev/null || exit 1; \
 	  gate=$(MUTANT_PROOF_WORK)/copy/rtl; \
 	fi; \
-	unit=$(MUTANT_PROOF_UNIT_$(MUTANT)); \
-	sed -e "s/^module $$unit\b/module $${unit}_gate/" $$gate/$$unit.sv > $(MUTANT_PROOF_WORK)/gate/$${unit}_gate.sv; \
-	sed -e "s#@GOLD@#$(TOP)/rtl#; s#@GATE@#$(MUTANT_PROOF_WORK)/gate#; s#@MITER@#$(TOP)/dv/mutants#" \
-	  $(TOP)/dv/mutants/$(MUTANT).sby > $(MUTANT_PROOF_WORK)/$(MUTANT).sby
+	gate=$$(cd $$gate && pwd) || exit 1; \
+	if [ -f $(MUTANT_PROOF_EQY) ]; then \
+	  sed -e "s#@GOLD@#$(TOP)/rtl#g; s#@GATE@#$$gate#g" $(MUTANT_PROOF_EQY) > $(MUTANT_PROOF_WORK)/$(MUTANT).eqy; \
+	else \
+	  unit=$(MUTANT_PROOF_UNIT_$(MUTANT)); \
+	  sed -e "s/^module $$unit\b/module $${unit}_gate/" $$gate/$$unit.sv > $(MUTANT_PROOF_WORK)/gate/$${unit}_gate.sv; \
+	  sed -e "s#@GOLD@#$(TOP)/rtl#; s#@GATE@#$(MUTANT_PROOF_WORK)/gate#; s#@MITER@#$(TOP)/dv/mutants#" \
+	    $(TOP)/dv/mutants/$(MUTANT).sby > $(MUTANT_PROOF_WORK)/$(MUTANT).sby; \
+	fi
 	@start=$$(date +%s); \
-	(cd $(MUTANT_PROOF_WORK) && timeout $(FORMAL_LIMIT) $(SBY) -f -d run $(MUTANT).sby) > $(MUTANT_PROOF_WORK).log 2>&1; \
+	if [ -f $(MUTANT_PROOF_EQY) ]; then \
+	  (cd $(MUTANT_PROOF_WORK) && timeout $(FORMAL_LIMIT) eqy -f -j $(MUTANT_PROOF_JOBS) -d run $(MUTANT).eqy) \
+	    > $(MUTANT_PROOF_WORK).log 2>&1 < /dev/null; \
+	else \
+	  (cd $(MUTANT_PROOF_WORK) && timeout $(FORMAL_LIMIT) $(SBY) -f -d run $(MUTANT).sby) \
+	    > $(MUTANT_PROOF_WORK).log 2>&1 < /dev/null; \
+	fi; \
 	took=$$(( $$(date +%s) - start )); \
 	if grep -q 'DONE (PASS' $(MUTANT_PROOF_WORK).log; then \
 	  echo "mutant-proof $(MUTANT): equivalent ($$took s)"; \
+	elif grep -q 'DONE (FAIL' $(MUTANT_PROOF_WORK).log; then \
+	  echo "mutant-proof $(MUTANT): different ($$took s, log $(MUTANT_PROOF_WORK).log)"; \
+	  grep -m 5 -E 'failed assertion|partitions not equivalent' $(MUTANT_PROOF_WORK).log; exit 1; \
 	else \
 	  echo "mutant-proof $(MUTANT): not proved ($$took s, log $(MUTANT_PROOF_WORK).log)"; \
-	  grep -m 5 -E 'failed assertion|ERROR|DONE' $(MUTANT_PROOF_WORK).log; exit 1; \
+	  grep -m 5 -E 'ERROR|equivalence unknown|timeout|DONE' $(MUTANT_PROOF_WORK).log; exit 1; \
 	fi

@@ -6,7 +6,7 @@
                               from the lines changed since REV, top-level rows on build B
   apply ID DIR                copy the sources into DIR with mutant ID applied
   run ID [--timeout S]        apply into build/mutants/ID, build and run its test, then
-                              try the row's equivalence proof (dv/mutants/ID.eqy) if it survived
+                              try the row's equivalence proof (dv/mutants/ID.eqy or ID.sby) if it survived
   report [--target T]         summary of the results in build/mutants
   record [ID ...]             copy those results into the table's result column
   ids [--target T] [--longest-first]
@@ -1137,17 +1137,16 @@ def command_run(args):
         state, detail = classify_run(copy, target, row, status)
 
     # A survivor with an equivalence proof is proved again on this copy, never taken on trust
-    if state == "survived" and (PROOF_DIR / f"{row['id']}.eqy").exists():
-        proved, proof_detail = prove_equivalent(row, copy, log, deadline)
-        if proved:
-            return finish("equivalent", f"{detail}; {proof_detail}", EXIT_EQUIVALENT)
-        detail = f"{detail}; {proof_detail}"
-    if state == "survived" and (PROOF_DIR / f"{row['id']}.sby").exists():
+    proof = proof_tool(row)
+    if state == "survived" and proof:
         status = run_limited(["make", "-s", "-C", str(REPO), "mutant-proof", f"MUTANT={row['id']}",
                               f"GATE={copy / 'rtl'}", f"BUILD={copy / 'build'}"], log, deadline)
         if status == 0:
-            return finish("equivalent", f"{detail}; sby proved the mutant equivalent by k-induction", EXIT_EQUIVALENT)
-        detail = f"{detail}; sby did not prove equivalence (exit {status})"
+            return finish("equivalent", f"{detail}; {PROVED[proof]}", EXIT_EQUIVALENT)
+        if status is None:
+            detail = f"{detail}; {proof} reached the wall-clock limit"
+        else:
+            detail = f"{detail}; {proof} did not prove equivalence (exit {status})"
     code = {"killed": EXIT_KILLED, "survived": EXIT_SURVIVED, "timeout": EXIT_TIMEOUT}.get(state, EXIT_ERROR)
     return finish(state, detail, code)
 
@@ -1159,20 +1158,20 @@ def command_run(args):
 PROOF_DIR = REPO / "dv" / "mutants"
 
 
-def prove_equivalent(row, copy, log, deadline):
-    """eqy on the original RTL (gold) against the mutant copy (gate); True only on its PASS."""
-    template = (PROOF_DIR / f"{row['id']}.eqy").read_text()
-    config = copy / "proof" / f"{row['id']}.eqy"
-    config.parent.mkdir(parents=True, exist_ok=True)
-    config.write_text(template.replace("@GOLD@", str(REPO / "rtl")).replace("@GATE@", str(copy / "rtl")))
-    work = copy / "proof" / "work"
-    status = run_limited(["eqy", "-f", "-j", "2", "-d", str(work), str(config)], log, deadline)
-    if status is None:
-        return False, "eqy reached the wall-clock limit"
-    text = log.read_text(errors="replace")
-    if status == 0 and re.search(r"DONE \(PASS, rc=0\)", text):
-        return True, "eqy proved the mutant equivalent"
-    return False, f"eqy did not prove equivalence (exit {status})"
+# The proof of a row runs through make mutant-proof, which fills in the original and
+# the mutant copy and refuses eqy's sat strategy
+PROVED = {
+    "eqy": "eqy proved the mutant equivalent",
+    "sby": "sby proved the mutant equivalent by k-induction",
+}
+
+
+def proof_tool(row):
+    """The tool of the row's equivalence proof beside the table, or None."""
+    for tool in PROVED:
+        if (PROOF_DIR / f"{row['id']}.{tool}").exists():
+            return tool
+    return None
 
 
 # ---------------------------------------------------------------------------
