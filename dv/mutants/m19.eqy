@@ -1,7 +1,8 @@
 # Equivalence of mutant m19 (cmb_slot_packer.sv) with the original packer. The runner
 # replaces @GOLD@ with the original rtl/ and @GATE@ with the mutant copy's rtl/.
 # The ROM that proc infers from a constant case is mapped to logic, because the
-# sby engines cannot take memory cells.
+# sby engines cannot take memory cells. Only the sby strategy is used, because the
+# sat strategy passed a copy whose registered valid bits were inverted.
 
 [gold]
 read_slang @GOLD@/cmb_pkg.sv @GOLD@/cmb_slot_packer.sv --top cmb_slot_packer

@@ -98,7 +98,7 @@ make pnr                      # unit-by-unit layout with the stock flow (outside
 make pnr-unit UNIT=<module> [BUILD_KIND=edge]     # one unit's layout and its report check
 make gate-xcheck-<build>      # flat netlist from X in Icarus: control outputs known after reset
 make gate-smoke-<build>       # flat netlist against the ASAP7 cell models, smoke test
-make mutant-proof MUTANT=m39  # sequential miter of a surviving mutant
+make mutant-proof MUTANT=<row> [AGAINST=<row>]  # equivalence proof of a surviving mutant
 ```
 
 CI runs `.ci/run`, which installs the Debian package `ccache` and the Python
@@ -195,8 +195,8 @@ follow in parentheses.
 | Coverage of lines and of if, case and `?:` arms, three builds, and the 35 cover points, from the 173 passing top-level runs and the unit benches | lines 97.1% of 2,198 and arms 92.8% of 1,020 on server and on edge, lines 97.3% of 2,231 and arms 92.5% of 1,029 on the two-channel build (need 90%), 35 of 35 cover points, 3 excluded ranges with reasons (97.6% and 93.4%) | `make coverage` |
 | Mutants of the ECC testbench's units (7 rows) | 7 killed | `make mutants-unit UNIT=ecc` |
 | Mutants of the register testbench's units (3 rows) | 2 killed, m39 proven equivalent by a sequential miter | `make mutants-unit UNIT=regs` |
-| Mutants of the scheduler testbench's units (6 rows) | 5 killed, m19 proven equivalent by eqy | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` |
-| Mutants checked by top-level tests (14 rows, one build and one test each) | 11 killed, m30 proven equivalent by eqy, m06 and m38 survived as waived | `make mutants-unit UNIT=top` |
+| Mutants of the scheduler testbench's units (6 rows) | 5 killed, m19 proven equivalent by eqy (sby strategy) | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` |
+| Mutants checked by top-level tests (14 rows, one build and one test each) | 11 killed, m30 proven equivalent by eqy (sby strategy), m06 and m38 survived as waived | `make mutants-unit UNIT=top` |
 | Mutants over the lines of the two-channel work (m41 to m52: 4 register rows, and 8 top-level rows on the two-channel build that run outside CI), on the RTL of commit fd56d71 | 11 killed (m45 once the register test checked the timing fields), m49 proven equivalent by eqy; the 8 two-channel rows took 3,592 s one after another | `scripts/mutants.py run <row>` row by row, as `make mutants-unit UNIT=dual` and `UNIT=regs` do |
 | Random top-level tests on 20 seeds, both builds (outside CI): `random_mix`, `random_hot`, `backpressure`, `reset_traffic` and `perf_mix`, testbench without coverage at `-O1` | 200 passed, 0 failed, in 10.5 minutes and 1,727 processor-seconds after a 12-minute build | `make tb-build TB_COVERAGE=`, then `make test-seeds TB_COVERAGE= -j3` |
 
