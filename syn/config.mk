@@ -52,4 +52,11 @@ export PRE_FLOORPLAN_TCL = $(CMB_TOP)/syn/unit_floorplan.tcl
 # write-buffer macros were placed pin edge to pin edge across a 4 um channel, where
 # global routing could not fan out their 1,600 pins, so units keep 8 um beside them.
 export MACRO_PLACE_HALO = 8 2
+
+# The two-channel data path has 7,400 pins around a die sized for them at 4% cell use.
+# At the common density its cells sat in one small block, and global routing overflowed
+# where the pin nets met it, so the placer spreads them wider.
+ifeq ($(CMB_UNIT)-$(CMB_BUILD),cmb_datapath-dual)
+export PLACE_DENSITY = 0.25
+endif
 endif
