@@ -245,13 +245,16 @@ plain polarity.
 | server | 189,603 | 115 | below 250,000 | `make synth-server` |
 | edge, package widened for the two-channel build | 123,416 | 73 | below 130,000 | `make synth-edge` |
 | server, package widened for the two-channel build | 189,931 | 115 | below 250,000 | `make synth-server` |
-| two-channel | not run | | below 500,000 | `make synth-dual` |
+| edge, two-channel work | 123,389 | 73 | below 130,000 | `make synth-edge` |
+| server, two-channel work | 189,823 | 115 | below 250,000 | `make synth-server` |
+| two-channel | 417,131 | 381 | below 500,000 | `make synth-dual` |
 
 The two rows of the widened package ran on the commit that widened the port
 index to three bits and the line address to 31 bits for the two-channel build,
 before its units changed (the other units change nothing in the
-single-channel builds, but that was not measured). The two-channel build has
-not been synthesized whole. Its changed units, one instance each, with `make
+single-channel builds, but that was not measured). The rows of the
+two-channel work ran on commit fd56d71, whose RTL is the current one. Before
+the whole build was synthesized, its changed units, one instance each, with `make
 synth-unit UNIT=<module> BUILD_KIND=dual` and `make sta-unit` on each unit's
 own branch before it was merged, gave:
 
@@ -285,7 +288,7 @@ and 2,328, port arbiter with its address mapper 3,940 and 3,012, data path
 init and power 1,033 and 1,036, all within their lines.
 
 Static timing at 333 MHz (3,000 ps), data pins only, of the flat netlists of
-the release RTL. Before layout the clock is ideal, so `make sta-<build>` fails
+the release RTL and of the two-channel work (commit fd56d71). Before layout the clock is ideal, so `make sta-<build>` fails
 on setup at the slow corner only and reports hold at the fast corner, which is
 signed off after clock tree synthesis in `make pnr`.
 
@@ -293,6 +296,9 @@ signed off after clock tree synthesis in `make pnr`.
 |---|---|---|---|---|
 | edge | +642.0 ps | `paddr[2]` to `pslverr` | -1.9 ps, a read splitter flop into its metadata macro | `make sta-edge` |
 | server | +559.1 ps | `paddr[0]` to `pslverr` | -1.9 ps, the same path | `make sta-server` |
+| edge, two-channel work | +683.4 ps | `paddr[7]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
+| server, two-channel work | +644.8 ps | `paddr[5]` to `pslverr` | -1.9 ps, the same path | `make sta-server` |
+| two-channel | +459.6 ps | `s_axi_rready[5]` to the read return's `out_slot_q[3]` in port 5 | -1.9 ps, the same path as the other builds | `make sta-dual` |
 
 The worst internal paths end in the timing engine's counters, with +889.3 ps
 (server, `rfc_q`) and +946.7 ps (edge, `group_rd_q`). The hold path of
