@@ -1,5 +1,5 @@
 # Seed sweep of the random top-level tests on every build, outside CI
-SEED_TESTS := random_mix random_hot backpressure reset_traffic perf_mix
+SEED_TESTS := $(TB_TESTS_RANDOM)
 SEED_COUNT ?= 20
 SEED_DIR   := $(TB_BUILD)/seeds
 # Seed by seed, so that a sweep stopped early has covered every test and build alike

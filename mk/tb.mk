@@ -16,7 +16,15 @@ TB_TESTS_DUAL_OWN := dual_map_full dual_same_id_split dual_outstanding_32 dual_r
              dual_partial_fetch dual_cap_rotate dual_all_ports_write dual_list_power \
              dual_reset_midburst_sr dual_reset_alone dual_device_fault dual_map_refused
 TB_TESTS_DUAL_SKIP :=
-TB_TESTS_dual   := $(filter-out $(TB_TESTS_DUAL_SKIP),$(TB_TESTS)) $(TB_TESTS_DUAL_OWN)
+TB_TESTS_DUAL_ALL := $(filter-out $(TB_TESTS_DUAL_SKIP),$(TB_TESTS)) $(TB_TESTS_DUAL_OWN)
+# The random tests, which make test-seeds also runs over many seeds
+TB_TESTS_RANDOM := random_mix random_hot backpressure reset_traffic perf_mix
+# With TB_DUAL_SPLIT=1 the two-channel build runs only its own tests and the random tests
+# under make test-top, and the rest of its list under make test-dual-rest
+TB_DUAL_SPLIT ?= 0
+TB_TESTS_DUAL_CI   := $(filter $(TB_TESTS_DUAL_OWN) $(TB_TESTS_RANDOM),$(TB_TESTS_DUAL_ALL))
+TB_TESTS_DUAL_REST := $(filter-out $(TB_TESTS_DUAL_CI),$(TB_TESTS_DUAL_ALL))
+TB_TESTS_dual   := $(if $(filter 1,$(TB_DUAL_SPLIT)),$(TB_TESTS_DUAL_CI),$(TB_TESTS_DUAL_ALL))
 # The longest runs start first, so the last wave of a parallel make is short
 TB_FIRST  := random_mix random_hot backpressure reset_traffic perf_stream perf_random perf_mix \
              watermark_qos out_of_range
@@ -64,9 +72,11 @@ TB_COVER_SRC := dv/tb/cmb_cover.sv
 # Test by test, each on every build whose list has it
 TB_RUNS   := $(foreach t,$(call TB_ORDER,$(TB_TESTS) $(TB_TESTS_DUAL_OWN)), \
                $(foreach b,$(TB_BUILDS),$(if $(filter $(t),$(TB_TESTS_$(b))),$(TB_BUILD)/run/$(b).$(t).res)))
+TB_REST_RUNS := $(foreach t,$(call TB_ORDER,$(TB_TESTS_DUAL_REST)),$(TB_BUILD)/run/dual.$(t).res)
+TB_ALL_RUNS  := $(sort $(TB_RUNS) $(TB_REST_RUNS))
 TB_BINS   := $(TB_BUILD)/server/Vcmb_tb_top $(TB_BUILD)/edge/Vcmb_tb_top $(TB_BUILD)/dual/Vcmb_tb_top
 
-.PHONY: test-top tb-build
+.PHONY: test-top test-dual-rest tb-build
 
 tb-build: $(TB_BINS)
 
@@ -80,8 +90,8 @@ $(TB_BINS): $(TB_BUILD)/%/Vcmb_tb_top: $(TB_SRC) $(TB_COVER_SRC) $(TB_INC) $(TB_
 
 # One result file per build and test; a failing test does not stop the others, and a run
 # needs only its own build, so TB_BUILDS=server builds and runs the server build alone
-$(foreach b,server edge dual,$(eval $(filter $(TB_BUILD)/run/$(b).%,$(TB_RUNS)): $(TB_BUILD)/run/$(b).%.res: $(TB_BUILD)/$(b)/Vcmb_tb_top))
-$(TB_RUNS):
+$(foreach b,server edge dual,$(eval $(filter $(TB_BUILD)/run/$(b).%,$(TB_ALL_RUNS)): $(TB_BUILD)/run/$(b).%.res: $(TB_BUILD)/$(b)/Vcmb_tb_top))
+$(TB_ALL_RUNS):
 	@mkdir -p $(TB_BUILD)/run
 	@name=$(basename $(notdir $@)); build=$${name%%.*}; test=$${name#*.}; start=$$(date +%s); \
 	  rm -f $(TB_BUILD)/run/$$name.dat; \
@@ -92,17 +102,26 @@ $(TB_RUNS):
 	  if [ $$status -eq 0 ] && grep -q "^TEST PASSED $$test" $(TB_BUILD)/run/$$name.log; \
 	  then echo pass > $@; else rm -f $(TB_BUILD)/run/$$name.dat; echo fail > $@; fi
 
+# Results of a list of runs, then the summary line
+define tb_summary
+@pass=0; fail=0; known=0; \
+  for r in $(1); do \
+    name=$$(basename $$r .res); test=$${name#*.}; \
+    grep -h "^PERF " $(TB_BUILD)/run/$$name.log | sed "s/^PERF /PERF $${name%%.*}_/"; \
+    if [ "$$(cat $$r)" = pass ]; then pass=$$((pass + 1)); echo "PASS $$name"; continue; fi; \
+    reason=$$(grep -E "^($$name|$$test)[[:space:]]" $(TB_KNOWN) 2>/dev/null | head -n 1 | cut -d' ' -f2-); \
+    if [ -n "$$reason" ]; then known=$$((known + 1)); echo "KNOWN FAIL $$name: $$reason"; \
+    else fail=$$((fail + 1)); echo "FAIL $$name (log $(TB_BUILD)/run/$$name.log)"; \
+      grep -m 5 -E "ERROR|FAILED|WATCHDOG|%Error|Assertion" $(TB_BUILD)/run/$$name.log | sed 's/^/    /'; fi; \
+  done; \
+  echo "$(2): $$pass passed, $$fail failed ($$known known failures)"; \
+  rm -f $(1); \
+  [ $$fail -eq 0 ]
+endef
+
 test-top: $(TB_RUNS)
-	@pass=0; fail=0; known=0; \
-	  for r in $(TB_RUNS); do \
-	    name=$$(basename $$r .res); test=$${name#*.}; \
-	    grep -h "^PERF " $(TB_BUILD)/run/$$name.log | sed "s/^PERF /PERF $${name%%.*}_/"; \
-	    if [ "$$(cat $$r)" = pass ]; then pass=$$((pass + 1)); echo "PASS $$name"; continue; fi; \
-	    reason=$$(grep -E "^($$name|$$test)[[:space:]]" $(TB_KNOWN) 2>/dev/null | head -n 1 | cut -d' ' -f2-); \
-	    if [ -n "$$reason" ]; then known=$$((known + 1)); echo "KNOWN FAIL $$name: $$reason"; \
-	    else fail=$$((fail + 1)); echo "FAIL $$name (log $(TB_BUILD)/run/$$name.log)"; \
-	      grep -m 5 -E "ERROR|FAILED|WATCHDOG|%Error|Assertion" $(TB_BUILD)/run/$$name.log | sed 's/^/    /'; fi; \
-	  done; \
-	  echo "top: $$pass passed, $$fail failed ($$known known failures)"; \
-	  rm -f $(TB_RUNS); \
-	  [ $$fail -eq 0 ]
+	$(call tb_summary,$(TB_RUNS),top)
+
+# The two-channel tests that TB_DUAL_SPLIT=1 takes out of make test-top
+test-dual-rest: $(TB_REST_RUNS)
+	$(call tb_summary,$(TB_REST_RUNS),rest)

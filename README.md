@@ -114,6 +114,22 @@ folder, so it recompiles only the C++ files its fault changed. Top-level tests
 listed in `dv/tests/known_failures.txt` are reported as known failures and do
 not fail `make test`. At the end `.ci/run` prints the time of each part.
 
+By default `make test-top` runs the whole list of every build. With
+`TB_DUAL_SPLIT=1` it runs only 17 tests on the two-channel build, and `make
+test-dual-rest` runs the other 49 outside CI. `make coverage` then takes the
+two-channel build's figure from the 17 runs, and its streaming, random-read
+and latency figures come from `make test-dual-rest`. CI keeps the default,
+whose `make -n test-top` gives the same 174 runs as before the option was
+added. Neither `make coverage` nor `.ci/run` has been run with
+`TB_DUAL_SPLIT=1`, so whether the 17 runs reach the two-channel build's
+coverage figures and cover points is not known.
+
+| two-channel tests | `TB_DUAL_SPLIT=0` (default) | `TB_DUAL_SPLIT=1` |
+|---|---|---|
+| its twelve own tests (`TB_TESTS_DUAL_OWN`) | `make test-top` | `make test-top` |
+| the five random tests of `make test-seeds` (`TB_TESTS_RANDOM`) | `make test-top` | `make test-top` |
+| the other 49, `perf_stream`, `perf_random`, `perf_latency` and `watermark_qos` among them | `make test-top` | `make test-dual-rest` |
+
 Every run ends with a statistics line that gives, among the scoreboard's
 counts, the DIMM model's own count of REFab, REFsb, RFMab and RFMsb commands on
 each subchannel. The masters, the APB driver, the address map and the tests
