@@ -137,6 +137,498 @@ bit          maint_refsb[NumSc][4];
 bit          maint_rfmsb[NumSc][4];
 bit          power_now[NumSc];
 
+function void slot_error(string msg);
+  slot_errors++;
+  test_errors++;
+  if (slot_errors <= 20) $display("[%0t] SLOT CHECK FAILED: %s", $time, msg);
+endfunction
+
+function int dimm_debt(int s);
+  return dimm_refresh_debt(s);
+endfunction
+
+// Banks a refresh or RFM covers: all, or index ba in every group
+function bit covers(bit all_bank, int unsigned index, int unsigned bank);
+  return all_bank || (bank % 4 == index);
+endfunction
+
+// The monitor's functions are static methods of a class, so each is compiled once. Verilator
+// inlines a module function into its caller and unrolls the loops around it, and as module
+// functions the monitor made one function of about 185,000 lines per two subchannels. Leave
+// the loops unrolled, because Verilator 5.052 gave wrong results in them when they were kept
+// rolled with unroll_disable.
+class cmb_slot_monitor;
+
+  // An RFM must have a covered bank at RFM_THRESH and wait behind an owed refresh that covers
+  // such a bank. Which index an RFMSB serves first is judged by the stretches it ends.
+  static function void check_rfm(int s, cmb_slot_t slot);
+    bit all_bank;
+    bit needed;
+    all_bank = (slot.cmd == CMD_RFMAB);
+    needed = 1'b0;
+    for (int b = 0; b < NumBanks; b++)
+      if (rh_rfm_thresh != 0 && slot_count[s][b] >= rh_rfm_thresh && covers(all_bank, 32'(slot.ba), b))
+        needed = 1'b1;
+    if (!needed)
+      slot_error($sformatf("sc%0d %s ba%0d in cycle %0d with no covered bank at RFM_THRESH %0d", s,
+                           all_bank ? "RFMAB" : "RFMSB", slot.ba, cycle, rh_rfm_thresh));
+    if (all_bank == rh_rfm_same_bank)
+      slot_error($sformatf("sc%0d %s in cycle %0d, ROW_HAMMER0.RFM_SAME_BANK is %0d", s,
+                           all_bank ? "RFMAB" : "RFMSB", cycle, rh_rfm_same_bank));
+    if (debt_owed_since[s] >= 0 && cycle - debt_owed_since[s] > RfmGrace)
+      for (int b = 0; b < NumBanks; b++) begin
+        if (!covers(all_bank, 32'(slot.ba), b) || rh_rfm_thresh == 0) continue;
+        if (!covers(!ref_same_bank_mode, 32'(refsb_next[s]), b)) continue;
+        if (slot_count[s][b] < rh_rfm_thresh) continue;
+        slot_error($sformatf(
+                   "sc%0d RFM in cycle %0d ahead of the refresh owed since cycle %0d, which covers bg%0d ba%0d at count %0d",
+                   s, cycle, debt_owed_since[s], b / 4, b % 4, slot_count[s][b]));
+        break;
+      end
+  endfunction
+
+  static function void lower_counts(int s, bit all_bank, int unsigned index, int unsigned amount);
+    for (int b = 0; b < NumBanks; b++)
+      if (covers(all_bank, index, b))
+        slot_count[s][b] = (slot_count[s][b] > amount) ? slot_count[s][b] - amount : 0;
+  endfunction
+
+  // A controller reset drops every open stretch, and its compare walk owes 32 steps from the
+  // first cycle after it
+  static function void rfm_bound_reset(int s);
+    rfm_walk_owed[s] = 32;
+    rfm_last_maint[s] = -1;
+    rfm_urgent_prev[s] = 1'b0;
+    rfm_exit_seen[s] = 1'b0;
+    for (int b = 0; b < NumBanks; b++) begin
+      rfm_cond_prev[s][b] = 1'b0;
+      rfm_start[s][b] = -1;
+    end
+    rfm_name[s] = -1;
+    rfm_name_sure[s] = 1'b0;
+    rfm_self_refresh[s] = 1'b0;
+    rfm_thresh_fields = 0;
+    rfm_thresh_written = 1'b0;
+    rfm_same_bank_field = 1'b0;
+    rfm_same_bank_cleared = 1'b0;
+    rfm_list_prev = 1'b0;
+    rfm_restart = 1'b0;
+    rfm_power_held = 1'b0;
+    rfm_power_asleep = 1'b0;
+    rfm_power_resume = -1;
+  endfunction
+
+  // Once per cycle: a write that changes RFM_THRESH or BLOCK_THRESH, with its byte strobes, in its
+  // APB access cycle, and the cycles in which a list run or a power-sequencer hold has ended
+  static function void rfm_bound_cycle();
+    int unsigned fields;
+    rfm_restart = 1'b0;
+    rfm_same_bank_cleared = 1'b0;
+    if (u_apb.psel === 1'b1 && u_apb.penable === 1'b1 && u_apb.pwrite === 1'b1
+        && u_apb.pready === 1'b1 && u_apb.pslverr !== 1'b1 && u_apb.paddr == RegRowHammer0) begin
+      fields = rfm_thresh_fields;
+      for (int k = 0; k < 4; k++) if (u_apb.pstrb[k]) fields[8*k+:8] = u_apb.pwdata[8*k+:8];
+      fields &= 32'h01FF_01FF;
+      if (fields != rfm_thresh_fields) rfm_thresh_written = 1'b1;
+      rfm_thresh_fields = fields;
+      if (u_apb.pstrb[3]) begin
+        if (rfm_same_bank_field && !u_apb.pwdata[31]) rfm_same_bank_cleared = 1'b1;
+        rfm_same_bank_field = u_apb.pwdata[31];
+      end
+    end
+    if (rfm_list_prev && !list_on()) rfm_restart = 1'b1;
+    rfm_list_prev = list_on();
+    if (rfm_power_resume >= 0 && cycle >= rfm_power_resume) begin
+      rfm_restart = 1'b1;
+      rfm_power_held = 1'b0;
+      rfm_power_asleep = 1'b0;
+      rfm_power_resume = -1;
+      for (int s = 0; s < NumSc; s++) rfm_exit_seen[s] = 1'b0;
+    end
+  endfunction
+
+  // The model's debt, plus one when its interval ends within the grace, because the controller's
+  // interval can end a cycle or two ahead of the model's
+  static function int rfm_debt_ahead(int s);
+    longint ahead;
+    ahead = dimm_cycles_to_interval_end(s);
+    return dimm_debt(s) + ((ahead >= 0 && ahead <= RfmGrace) ? 1 : 0);
+  endfunction
+
+  static function bit list_on();
+    return apb != null && apb.list_running;
+  endfunction
+
+  // Counts and the pending refresh as the cycle starts. For letting a command pass a bank, the
+  // refresh counts as urgent by the debt the controller may already have. For moving R, it counts
+  // as urgent by the model's debt alone, which starts counting after the controller's.
+  static function void rfm_bound_begin(int s);
+    int debt;
+    int plain;
+    bit next_at_thresh;
+    maint_now[s] = 1'b0;
+    maint_all[s] = 1'b0;
+    maint_refab[s] = 1'b0;
+    power_now[s] = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      maint_refsb[s][i] = 1'b0;
+      maint_rfmsb[s][i] = 1'b0;
+      rfm_index_at_thresh[s][i] = 1'b0;
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      rfm_cond_pre[s][b] = rh_rfm_thresh != 0 && slot_count[s][b] >= rh_rfm_thresh && rfm_walk_owed[s] == 0;
+      if (rh_rfm_thresh != 0 && slot_count[s][b] >= rh_rfm_thresh) rfm_index_at_thresh[s][b%4] = 1'b1;
+    end
+    debt = rfm_debt_ahead(s);
+    plain = dimm_debt(s);
+    next_at_thresh = ref_same_bank_mode ? rfm_index_at_thresh[s][refsb_next[s]]
+        : (rfm_index_at_thresh[s][0] || rfm_index_at_thresh[s][1] || rfm_index_at_thresh[s][2]
+           || rfm_index_at_thresh[s][3]);
+    rfm_urgent_ref[s] = debt >= int'(cfg.ref_postpone) || (debt > 0 && next_at_thresh);
+    rfm_urgent_plain[s] = plain >= int'(cfg.ref_postpone) || (plain > 0 && next_at_thresh);
+    for (int i = 0; i < 4; i++)
+      rfm_held_index[s][i] = rfm_urgent_ref[s] && (!ref_same_bank_mode || i == refsb_next[s]);
+    rfm_name_owed[s] = rfm_name[s] >= 0 && plain > 0 && (!ref_same_bank_mode || rfm_name[s] == refsb_next[s]);
+    rfm_sre_now[s] = 1'b0;
+  endfunction
+
+  // The power sequencer holds both schedulers from its entry until tXP or tXS after the later
+  // exit. A PREA that no SRE follows ends its hold without a mark on the slots, so the hold is
+  // taken as ended once the scheduler places a command again.
+  static function void rfm_bound_power(int s, cmb_slot_t slot);
+    if (list_on()) return;
+    case (slot.cmd)
+      CMD_PREA: rfm_power_held = 1'b1;
+      CMD_PDE, CMD_SRE: begin
+        rfm_power_held = 1'b1;
+        rfm_power_asleep = 1'b1;
+      end
+      CMD_PDX, CMD_SRX: begin
+        longint ready;
+        int unsigned exit_wait;
+        exit_wait = (slot.cmd == CMD_PDX) ? cfg.tim[18] : cfg.tim[17];
+        ready = cycle + 1 + ((exit_wait + 7) / 8 > 1 ? (exit_wait + 7) / 8 : 1);
+        rfm_exit_seen[s] = 1'b1;
+        rfm_exit_ready[s] = ready;
+        if (rfm_exit_seen[0] && rfm_exit_seen[1])
+          rfm_power_resume = (rfm_exit_ready[0] > rfm_exit_ready[1]) ? rfm_exit_ready[0] : rfm_exit_ready[1];
+      end
+      CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB:
+      if (!rfm_power_asleep) rfm_power_held = 1'b0;
+      default: ;
+    endcase
+  endfunction
+
+  static function void rfm_bound_command(int s, cmb_slot_t slot);
+    rfm_bound_power(s, slot);
+    if (slot.cmd == CMD_SRE) begin
+      rfm_sre_now[s] = 1'b1;
+      rfm_self_refresh[s] = 1'b1;
+    end
+    if (slot.cmd == CMD_SRX) rfm_self_refresh[s] = 1'b0;
+    case (slot.cmd)
+      CMD_PREA, CMD_PDE, CMD_SRE: if (!list_on()) power_now[s] = 1'b1;
+      CMD_REFAB, CMD_RFMAB: begin
+        maint_now[s] = 1'b1;
+        maint_all[s] = 1'b1;
+        if (slot.cmd == CMD_REFAB) maint_refab[s] = 1'b1;
+        rfm_walk_owed[s] += 32;
+      end
+      CMD_REFSB, CMD_RFMSB: begin
+        maint_now[s] = 1'b1;
+        if (slot.cmd == CMD_REFSB) maint_refsb[s][slot.ba] = 1'b1;
+        else maint_rfmsb[s][slot.ba] = 1'b1;
+        rfm_walk_owed[s] += 8;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Banks that the RFM of bank b and an urgent refresh cover together, closed one PRE a cycle
+  static function int unsigned rfm_cover_banks(int s, int b);
+    if (!rh_rfm_same_bank || (rfm_urgent_ref[s] && !ref_same_bank_mode)) return 32;
+    if (!rfm_urgent_ref[s] || refsb_next[s] == b % 4) return 8;
+    return 16;
+  endfunction
+
+  // Latest cycle for the REF or RFM that ends a stretch of bank b from R
+  static function longint rfm_bound_deadline(int s, int b, longint start, int unsigned banks);
+    int unsigned close;
+    int unsigned gap;
+    longint deadline;
+    close = cfg.tim[2];
+    if (cfg.tim[11] > close) close = cfg.tim[11];
+    if (cfg.tim[16] + 8 + cfg.tim[12] > close) close = cfg.tim[16] + 8 + cfg.tim[12];
+    deadline = start + (close + 7) / 8 + (cfg.tim[1] + 7) / 8 + banks + 8;
+    if (rfm_last_maint[s] < 0) return deadline;
+    gap = rfm_last_all[s] ? cfg.tim[13] : 0;
+    for (int i = 0; i < 4; i++)
+      if (rfm_last_index[s][i]) begin
+        int unsigned needed;
+        needed = (!rh_rfm_same_bank || i == b % 4) ? cfg.tim[14] : cfg.tim[19];
+        if (needed > gap) gap = needed;
+      end
+    if (rfm_last_maint[s] + (gap + 7) / 8 + 4 > deadline) deadline = rfm_last_maint[s] + (gap + 7) / 8 + 4;
+    return deadline;
+  endfunction
+
+  // A stretch ended by this cycle's REF or RFM must end in time, not by a refresh that is not
+  // urgent (unless it was chosen before the request), and by a command that covers the bank
+  // unless it may pass it: a REF or RFM in R + 1 or R + 2, an urgent refresh, an RFMSB while an
+  // urgent refresh holds the bank's own index, or an RFMSB to an index requested before R, or to
+  // a lower index requested from R itself
+  static function void rfm_bound_judge(int s, int b);
+    int index;
+    bit passed;
+    bit refresh;
+    index = b % 4;
+    refresh = maint_refab[s] || maint_refsb[s][0] || maint_refsb[s][1] || maint_refsb[s][2]
+        || maint_refsb[s][3];
+    rfm_bound_judged++;
+    if (rfm_from_restart[s][b]) rfm_bound_restarted++;
+    if (cycle - rfm_start[s][b] > rfm_bound_worst) rfm_bound_worst = cycle - rfm_start[s][b];
+    if (cycle > rfm_deadline[s][b]) begin
+      slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d, the first REF or RFM came in cycle %0d, bound %0d",
+                           s, b / 4, index, rfm_start[s][b], cycle, rfm_deadline[s][b]));
+    end
+    if (refresh && !rfm_urgent_ref[s] && cycle > rfm_start[s][b] + 2) begin
+      slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d, and a refresh that is not urgent went out in cycle %0d",
+                           s, b / 4, index, rfm_start[s][b], cycle));
+      return;
+    end
+    if (maint_all[s] || maint_refsb[s][index] || maint_rfmsb[s][index]) return;
+    passed = cycle <= rfm_start[s][b] + 2;
+    for (int i = 0; i < 4; i++) begin
+      if (maint_refsb[s][i] && rfm_urgent_ref[s]) passed = 1'b1;
+      if (maint_rfmsb[s][i] && rfm_held_index[s][index]) passed = 1'b1;
+      if (maint_rfmsb[s][i] && rfm_requested[s][i] >= 0
+          && (rfm_requested[s][i] < rfm_start[s][b] || (i < index && rfm_requested[s][i] == rfm_start[s][b])))
+        passed = 1'b1;
+    end
+    if (!passed)
+      for (int i = 0; i < 4; i++)
+        if (maint_refsb[s][i] || maint_rfmsb[s][i])
+          slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d, but %s %0d, requested from cycle %0d, went first in cycle %0d",
+                               s, b / 4, index, rfm_start[s][b], maint_refsb[s][i] ? "REFSB" : "RFMSB",
+                               i, rfm_requested[s][i], cycle));
+  endfunction
+
+  static function void rfm_bound_open(int s, int b, longint first);
+    rfm_first[s][b] = first;
+    rfm_start[s][b] = (rfm_urgent_plain[s] && !rfm_urgent_prev[s]) ? first + 1 : first;
+    rfm_banks[s][b] = rfm_cover_banks(s, b);
+    rfm_deadline[s][b] = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
+    rfm_exempt[s][b] = list_on() || rfm_power_held || rfm_thresh_written;
+    rfm_from_restart[s][b] = rfm_restart;
+  endfunction
+
+  static function void rfm_bound_close(int s, int b);
+    rfm_stretch_t ended;
+    if (!rfm_exempt[s][b]) rfm_bound_judge(s, b);
+    ended.sc = s;
+    ended.bank = b;
+    ended.first = rfm_first[s][b];
+    ended.start = rfm_start[s][b];
+    ended.deadline = rfm_deadline[s][b];
+    ended.served = cycle;
+    ended.exempt = rfm_exempt[s][b];
+    if (rfm_ended_on) rfm_ended.push_back(ended);
+    rfm_start[s][b] = -1;
+  endfunction
+
+  // A running stretch is not judged once the list or a power-sequencer hold has touched it, or a
+  // threshold write has restarted the compare walk under it. R moves to the cycle after a refresh
+  // turns urgent, and a new stretch starts where the list run or the hold has ended.
+  static function void rfm_bound_bank(int s, int b);
+    bit cond;
+    cond = rfm_cond_pre[s][b] && !maint_now[s];
+    if (rfm_start[s][b] >= 0) begin
+      if (power_now[s] || rfm_power_held || list_on() || rh_rfm_thresh == 0 || rfm_thresh_written)
+        rfm_exempt[s][b] = 1'b1;
+      if (!maint_now[s] && !rfm_exempt[s][b]) begin
+        if (rfm_urgent_plain[s] && !rfm_urgent_prev[s]) begin
+          rfm_start[s][b] = cycle + 1;
+          if (rfm_cover_banks(s, b) > rfm_banks[s][b]) rfm_banks[s][b] = rfm_cover_banks(s, b);
+          rfm_deadline[s][b] = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
+        end else if (rfm_cover_banks(s, b) > rfm_banks[s][b]) begin
+          rfm_banks[s][b] = rfm_cover_banks(s, b);
+          rfm_deadline[s][b] = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
+        end
+      end
+      if (maint_now[s]) rfm_bound_close(s, b);
+      else if (!rfm_exempt[s][b] && cycle > rfm_deadline[s][b]) begin
+        slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d at count %0d, and no REF or RFM came by cycle %0d",
+                             s, b / 4, b % 4, rfm_start[s][b], slot_count[s][b], rfm_deadline[s][b]));
+        rfm_exempt[s][b] = 1'b1;
+      end
+    end
+    if (cond && ((rfm_start[s][b] < 0 && !rfm_cond_prev[s][b]) || (rfm_restart && rfm_exempt[s][b])))
+      rfm_bound_open(s, b, cycle);
+    rfm_cond_prev[s][b] = cond;
+  endfunction
+
+  static function void rfm_name_end(int s);
+    if (rfm_ended_on)
+      foreach (rfm_names[k])
+        if (rfm_names[k].sc == s && rfm_names[k].ended < 0) rfm_names[k].ended = cycle;
+    rfm_name[s] = -1;
+  endfunction
+
+  // An RFMSB outside a list run serves the named index, unless the controller may already hold
+  // that index back behind an owed refresh
+  static function void rfm_name_check(int s, cmb_slot_t slot);
+    if (slot.cmd != CMD_RFMSB || list_on() || rfm_name[s] < 0 || !rfm_name_sure[s]) return;
+    rfm_name_checked++;
+    if (int'(slot.ba) != rfm_name[s] && !rfm_held_index[s][rfm_name[s]])
+      slot_error($sformatf("sc%0d RFMSB %0d in cycle %0d, while the request names index %0d from cycle %0d",
+                           s, slot.ba, cycle, rfm_name[s], rfm_name_since[s]));
+  endfunction
+
+  // The name ends at a REF or RFM that covers it, when the next refresh is owed and covers it
+  // (by the model's debt, which is the later one), at SRE, at a threshold write, and when
+  // RFM_SAME_BANK is cleared. A request raised with no name names the lowest index with a bank at
+  // RFM_THRESH that no urgent refresh holds back.
+  static function void rfm_bound_name(int s);
+    int index;
+    index = rfm_name[s];
+    if (index >= 0 && (maint_all[s] || maint_refsb[s][index] || maint_rfmsb[s][index] || rfm_name_owed[s]
+                       || rfm_sre_now[s] || rfm_thresh_written || rfm_same_bank_cleared || !rh_rfm_same_bank))
+      rfm_name_end(s);
+    if (rfm_name[s] >= 0 || !rh_rfm_same_bank || rh_rfm_thresh == 0 || rfm_self_refresh[s]
+        || rfm_thresh_written || maint_now[s])
+      return;
+    for (int b = 0; b < NumBanks; b++) begin
+      index = b % 4;
+      if (!rfm_cond_pre[s][b] || rfm_held_index[s][index]) continue;
+      if (rfm_name[s] < 0 || index < rfm_name[s]) rfm_name[s] = index;
+    end
+    if (rfm_name[s] < 0) return;
+    rfm_name_since[s] = cycle;
+    rfm_name_sure[s] = rfm_urgent_ref[s] == rfm_urgent_plain[s];
+    if (rfm_ended_on) begin
+      rfm_name_t named;
+      named.sc = s;
+      named.index = rfm_name[s];
+      named.since = cycle;
+      named.ended = -1;
+      rfm_names.push_back(named);
+    end
+  endfunction
+
+  // Requested indices as the cycle's commands find them, the stretches, then the walk step of a
+  // cycle with no ACT. A threshold write owes its 32 steps from the cycle after the write.
+  static function void rfm_bound_end(int s, bit act_now);
+    for (int i = 0; i < 4; i++) rfm_requested[s][i] = -1;
+    for (int b = 0; b < NumBanks; b++)
+      if (rfm_start[s][b] >= 0 && (rfm_requested[s][b%4] < 0 || rfm_first[s][b] < rfm_requested[s][b%4]))
+        rfm_requested[s][b%4] = rfm_first[s][b];
+    if (rfm_name[s] >= 0
+        && (rfm_requested[s][rfm_name[s]] < 0 || rfm_name_since[s] < rfm_requested[s][rfm_name[s]]))
+      rfm_requested[s][rfm_name[s]] = rfm_name_since[s];
+    for (int b = 0; b < NumBanks; b++) rfm_bound_bank(s, b);
+    rfm_bound_name(s);
+    if (maint_now[s]) begin
+      rfm_last_maint[s] = cycle;
+      rfm_last_all[s] = maint_all[s];
+      for (int i = 0; i < 4; i++) rfm_last_index[s][i] = maint_refsb[s][i] || maint_rfmsb[s][i];
+    end
+    if (!act_now && rfm_walk_owed[s] > 0) rfm_walk_owed[s]--;
+    if (rfm_thresh_written) rfm_walk_owed[s] += 32;
+    rfm_urgent_prev[s] = rfm_urgent_plain[s];
+  endfunction
+
+  static function void rfm_monitor_sc(int s);
+    int debt;
+    bit refsb_now;
+    bit act_now;
+    debt = dimm_debt(s);
+    if (debt > 0) begin
+      if (debt_owed_since[s] < 0) debt_owed_since[s] = cycle;
+    end else debt_owed_since[s] = -1;
+    refsb_now = 1'b0;
+    act_now = 1'b0;
+    if (!rst_n) begin
+      rfm_bound_reset(s);
+      return;
+    end
+    rfm_bound_begin(s);
+    for (int k = 0; k < SlotsPerCycle; k++) begin
+      cmb_slot_t slot;
+      int unsigned bank;
+      longint tck;
+      slot = phy_slot[s][k];
+      if (slot.valid !== 1'b1) continue;
+      bank = 32'({slot.bg, slot.ba});
+      tck = cycle * SlotsPerCycle + k;
+      if ((slot.cmd == CMD_ACT || slot.cmd == CMD_RD || slot.cmd == CMD_WR) && tck < refsb_until[s]
+          && bank % 4 != refsb_index[s])
+        beside_refsb[s]++;
+      rfm_bound_command(s, slot);
+      case (slot.cmd)
+        CMD_ACT: begin
+          act_now = 1'b1;
+          if (slot_count[s][bank] < 511) slot_count[s][bank]++;
+          if (slot_count[s][bank] > slot_count_max[s][bank]) slot_count_max[s][bank] = slot_count[s][bank];
+          act_time[s][bank] = cycle;
+          act_row[s][bank] = 32'(slot.addr);
+          if (rh_rfm_thresh != 0 && slot_count[s][bank] == rh_rfm_thresh && debt > 0
+              && covers(!ref_same_bank_mode, 32'(refsb_next[s]), bank))
+            owed_refresh_met_rfm++;
+        end
+        CMD_WR: begin
+          if (wr_log_on) wr_log[s].push_back(cycle);
+          if (wr_run_on) begin
+            window_wr[s]++;
+            wr_run[s]++;
+            if (wr_run[s] > wr_run_max[s]) wr_run_max[s] = wr_run[s];
+          end
+        end
+        CMD_RD: begin
+          if (wr_run_on) window_rd[s]++;
+          wr_run[s] = 0;
+          if (col_stats_on && col_last_rd[s] >= 0) begin
+            col_pairs++;
+            if (col_last_bg[s] == int'(slot.bg)) col_pairs_same_bg++;
+            else if (tck - col_last_rd[s] == longint'(cfg.tim[6])) col_pairs_ccd_s++;
+          end
+          col_last_rd[s] = tck;
+          col_last_bg[s] = int'(slot.bg);
+        end
+        CMD_REFAB: begin
+          refab_seen[s]++;
+          last_refresh_time[s] = cycle;
+          refsb_next[s] = 0;
+          lower_counts(s, 1'b1, 0, rh_ref_dec);
+        end
+        CMD_REFSB: begin
+          refsb_now = 1'b1;
+          refsb_seen[s]++;
+          last_refresh_time[s] = cycle;
+          if (!ref_same_bank_mode) slot_error($sformatf("sc%0d REFSB in all-bank mode", s));
+          if (int'(slot.ba) != refsb_next[s] || slot.bg != 0)
+            slot_error($sformatf("sc%0d REFSB bg%0d ba%0d in cycle %0d, expected bg0 ba%0d", s,
+                                 slot.bg, slot.ba, cycle, refsb_next[s]));
+          refsb_next[s] = (int'(slot.ba) + 1) % 4;
+          refsb_until[s] = tck + longint'(cfg.tim[14]);
+          refsb_index[s] = int'(slot.ba);
+          lower_counts(s, 1'b0, 32'(slot.ba), rh_ref_dec);
+        end
+        CMD_RFMAB, CMD_RFMSB: begin
+          rfm_seen[s]++;
+          last_rfm_time[s] = cycle;
+          check_rfm(s, slot);
+          rfm_name_check(s, slot);
+          lower_counts(s, slot.cmd == CMD_RFMAB, 32'(slot.ba), rh_rfm_dec);
+        end
+        default: ;
+      endcase
+    end
+    if (refsb_now && act_now) act_with_refsb[s]++;
+    rfm_bound_end(s, act_now);
+  endfunction
+
+endclass
+
 initial begin
   for (int s = 0; s < NumSc; s++) begin
     for (int b = 0; b < NumBanks; b++) begin
@@ -162,519 +654,21 @@ initial begin
     wr_run_max[s] = 0;
     window_rd[s] = 0;
     window_wr[s] = 0;
-    rfm_bound_reset(s);
+    cmb_slot_monitor::rfm_bound_reset(s);
   end
 end
-
-function void slot_error(string msg);
-  slot_errors++;
-  test_errors++;
-  if (slot_errors <= 20) $display("[%0t] SLOT CHECK FAILED: %s", $time, msg);
-endfunction
-
-function int dimm_debt(int s);
-  return dimm_refresh_debt(s);
-endfunction
-
-// Banks a refresh or RFM covers: all, or index ba in every group
-function bit covers(bit all_bank, int unsigned index, int unsigned bank);
-  return all_bank || (bank % 4 == index);
-endfunction
-
-// An RFM must have a covered bank at RFM_THRESH and wait behind an owed refresh that covers
-// such a bank. Which index an RFMSB serves first is judged by the stretches it ends.
-function void check_rfm(int s, cmb_slot_t slot);
-  bit all_bank;
-  bit needed;
-  all_bank = (slot.cmd == CMD_RFMAB);
-  needed = 1'b0;
-  for (int b = 0; b < NumBanks; b++)
-    if (rh_rfm_thresh != 0 && slot_count[s][b] >= rh_rfm_thresh && covers(all_bank, 32'(slot.ba), b))
-      needed = 1'b1;
-  if (!needed)
-    slot_error($sformatf("sc%0d %s ba%0d in cycle %0d with no covered bank at RFM_THRESH %0d", s,
-                         all_bank ? "RFMAB" : "RFMSB", slot.ba, cycle, rh_rfm_thresh));
-  if (all_bank == rh_rfm_same_bank)
-    slot_error($sformatf("sc%0d %s in cycle %0d, ROW_HAMMER0.RFM_SAME_BANK is %0d", s,
-                         all_bank ? "RFMAB" : "RFMSB", cycle, rh_rfm_same_bank));
-  if (debt_owed_since[s] >= 0 && cycle - debt_owed_since[s] > RfmGrace)
-    for (int b = 0; b < NumBanks; b++) begin
-      if (!covers(all_bank, 32'(slot.ba), b) || rh_rfm_thresh == 0) continue;
-      if (!covers(!ref_same_bank_mode, 32'(refsb_next[s]), b)) continue;
-      if (slot_count[s][b] < rh_rfm_thresh) continue;
-      slot_error($sformatf(
-                 "sc%0d RFM in cycle %0d ahead of the refresh owed since cycle %0d, which covers bg%0d ba%0d at count %0d",
-                 s, cycle, debt_owed_since[s], b / 4, b % 4, slot_count[s][b]));
-      break;
-    end
-endfunction
-
-function void lower_counts(int s, bit all_bank, int unsigned index, int unsigned amount);
-  for (int b = 0; b < NumBanks; b++)
-    if (covers(all_bank, index, b))
-      slot_count[s][b] = (slot_count[s][b] > amount) ? slot_count[s][b] - amount : 0;
-endfunction
-
-// A controller reset drops every open stretch, and its compare walk owes 32 steps from the
-// first cycle after it
-function void rfm_bound_reset(int s);
-  rfm_walk_owed[s] = 32;
-  rfm_last_maint[s] = -1;
-  rfm_urgent_prev[s] = 1'b0;
-  rfm_exit_seen[s] = 1'b0;
-  for (int b = 0; b < NumBanks; b++) begin
-    rfm_cond_prev[s][b] = 1'b0;
-    rfm_start[s][b] = -1;
-  end
-  rfm_name[s] = -1;
-  rfm_name_sure[s] = 1'b0;
-  rfm_self_refresh[s] = 1'b0;
-  rfm_thresh_fields = 0;
-  rfm_thresh_written = 1'b0;
-  rfm_same_bank_field = 1'b0;
-  rfm_same_bank_cleared = 1'b0;
-  rfm_list_prev = 1'b0;
-  rfm_restart = 1'b0;
-  rfm_power_held = 1'b0;
-  rfm_power_asleep = 1'b0;
-  rfm_power_resume = -1;
-endfunction
-
-// Once per cycle: a write that changes RFM_THRESH or BLOCK_THRESH, with its byte strobes, in its
-// APB access cycle, and the cycles in which a list run or a power-sequencer hold has ended
-function void rfm_bound_cycle();
-  int unsigned fields;
-  rfm_restart = 1'b0;
-  rfm_same_bank_cleared = 1'b0;
-  if (u_apb.psel === 1'b1 && u_apb.penable === 1'b1 && u_apb.pwrite === 1'b1
-      && u_apb.pready === 1'b1 && u_apb.pslverr !== 1'b1 && u_apb.paddr == RegRowHammer0) begin
-    fields = rfm_thresh_fields;
-    for (int k = 0; k < 4; k++) if (u_apb.pstrb[k]) fields[8*k+:8] = u_apb.pwdata[8*k+:8];
-    fields &= 32'h01FF_01FF;
-    if (fields != rfm_thresh_fields) rfm_thresh_written = 1'b1;
-    rfm_thresh_fields = fields;
-    if (u_apb.pstrb[3]) begin
-      if (rfm_same_bank_field && !u_apb.pwdata[31]) rfm_same_bank_cleared = 1'b1;
-      rfm_same_bank_field = u_apb.pwdata[31];
-    end
-  end
-  if (rfm_list_prev && !list_on()) rfm_restart = 1'b1;
-  rfm_list_prev = list_on();
-  if (rfm_power_resume >= 0 && cycle >= rfm_power_resume) begin
-    rfm_restart = 1'b1;
-    rfm_power_held = 1'b0;
-    rfm_power_asleep = 1'b0;
-    rfm_power_resume = -1;
-    for (int s = 0; s < NumSc; s++) rfm_exit_seen[s] = 1'b0;
-  end
-endfunction
-
-// The model's debt, plus one when its interval ends within the grace, because the controller's
-// interval can end a cycle or two ahead of the model's
-function int rfm_debt_ahead(int s);
-  longint ahead;
-  ahead = dimm_cycles_to_interval_end(s);
-  return dimm_debt(s) + ((ahead >= 0 && ahead <= RfmGrace) ? 1 : 0);
-endfunction
-
-function bit list_on();
-  return apb != null && apb.list_running;
-endfunction
-
-// Counts and the pending refresh as the cycle starts. For letting a command pass a bank, the
-// refresh counts as urgent by the debt the controller may already have. For moving R, it counts
-// as urgent by the model's debt alone, which starts counting after the controller's.
-function void rfm_bound_begin(int s);
-  int debt;
-  int plain;
-  bit next_at_thresh;
-  maint_now[s] = 1'b0;
-  maint_all[s] = 1'b0;
-  maint_refab[s] = 1'b0;
-  power_now[s] = 1'b0;
-  for (int i = 0; i < 4; i++) begin
-    maint_refsb[s][i] = 1'b0;
-    maint_rfmsb[s][i] = 1'b0;
-    rfm_index_at_thresh[s][i] = 1'b0;
-  end
-  for (int b = 0; b < NumBanks; b++) begin
-    rfm_cond_pre[s][b] = rh_rfm_thresh != 0 && slot_count[s][b] >= rh_rfm_thresh && rfm_walk_owed[s] == 0;
-    if (rh_rfm_thresh != 0 && slot_count[s][b] >= rh_rfm_thresh) rfm_index_at_thresh[s][b%4] = 1'b1;
-  end
-  debt = rfm_debt_ahead(s);
-  plain = dimm_debt(s);
-  next_at_thresh = ref_same_bank_mode ? rfm_index_at_thresh[s][refsb_next[s]]
-      : (rfm_index_at_thresh[s][0] || rfm_index_at_thresh[s][1] || rfm_index_at_thresh[s][2]
-         || rfm_index_at_thresh[s][3]);
-  rfm_urgent_ref[s] = debt >= int'(cfg.ref_postpone) || (debt > 0 && next_at_thresh);
-  rfm_urgent_plain[s] = plain >= int'(cfg.ref_postpone) || (plain > 0 && next_at_thresh);
-  for (int i = 0; i < 4; i++)
-    rfm_held_index[s][i] = rfm_urgent_ref[s] && (!ref_same_bank_mode || i == refsb_next[s]);
-  rfm_name_owed[s] = rfm_name[s] >= 0 && plain > 0 && (!ref_same_bank_mode || rfm_name[s] == refsb_next[s]);
-  rfm_sre_now[s] = 1'b0;
-endfunction
-
-// The power sequencer holds both schedulers from its entry until tXP or tXS after the later
-// exit. A PREA that no SRE follows ends its hold without a mark on the slots, so the hold is
-// taken as ended once the scheduler places a command again.
-function void rfm_bound_power(int s, cmb_slot_t slot);
-  if (list_on()) return;
-  case (slot.cmd)
-    CMD_PREA: rfm_power_held = 1'b1;
-    CMD_PDE, CMD_SRE: begin
-      rfm_power_held = 1'b1;
-      rfm_power_asleep = 1'b1;
-    end
-    CMD_PDX, CMD_SRX: begin
-      longint ready;
-      int unsigned exit_wait;
-      exit_wait = (slot.cmd == CMD_PDX) ? cfg.tim[18] : cfg.tim[17];
-      ready = cycle + 1 + ((exit_wait + 7) / 8 > 1 ? (exit_wait + 7) / 8 : 1);
-      rfm_exit_seen[s] = 1'b1;
-      rfm_exit_ready[s] = ready;
-      if (rfm_exit_seen[0] && rfm_exit_seen[1])
-        rfm_power_resume = (rfm_exit_ready[0] > rfm_exit_ready[1]) ? rfm_exit_ready[0] : rfm_exit_ready[1];
-    end
-    CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB:
-    if (!rfm_power_asleep) rfm_power_held = 1'b0;
-    default: ;
-  endcase
-endfunction
-
-function void rfm_bound_command(int s, cmb_slot_t slot);
-  rfm_bound_power(s, slot);
-  if (slot.cmd == CMD_SRE) begin
-    rfm_sre_now[s] = 1'b1;
-    rfm_self_refresh[s] = 1'b1;
-  end
-  if (slot.cmd == CMD_SRX) rfm_self_refresh[s] = 1'b0;
-  case (slot.cmd)
-    CMD_PREA, CMD_PDE, CMD_SRE: if (!list_on()) power_now[s] = 1'b1;
-    CMD_REFAB, CMD_RFMAB: begin
-      maint_now[s] = 1'b1;
-      maint_all[s] = 1'b1;
-      if (slot.cmd == CMD_REFAB) maint_refab[s] = 1'b1;
-      rfm_walk_owed[s] += 32;
-    end
-    CMD_REFSB, CMD_RFMSB: begin
-      maint_now[s] = 1'b1;
-      if (slot.cmd == CMD_REFSB) maint_refsb[s][slot.ba] = 1'b1;
-      else maint_rfmsb[s][slot.ba] = 1'b1;
-      rfm_walk_owed[s] += 8;
-    end
-    default: ;
-  endcase
-endfunction
-
-// Banks that the RFM of bank b and an urgent refresh cover together, closed one PRE a cycle
-function int unsigned rfm_cover_banks(int s, int b);
-  if (!rh_rfm_same_bank || (rfm_urgent_ref[s] && !ref_same_bank_mode)) return 32;
-  if (!rfm_urgent_ref[s] || refsb_next[s] == b % 4) return 8;
-  return 16;
-endfunction
-
-// Latest cycle for the REF or RFM that ends a stretch of bank b from R
-function longint rfm_bound_deadline(int s, int b, longint start, int unsigned banks);
-  int unsigned close;
-  int unsigned gap;
-  longint deadline;
-  close = cfg.tim[2];
-  if (cfg.tim[11] > close) close = cfg.tim[11];
-  if (cfg.tim[16] + 8 + cfg.tim[12] > close) close = cfg.tim[16] + 8 + cfg.tim[12];
-  deadline = start + (close + 7) / 8 + (cfg.tim[1] + 7) / 8 + banks + 8;
-  if (rfm_last_maint[s] < 0) return deadline;
-  gap = rfm_last_all[s] ? cfg.tim[13] : 0;
-  for (int i = 0; i < 4; i++)
-    if (rfm_last_index[s][i]) begin
-      int unsigned needed;
-      needed = (!rh_rfm_same_bank || i == b % 4) ? cfg.tim[14] : cfg.tim[19];
-      if (needed > gap) gap = needed;
-    end
-  if (rfm_last_maint[s] + (gap + 7) / 8 + 4 > deadline) deadline = rfm_last_maint[s] + (gap + 7) / 8 + 4;
-  return deadline;
-endfunction
-
-// A stretch ended by this cycle's REF or RFM must end in time, not by a refresh that is not
-// urgent (unless it was chosen before the request), and by a command that covers the bank
-// unless it may pass it: a REF or RFM in R + 1 or R + 2, an urgent refresh, an RFMSB while an
-// urgent refresh holds the bank's own index, or an RFMSB to an index requested before R, or to
-// a lower index requested from R itself
-function void rfm_bound_judge(int s, int b);
-  int index;
-  bit passed;
-  bit refresh;
-  index = b % 4;
-  refresh = maint_refab[s] || maint_refsb[s][0] || maint_refsb[s][1] || maint_refsb[s][2]
-      || maint_refsb[s][3];
-  rfm_bound_judged++;
-  if (rfm_from_restart[s][b]) rfm_bound_restarted++;
-  if (cycle - rfm_start[s][b] > rfm_bound_worst) rfm_bound_worst = cycle - rfm_start[s][b];
-  if (cycle > rfm_deadline[s][b]) begin
-    slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d, the first REF or RFM came in cycle %0d, bound %0d",
-                         s, b / 4, index, rfm_start[s][b], cycle, rfm_deadline[s][b]));
-  end
-  if (refresh && !rfm_urgent_ref[s] && cycle > rfm_start[s][b] + 2) begin
-    slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d, and a refresh that is not urgent went out in cycle %0d",
-                         s, b / 4, index, rfm_start[s][b], cycle));
-    return;
-  end
-  if (maint_all[s] || maint_refsb[s][index] || maint_rfmsb[s][index]) return;
-  passed = cycle <= rfm_start[s][b] + 2;
-  for (int i = 0; i < 4; i++) begin
-    if (maint_refsb[s][i] && rfm_urgent_ref[s]) passed = 1'b1;
-    if (maint_rfmsb[s][i] && rfm_held_index[s][index]) passed = 1'b1;
-    if (maint_rfmsb[s][i] && rfm_requested[s][i] >= 0
-        && (rfm_requested[s][i] < rfm_start[s][b] || (i < index && rfm_requested[s][i] == rfm_start[s][b])))
-      passed = 1'b1;
-  end
-  if (!passed)
-    for (int i = 0; i < 4; i++)
-      if (maint_refsb[s][i] || maint_rfmsb[s][i])
-        slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d, but %s %0d, requested from cycle %0d, went first in cycle %0d",
-                             s, b / 4, index, rfm_start[s][b], maint_refsb[s][i] ? "REFSB" : "RFMSB",
-                             i, rfm_requested[s][i], cycle));
-endfunction
-
-function void rfm_bound_open(int s, int b, longint first);
-  rfm_first[s][b] = first;
-  rfm_start[s][b] = (rfm_urgent_plain[s] && !rfm_urgent_prev[s]) ? first + 1 : first;
-  rfm_banks[s][b] = rfm_cover_banks(s, b);
-  rfm_deadline[s][b] = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
-  rfm_exempt[s][b] = list_on() || rfm_power_held || rfm_thresh_written;
-  rfm_from_restart[s][b] = rfm_restart;
-endfunction
-
-function void rfm_bound_close(int s, int b);
-  rfm_stretch_t ended;
-  if (!rfm_exempt[s][b]) rfm_bound_judge(s, b);
-  ended.sc = s;
-  ended.bank = b;
-  ended.first = rfm_first[s][b];
-  ended.start = rfm_start[s][b];
-  ended.deadline = rfm_deadline[s][b];
-  ended.served = cycle;
-  ended.exempt = rfm_exempt[s][b];
-  if (rfm_ended_on) rfm_ended.push_back(ended);
-  rfm_start[s][b] = -1;
-endfunction
-
-// A running stretch is not judged once the list or a power-sequencer hold has touched it, or a
-// threshold write has restarted the compare walk under it. R moves to the cycle after a refresh
-// turns urgent, and a new stretch starts where the list run or the hold has ended.
-function void rfm_bound_bank(int s, int b);
-  bit cond;
-  cond = rfm_cond_pre[s][b] && !maint_now[s];
-  if (rfm_start[s][b] >= 0) begin
-    if (power_now[s] || rfm_power_held || list_on() || rh_rfm_thresh == 0 || rfm_thresh_written)
-      rfm_exempt[s][b] = 1'b1;
-    if (!maint_now[s] && !rfm_exempt[s][b]) begin
-      if (rfm_urgent_plain[s] && !rfm_urgent_prev[s]) begin
-        rfm_start[s][b] = cycle + 1;
-        if (rfm_cover_banks(s, b) > rfm_banks[s][b]) rfm_banks[s][b] = rfm_cover_banks(s, b);
-        rfm_deadline[s][b] = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
-      end else if (rfm_cover_banks(s, b) > rfm_banks[s][b]) begin
-        rfm_banks[s][b] = rfm_cover_banks(s, b);
-        rfm_deadline[s][b] = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
-      end
-    end
-    if (maint_now[s]) rfm_bound_close(s, b);
-    else if (!rfm_exempt[s][b] && cycle > rfm_deadline[s][b]) begin
-      slot_error($sformatf("sc%0d bg%0d ba%0d requested an RFM in cycle %0d at count %0d, and no REF or RFM came by cycle %0d",
-                           s, b / 4, b % 4, rfm_start[s][b], slot_count[s][b], rfm_deadline[s][b]));
-      rfm_exempt[s][b] = 1'b1;
-    end
-  end
-  if (cond && ((rfm_start[s][b] < 0 && !rfm_cond_prev[s][b]) || (rfm_restart && rfm_exempt[s][b])))
-    rfm_bound_open(s, b, cycle);
-  rfm_cond_prev[s][b] = cond;
-endfunction
-
-function void rfm_name_end(int s);
-  if (rfm_ended_on)
-    foreach (rfm_names[k])
-      if (rfm_names[k].sc == s && rfm_names[k].ended < 0) rfm_names[k].ended = cycle;
-  rfm_name[s] = -1;
-endfunction
-
-// An RFMSB outside a list run serves the named index, unless the controller may already hold
-// that index back behind an owed refresh
-function void rfm_name_check(int s, cmb_slot_t slot);
-  if (slot.cmd != CMD_RFMSB || list_on() || rfm_name[s] < 0 || !rfm_name_sure[s]) return;
-  rfm_name_checked++;
-  if (int'(slot.ba) != rfm_name[s] && !rfm_held_index[s][rfm_name[s]])
-    slot_error($sformatf("sc%0d RFMSB %0d in cycle %0d, while the request names index %0d from cycle %0d",
-                         s, slot.ba, cycle, rfm_name[s], rfm_name_since[s]));
-endfunction
-
-// The name ends at a REF or RFM that covers it, when the next refresh is owed and covers it
-// (by the model's debt, which is the later one), at SRE, at a threshold write, and when
-// RFM_SAME_BANK is cleared. A request raised with no name names the lowest index with a bank at
-// RFM_THRESH that no urgent refresh holds back.
-function void rfm_bound_name(int s);
-  int index;
-  index = rfm_name[s];
-  if (index >= 0 && (maint_all[s] || maint_refsb[s][index] || maint_rfmsb[s][index] || rfm_name_owed[s]
-                     || rfm_sre_now[s] || rfm_thresh_written || rfm_same_bank_cleared || !rh_rfm_same_bank))
-    rfm_name_end(s);
-  if (rfm_name[s] >= 0 || !rh_rfm_same_bank || rh_rfm_thresh == 0 || rfm_self_refresh[s]
-      || rfm_thresh_written || maint_now[s])
-    return;
-  for (int b = 0; b < NumBanks; b++) begin
-    index = b % 4;
-    if (!rfm_cond_pre[s][b] || rfm_held_index[s][index]) continue;
-    if (rfm_name[s] < 0 || index < rfm_name[s]) rfm_name[s] = index;
-  end
-  if (rfm_name[s] < 0) return;
-  rfm_name_since[s] = cycle;
-  rfm_name_sure[s] = rfm_urgent_ref[s] == rfm_urgent_plain[s];
-  if (rfm_ended_on) begin
-    rfm_name_t named;
-    named.sc = s;
-    named.index = rfm_name[s];
-    named.since = cycle;
-    named.ended = -1;
-    rfm_names.push_back(named);
-  end
-endfunction
-
-// Requested indices as the cycle's commands find them, the stretches, then the walk step of a
-// cycle with no ACT. A threshold write owes its 32 steps from the cycle after the write.
-function void rfm_bound_end(int s, bit act_now);
-  for (int i = 0; i < 4; i++) rfm_requested[s][i] = -1;
-  for (int b = 0; b < NumBanks; b++)
-    if (rfm_start[s][b] >= 0 && (rfm_requested[s][b%4] < 0 || rfm_first[s][b] < rfm_requested[s][b%4]))
-      rfm_requested[s][b%4] = rfm_first[s][b];
-  if (rfm_name[s] >= 0
-      && (rfm_requested[s][rfm_name[s]] < 0 || rfm_name_since[s] < rfm_requested[s][rfm_name[s]]))
-    rfm_requested[s][rfm_name[s]] = rfm_name_since[s];
-  for (int b = 0; b < NumBanks; b++) rfm_bound_bank(s, b);
-  rfm_bound_name(s);
-  if (maint_now[s]) begin
-    rfm_last_maint[s] = cycle;
-    rfm_last_all[s] = maint_all[s];
-    for (int i = 0; i < 4; i++) rfm_last_index[s][i] = maint_refsb[s][i] || maint_rfmsb[s][i];
-  end
-  if (!act_now && rfm_walk_owed[s] > 0) rfm_walk_owed[s]--;
-  if (rfm_thresh_written) rfm_walk_owed[s] += 32;
-  rfm_urgent_prev[s] = rfm_urgent_plain[s];
-endfunction
 
 final
   if (rfm_bound_judged > 0)
     $display("RFM bound: %0d stretches judged, %0d of them begun at the end of a list run or power-state exit, slowest served in %0d cycles, %0d RFMSB checked against the named index",
              rfm_bound_judged, rfm_bound_restarted, rfm_bound_worst, rfm_name_checked);
 
-// The monitor's loops stay unrolled. Kept rolled with unroll_disable, Verilator 5.052 gave
-// wrong results in them (an RFM was flagged behind a refresh the monitor recorded as not owed).
-// Unrolled, this block is a function of about 160,000 lines, which the -O0 build compiles in minutes.
-function void rfm_monitor_sc(int s);
-  int debt;
-  bit refsb_now;
-  bit act_now;
-  debt = dimm_debt(s);
-  if (debt > 0) begin
-    if (debt_owed_since[s] < 0) debt_owed_since[s] = cycle;
-  end else debt_owed_since[s] = -1;
-  refsb_now = 1'b0;
-  act_now = 1'b0;
-  if (!rst_n) begin
-    rfm_bound_reset(s);
-    return;
-  end
-  rfm_bound_begin(s);
-  for (int k = 0; k < SlotsPerCycle; k++) begin
-    cmb_slot_t slot;
-    int unsigned bank;
-    longint tck;
-    slot = phy_slot[s][k];
-    if (slot.valid !== 1'b1) continue;
-    bank = 32'({slot.bg, slot.ba});
-    tck = cycle * SlotsPerCycle + k;
-    if ((slot.cmd == CMD_ACT || slot.cmd == CMD_RD || slot.cmd == CMD_WR) && tck < refsb_until[s]
-        && bank % 4 != refsb_index[s])
-      beside_refsb[s]++;
-    rfm_bound_command(s, slot);
-    case (slot.cmd)
-      CMD_ACT: begin
-        act_now = 1'b1;
-        if (slot_count[s][bank] < 511) slot_count[s][bank]++;
-        if (slot_count[s][bank] > slot_count_max[s][bank]) slot_count_max[s][bank] = slot_count[s][bank];
-        act_time[s][bank] = cycle;
-        act_row[s][bank] = 32'(slot.addr);
-        if (rh_rfm_thresh != 0 && slot_count[s][bank] == rh_rfm_thresh && debt > 0
-            && covers(!ref_same_bank_mode, 32'(refsb_next[s]), bank))
-          owed_refresh_met_rfm++;
-      end
-      CMD_WR: begin
-        if (wr_log_on) wr_log[s].push_back(cycle);
-        if (wr_run_on) begin
-          window_wr[s]++;
-          wr_run[s]++;
-          if (wr_run[s] > wr_run_max[s]) wr_run_max[s] = wr_run[s];
-        end
-      end
-      CMD_RD: begin
-        if (wr_run_on) window_rd[s]++;
-        wr_run[s] = 0;
-        if (col_stats_on && col_last_rd[s] >= 0) begin
-          col_pairs++;
-          if (col_last_bg[s] == int'(slot.bg)) col_pairs_same_bg++;
-          else if (tck - col_last_rd[s] == longint'(cfg.tim[6])) col_pairs_ccd_s++;
-        end
-        col_last_rd[s] = tck;
-        col_last_bg[s] = int'(slot.bg);
-      end
-      CMD_REFAB: begin
-        refab_seen[s]++;
-        last_refresh_time[s] = cycle;
-        refsb_next[s] = 0;
-        lower_counts(s, 1'b1, 0, rh_ref_dec);
-      end
-      CMD_REFSB: begin
-        refsb_now = 1'b1;
-        refsb_seen[s]++;
-        last_refresh_time[s] = cycle;
-        if (!ref_same_bank_mode) slot_error($sformatf("sc%0d REFSB in all-bank mode", s));
-        if (int'(slot.ba) != refsb_next[s] || slot.bg != 0)
-          slot_error($sformatf("sc%0d REFSB bg%0d ba%0d in cycle %0d, expected bg0 ba%0d", s,
-                               slot.bg, slot.ba, cycle, refsb_next[s]));
-        refsb_next[s] = (int'(slot.ba) + 1) % 4;
-        refsb_until[s] = tck + longint'(cfg.tim[14]);
-        refsb_index[s] = int'(slot.ba);
-        lower_counts(s, 1'b0, 32'(slot.ba), rh_ref_dec);
-      end
-      CMD_RFMAB, CMD_RFMSB: begin
-        rfm_seen[s]++;
-        last_rfm_time[s] = cycle;
-        check_rfm(s, slot);
-        rfm_name_check(s, slot);
-        lower_counts(s, slot.cmd == CMD_RFMAB, 32'(slot.ba), rh_rfm_dec);
-      end
-      default: ;
-    endcase
-  end
-  if (refsb_now && act_now) act_with_refsb[s]++;
-  rfm_bound_end(s, act_now);
-endfunction
-
-// Subchannels 2 and 3 have a block of their own, run between the first block's subchannels and
-// the end of its cycle, because one block over four unrolled subchannels made a function that
-// gcc took most of an hour to compile
 always begin
   @(negedge clk);
   #0.05;
-  if (rst_n) rfm_bound_cycle();
-  for (int s = 0; s < 2 && s < NumSc; s++) rfm_monitor_sc(s);
-  if (NumSc > 2) #0.01;
+  if (rst_n) cmb_slot_monitor::rfm_bound_cycle();
+  for (int s = 0; s < NumSc; s++) cmb_slot_monitor::rfm_monitor_sc(s);
   rfm_thresh_written = 1'b0;
-end
-
-if (NumSc > 2) begin : gen_rfm_monitor_high
-  always begin
-    @(negedge clk);
-    #0.055;
-    for (int s = 2; s < NumSc; s++) rfm_monitor_sc(s);
-  end
 end
 
 // ---------------------------------------------------------------------------

@@ -141,12 +141,33 @@ BUILD=build_nocov TB_COVERAGE= TB_BUILDS=server TB_TESTS=random_mix`).
 
 The top-level testbench is built at `-O1` (`TB_OPT`), and every generated C++
 file is compiled on its own (`--output-groups 0`). Each test runs in an
-initial block of its own, which keeps the generated function of a test below
-about 13,000 lines. The slot monitor of the scheduler tests is the exception
-at about 180,000 lines, because Verilator ran its loops wrongly when they were
-kept rolled. A top-level run has a wall-clock limit of 2,400 s (`TB_LIMIT`)
-and a proof one of 1,800 s (`FORMAL_LIMIT`), because the lanes share the
-machine. A time-out fails.
+initial block of its own. The slot monitor of the scheduler tests is a class
+with static methods. Verilator inlines a module function into the block that
+calls it and unrolls the loops around it, so as module functions the monitor
+became one generated function of 185,086 lines per two subchannels, and the
+two-channel build needed two of them. As methods, each function is compiled
+once, and the largest of them (`check_rfm`) has 2,491 lines. The largest
+generated functions of the two-channel testbench are then the design's own
+(41,207 lines) and those of the longest tests (about 27,500 lines). A
+top-level run has a wall-clock limit of 2,400 s (`TB_LIMIT`) and a proof one
+of 1,800 s (`FORMAL_LIMIT`), because the lanes share the machine. A time-out
+fails.
+
+We measured the change by building the two-channel testbench with coverage
+from both versions of the sources side by side on the shared machine, each
+with a cold object cache of its own (`make <folder>/tb/dual/Vcmb_tb_top
+TB_JOBS=2`). Load is the mean load average over the build.
+
+| slot monitor | build time | processor time | largest generated function | load |
+|---|---|---|---|---|
+| module functions (commit fac97a0) | 1,434 s | 1,329 s | 185,086 lines | 17.0 |
+| static methods of a class | 1,261 s | 1,111 s | 41,207 lines | 16.9 |
+
+The 18 tests of the scheduler test file passed and gave the same logs, apart
+from times, with the monitor in either form on all three builds (`make
+test-top TB_TESTS="sched_reorder ... same_id_split" TB_TESTS_DUAL_OWN=`), the
+two-channel build with coverage and the other two without. The runs took
+about 3% less processor time with the class.
 
 We chose `-O1` over `-O0` and `-O2` by building the edge testbench with
 coverage once at each level, with the object cache bypassed
@@ -396,9 +417,10 @@ The two-channel build.
   folded bank masks (about 1,300 cells each). Building them once in the top
   would save about 3,900 cells but needs a new port on the arbiter and the
   subchannel.
-- The dual testbench's RFM slot monitor is split into two blocks of about
-  185,000 generated lines each, and a build of the dual testbench takes 10 to
-  17 minutes on a loaded machine.
+- A cold build of the two-channel testbench with coverage took 1,261 s
+  (1,111 processor-seconds) with `TB_JOBS=2` on the shared machine at a load
+  of about 17, against 1,434 s for the same build with the slot monitor as
+  module functions (see the build table above).
 
 Misses against the requirements and the unit lines.
 
