@@ -42,9 +42,9 @@ tested at the top level. Its twelve own tests and every other top-level test
 run on it. All passed in the `.ci/run` below but `sched_watermark_share`,
 which passes since its read stream was split over the two channels. It meets
 the performance targets over four subchannels in the same tests, with a
-patrol scrub interval of its own. Its closure (flat synthesis and timing,
-layouts, gate-level checks and a seed sweep) has not been done, so it is not
-yet part of a release.
+patrol scrub interval of its own. Its random tests pass on 20 seeds. Its
+closure (flat synthesis and timing, layouts and gate-level checks) has not
+been done, so it is not yet part of a release.
 
 ## Builds
 
@@ -235,7 +235,7 @@ follow in parentheses.
 | Mutants of the scheduler testbench's units (6 rows) | 5 killed, m19 proven equivalent by eqy | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` |
 | Mutants checked by top-level tests (14 rows, one build and one test each) | 11 killed, m30 proven equivalent by eqy, m06 and m38 survived as waived | `make mutants-unit UNIT=top` |
 | Mutants over the lines of the two-channel work (m41 to m52: 4 register rows, and 8 top-level rows on the two-channel build that run outside CI), on the RTL of commit fd56d71 | 11 killed (m45 once the register test checked the timing fields), m49 proven equivalent by eqy; the 8 two-channel rows took 3,592 s one after another | `scripts/mutants.py run <row>` row by row, as `make mutants-unit UNIT=dual` and `UNIT=regs` do |
-| Random top-level tests on 20 seeds, both builds (outside CI): `random_mix`, `random_hot`, `backpressure`, `reset_traffic` and `perf_mix`, testbench without coverage at `-O1` | 200 passed, 0 failed, in 10.5 minutes and 1,727 processor-seconds after a 12-minute build | `make tb-build TB_COVERAGE=`, then `make test-seeds TB_COVERAGE= -j3` |
+| Random top-level tests on 20 seeds, three builds (outside CI), on commit 8eddded: `random_mix`, `random_hot`, `backpressure`, `reset_traffic` and `perf_mix`, testbench without coverage at `-O1` | 300 passed, 0 failed (100 on each build), in 22.5 minutes and 3,735 processor-seconds: the edge build alone in 203 s at a load of 12.8, then the server and two-channel builds together in 1,144 s at a load of 6.4, after a 38-minute build of the three testbenches at a load of 17.8 (release 1.0: 200 passed on two builds) | `make tb-build TB_COVERAGE= TB_JOBS=2 -j3`, then `make test-seeds TB_COVERAGE= -j3` with `TB_BUILDS=edge` and `TB_BUILDS="server dual"` |
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
 same-bank refresh at the fine-granularity interval (650 cycles), patrol scrub
@@ -383,8 +383,8 @@ The two-channel build.
 - The build's closure has not been done: its flat synthesis and static
   timing (`make synth-dual`, `make sta-dual`, target below 500,000 cells at
   333 MHz), the layouts of the units it changed, the gate-level checks of its
-  netlist, coverage figures of its own with cover points for its new cases,
-  and a seed sweep of its random tests.
+  netlist, and coverage figures of its own with cover points for its new
+  cases.
 - `dual_cap_rotate` takes every grant cycle of the capped port from the
   rotation rule, which needs the cycle in which the first window starts. The
   test reads "the cycle after `WINDOW` becomes nonzero" as two cycles after
@@ -507,13 +507,14 @@ Open checks and weaknesses.
 
 - The readiness look-ahead and the new close rule of this release were
   reviewed after they were built, not before. The review found one low finding, which is open: a PRE or ACT judged ready two cycles ahead can lose its slots to the CAS and ACT placed before it in the placement cycle, which costs it one cycle (design review, Review of the readiness look-ahead). The trace of the random-read drop found a second fault there, the bank-wait slot, which is fixed.
-- The random tests have had one sweep of 20 seeds on the release RTL, with
+- The random tests have had two sweeps of 20 seeds, on the release RTL (two
+  builds, 200 passed) and on commit 8eddded (three builds, 300 passed), with
   the testbench drawing its random numbers from generators of its own (`make
-  test-seeds`, 200 passed), and the other top-level tests run on seed 1 only.
-  The sweep ran before the second batching check of `sched_watermark_share`
-  and the slot monitor's RFMSB name were added, so those two checks have seen
-  seed 1 only (and seeds 1 to 10 of `sched_watermark_share` on the server
-  build, with the earlier random numbers).
+  test-seeds`). The other top-level tests run on seed 1 only. No random run
+  of the second sweep issued an RFM, so the slot monitor's RFMSB name has been
+  checked only by the row-hammer tests on seed 1, and the second batching check of
+  `sched_watermark_share` has seen seed 1 only (and seeds 1 to 10 on the
+  server build, with the earlier random numbers).
 - Verilator counts an `if` arm whose only statement is `return` as never
   taken, which lowers the branch figure slightly (`doc/coverage.rst`).
 - The port same-ID proof is bounded at 12 cycles, because k-induction fails
