@@ -42,9 +42,9 @@ tested at the top level. Its twelve own tests and every other top-level test
 run on it. All passed in the `.ci/run` below but `sched_watermark_share`,
 which passes since its read stream was split over the two channels. It meets
 the performance targets over four subchannels in the same tests, with a
-patrol scrub interval of its own. Its closure (flat synthesis and timing,
-layouts, gate-level checks and a seed sweep) has not been done, so it is not
-yet part of a release.
+patrol scrub interval of its own. Its random tests pass on 20 seeds. Its
+closure (flat synthesis and timing, layouts and gate-level checks) has not
+been done, so it is not yet part of a release.
 
 ## Builds
 
@@ -114,6 +114,22 @@ folder, so it recompiles only the C++ files its fault changed. Top-level tests
 listed in `dv/tests/known_failures.txt` are reported as known failures and do
 not fail `make test`. At the end `.ci/run` prints the time of each part.
 
+By default `make test-top` runs the whole list of every build. With
+`TB_DUAL_SPLIT=1` it runs only 17 tests on the two-channel build, and `make
+test-dual-rest` runs the other 49 outside CI. `make coverage` then takes the
+two-channel build's figure from the 17 runs, and its streaming, random-read
+and latency figures come from `make test-dual-rest`. CI keeps the default,
+whose `make -n test-top` gives the same 174 runs as before the option was
+added. Neither `make coverage` nor `.ci/run` has been run with
+`TB_DUAL_SPLIT=1`, so whether the 17 runs reach the two-channel build's
+coverage figures and cover points is not known.
+
+| two-channel tests | `TB_DUAL_SPLIT=0` (default) | `TB_DUAL_SPLIT=1` |
+|---|---|---|
+| its twelve own tests (`TB_TESTS_DUAL_OWN`) | `make test-top` | `make test-top` |
+| the five random tests of `make test-seeds` (`TB_TESTS_RANDOM`) | `make test-top` | `make test-top` |
+| the other 49, `perf_stream`, `perf_random`, `perf_latency` and `watermark_qos` among them | `make test-top` | `make test-dual-rest` |
+
 Every run ends with a statistics line that gives, among the scoreboard's
 counts, the DIMM model's own count of REFab, REFsb, RFMab and RFMsb commands on
 each subchannel. The masters, the APB driver, the address map and the tests
@@ -125,12 +141,33 @@ BUILD=build_nocov TB_COVERAGE= TB_BUILDS=server TB_TESTS=random_mix`).
 
 The top-level testbench is built at `-O1` (`TB_OPT`), and every generated C++
 file is compiled on its own (`--output-groups 0`). Each test runs in an
-initial block of its own, which keeps the generated function of a test below
-about 13,000 lines. The slot monitor of the scheduler tests is the exception
-at about 180,000 lines, because Verilator ran its loops wrongly when they were
-kept rolled. A top-level run has a wall-clock limit of 2,400 s (`TB_LIMIT`)
-and a proof one of 1,800 s (`FORMAL_LIMIT`), because the lanes share the
-machine. A time-out fails.
+initial block of its own. The slot monitor of the scheduler tests is a class
+with static methods. Verilator inlines a module function into the block that
+calls it and unrolls the loops around it, so as module functions the monitor
+became one generated function of 185,086 lines per two subchannels, and the
+two-channel build needed two of them. As methods, each function is compiled
+once, and the largest of them (`check_rfm`) has 2,491 lines. The largest
+generated functions of the two-channel testbench are then the design's own
+(41,207 lines) and those of the longest tests (about 27,500 lines). A
+top-level run has a wall-clock limit of 2,400 s (`TB_LIMIT`) and a proof one
+of 1,800 s (`FORMAL_LIMIT`), because the lanes share the machine. A time-out
+fails.
+
+We measured the change by building the two-channel testbench with coverage
+from both versions of the sources side by side on the shared machine, each
+with a cold object cache of its own (`make <folder>/tb/dual/Vcmb_tb_top
+TB_JOBS=2`). Load is the mean load average over the build.
+
+| slot monitor | build time | processor time | largest generated function | load |
+|---|---|---|---|---|
+| module functions (commit fac97a0) | 1,434 s | 1,329 s | 185,086 lines | 17.0 |
+| static methods of a class | 1,261 s | 1,111 s | 41,207 lines | 16.9 |
+
+The 18 tests of the scheduler test file passed and gave the same logs, apart
+from times, with the monitor in either form on all three builds (`make
+test-top TB_TESTS="sched_reorder ... same_id_split" TB_TESTS_DUAL_OWN=`), the
+two-channel build with coverage and the other two without. The runs took
+about 3% less processor time with the class.
 
 We chose `-O1` over `-O0` and `-O2` by building the edge testbench with
 coverage once at each level, with the object cache bypassed
@@ -198,7 +235,7 @@ follow in parentheses.
 | Mutants of the scheduler testbench's units (6 rows) | 5 killed, m19 proven equivalent by eqy (sby strategy) | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` |
 | Mutants checked by top-level tests (14 rows, one build and one test each) | 11 killed, m30 proven equivalent by eqy (sby strategy), m06 and m38 survived as waived | `make mutants-unit UNIT=top` |
 | Mutants over the lines of the two-channel work (m41 to m52: 4 register rows, and 8 top-level rows on the two-channel build that run outside CI), on the RTL of commit fd56d71 | 11 killed (m45 once the register test checked the timing fields), m49 proven equivalent by eqy; the 8 two-channel rows took 3,592 s one after another | `scripts/mutants.py run <row>` row by row, as `make mutants-unit UNIT=dual` and `UNIT=regs` do |
-| Random top-level tests on 20 seeds, both builds (outside CI): `random_mix`, `random_hot`, `backpressure`, `reset_traffic` and `perf_mix`, testbench without coverage at `-O1` | 200 passed, 0 failed, in 10.5 minutes and 1,727 processor-seconds after a 12-minute build | `make tb-build TB_COVERAGE=`, then `make test-seeds TB_COVERAGE= -j3` |
+| Random top-level tests on 20 seeds, three builds (outside CI), on commit 8eddded: `random_mix`, `random_hot`, `backpressure`, `reset_traffic` and `perf_mix`, testbench without coverage at `-O1` | 300 passed, 0 failed (100 on each build), in 22.5 minutes and 3,735 processor-seconds: the edge build alone in 203 s at a load of 12.8, then the server and two-channel builds together in 1,144 s at a load of 6.4, after a 38-minute build of the three testbenches at a load of 17.8 (release 1.0: 200 passed on two builds) | `make tb-build TB_COVERAGE= TB_JOBS=2 -j3`, then `make test-seeds TB_COVERAGE= -j3` with `TB_BUILDS=edge` and `TB_BUILDS="server dual"` |
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
 same-bank refresh at the fine-granularity interval (650 cycles), patrol scrub
@@ -352,8 +389,8 @@ The two-channel build.
 - The build's closure has not been done: its flat synthesis and static
   timing (`make synth-dual`, `make sta-dual`, target below 500,000 cells at
   333 MHz), the layouts of the units it changed, the gate-level checks of its
-  netlist, coverage figures of its own with cover points for its new cases,
-  and a seed sweep of its random tests.
+  netlist, and coverage figures of its own with cover points for its new
+  cases.
 - `dual_cap_rotate` takes every grant cycle of the capped port from the
   rotation rule, which needs the cycle in which the first window starts. The
   test reads "the cycle after `WINDOW` becomes nonzero" as two cycles after
@@ -386,9 +423,10 @@ The two-channel build.
   folded bank masks (about 1,300 cells each). Building them once in the top
   would save about 3,900 cells but needs a new port on the arbiter and the
   subchannel.
-- The dual testbench's RFM slot monitor is split into two blocks of about
-  185,000 generated lines each, and a build of the dual testbench takes 10 to
-  17 minutes on a loaded machine.
+- A cold build of the two-channel testbench with coverage took 1,261 s
+  (1,111 processor-seconds) with `TB_JOBS=2` on the shared machine at a load
+  of about 17, against 1,434 s for the same build with the slot monitor as
+  module functions (see the build table above).
 
 Misses against the requirements and the unit lines.
 
@@ -475,13 +513,14 @@ Open checks and weaknesses.
 
 - The readiness look-ahead and the new close rule of this release were
   reviewed after they were built, not before. The review found one low finding, which is open: a PRE or ACT judged ready two cycles ahead can lose its slots to the CAS and ACT placed before it in the placement cycle, which costs it one cycle (design review, Review of the readiness look-ahead). The trace of the random-read drop found a second fault there, the bank-wait slot, which is fixed.
-- The random tests have had one sweep of 20 seeds on the release RTL, with
+- The random tests have had two sweeps of 20 seeds, on the release RTL (two
+  builds, 200 passed) and on commit 8eddded (three builds, 300 passed), with
   the testbench drawing its random numbers from generators of its own (`make
-  test-seeds`, 200 passed), and the other top-level tests run on seed 1 only.
-  The sweep ran before the second batching check of `sched_watermark_share`
-  and the slot monitor's RFMSB name were added, so those two checks have seen
-  seed 1 only (and seeds 1 to 10 of `sched_watermark_share` on the server
-  build, with the earlier random numbers).
+  test-seeds`). The other top-level tests run on seed 1 only. No random run
+  of the second sweep issued an RFM, so the slot monitor's RFMSB name has been
+  checked only by the row-hammer tests on seed 1, and the second batching check of
+  `sched_watermark_share` has seen seed 1 only (and seeds 1 to 10 on the
+  server build, with the earlier random numbers).
 - Verilator counts an `if` arm whose only statement is `return` as never
   taken, which lowers the branch figure slightly (`doc/coverage.rst`).
 - The port same-ID proof is bounded at 12 cycles, because k-induction fails
