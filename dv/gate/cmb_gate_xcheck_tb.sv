@@ -3,12 +3,12 @@
 module cmb_gate_xcheck_tb;
   import cmb_pkg::*;
 
+  // The netlist's top has no parameters, so these must match the build it was synthesized from
   parameter bit Edge = 1'b0;
+  parameter int unsigned Channels = 1;
   parameter int unsigned ResetCycles = 16;
   parameter int unsigned IdleCycles = 200;
 
-  // The netlists are of the single-channel builds
-  localparam int unsigned Channels = 1;
   localparam int unsigned NumPorts = build_ports(Edge, Channels);
   localparam int unsigned NumSc = build_subchannels(Channels);
 
