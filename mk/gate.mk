@@ -38,7 +38,9 @@ gate-smoke-server gate-smoke-edge gate-smoke-dual: gate-smoke-%:
 	  { echo "gate-smoke-$*: FAIL (log $(GATE_BUILD)/$*/smoke.log)"; tail -n 20 $(GATE_BUILD)/$*/smoke.log; exit 1; }
 	@echo "gate-smoke-$*: PASS"
 
-# The netlist from X in Icarus, with the platform's own flop models
+# The netlist from X in Icarus, with the platform's own flop models. Icarus only warns
+# when a port and its connection differ in width. Such a warning fails the check, because
+# a testbench set up for another build would leave outputs unchecked.
 gate-xcheck-server gate-xcheck-edge gate-xcheck-dual: gate-xcheck-%:
 	@test -f $(call GATE_NETLIST,$*) || { echo "gate-xcheck-$*: no netlist, run make synth-$* first"; exit 1; }
 	@mkdir -p $(GATE_BUILD)/$*
@@ -47,6 +49,8 @@ gate-xcheck-server gate-xcheck-edge gate-xcheck-dual: gate-xcheck-%:
 	  -P cmb_gate_xcheck_tb.Channels=$(if $(filter dual,$*),2,1) rtl/cmb_pkg.sv $(call GATE_NETLIST,$*) \
 	  $(ASAP7_COMB) $(ASAP7_SEQ) $(GATE_MACROS) dv/gate/cmb_gate_xcheck_tb.sv > $(GATE_BUILD)/$*/xcheck_build.log 2>&1 || \
 	  { grep -iE "error" $(GATE_BUILD)/$*/xcheck_build.log | head -n 30; exit 1; }
+	@! grep -A1 "of module cmb_ddrc expects" $(GATE_BUILD)/$*/xcheck_build.log || \
+	  { echo "gate-xcheck-$*: FAIL, the testbench's ports do not match the netlist"; exit 1; }
 	$(VVP) -n $(GATE_BUILD)/$*/xcheck.vvp > $(GATE_BUILD)/$*/xcheck.log 2>&1 || true
 	@grep -q "^XCHECK PASSED" $(GATE_BUILD)/$*/xcheck.log || \
 	  { echo "gate-xcheck-$*: FAIL (log $(GATE_BUILD)/$*/xcheck.log)"; tail -n 20 $(GATE_BUILD)/$*/xcheck.log; exit 1; }
