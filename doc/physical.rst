@@ -119,9 +119,12 @@ the packer of one subchannel, well past 40,000 cells, so it was not tried.
 Gate-level checks
 -----------------
 
-``make gate`` runs two checks on the flat synthesized netlist of each build
-(the ``1_2_yosys.v`` that ``make synth-server`` and ``make synth-edge`` write
-with ``SYNTH_HIERARCHICAL=0``). Neither runs in CI.
+``make gate`` runs two checks on the flat synthesized netlist of each of the
+three builds (the ``1_2_yosys.v`` that ``make synth-<build>`` writes with
+``SYNTH_HIERARCHICAL=0``). Neither runs in CI. The netlist's top has no
+parameters left, so the testbench is built for the build named in the target,
+and the X check fails when Icarus reports a port of the netlist whose width
+differs from its connection.
 
 ``make gate-smoke-<build>`` builds the top-level testbench and reference model
 with Verilator against the netlist and runs the ``smoke`` test. The standard
@@ -408,18 +411,21 @@ No unit has needed an RTL change.
    * - Check (make target)
      - Server
      - Edge
+     - Two-channel
    * - ``make gate-xcheck-<build>``
-     - pass, 200 cycles after reset, in 92 s and 2.5 GB
-     - pass, 200 cycles after reset, in 52 s and 1.7 GB
+     - pass, 200 cycles after reset, in 59 s and 2.6 GB
+     - pass, 200 cycles after reset, in 36 s and 1.7 GB
+     - not run
    * - ``make gate-smoke-<build>``
-     - pass, 708 cycles with no DIMM violation, 32 min with the build (4.1 GB)
-     - pass, 684 cycles with no DIMM violation, 40 min with the build (2.6 GB)
+     - pass, 708 cycles with no DIMM violation, 15 min with the build (4.1 GB)
+     - pass, 684 cycles with no DIMM violation, 15 min with the build (2.7 GB)
+     - not run
 
-Both checks ran on the flat netlists of the release RTL, 189,603 cells and 115
-macros (server, ``make synth-server``) and 122,295 cells and 73 macros (edge,
-``make synth-edge``), with the testbench of commit 2558e33, before the
-testbench drew its random numbers from generators of its own.
-The times are wall clock on the machine shared with two layouts and the
-testbench builds of other work. The netlists of the start of this release
-(127,385 and 194,090 cells) and of 9b516dd (122,842 and 189,672 cells) passed
-both checks as well.
+Both checks ran on the flat netlists of commit fd56d71, 189,823 cells and 115
+macros (server, ``make synth-server``) and 123,389 cells and 73 macros (edge,
+``make synth-edge``), with the testbench of commit 6c9080f. The times are wall
+clock on the machine shared with two layouts, a synthesis and the testbench
+builds of other work. The
+netlists of the release RTL (189,603 and 122,295 cells, testbench of commit
+2558e33), of the start of this release (194,090 and 127,385 cells) and of
+9b516dd (189,672 and 122,842 cells) passed both checks as well.

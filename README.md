@@ -334,10 +334,19 @@ checked with `make pnr-check`.
 | AXI port (server), third, detailed route continued from its global route | detailed route killed by the out-of-memory killer in its third pass (14.3 GB) while `.ci/run` ran | 0 of 20,487 | 4,057 after the first pass, 730 after the second | +274.7 ps | -0.2 ps | 17,313 | 21 | 26.6% | 55 min | 14.0 GB |
 | AXI port (server), third, detailed route continued again with the machine to itself | final report, pass | 20,492 of 20,492 | 0 | +268.7 ps | +36.4 ps | 17,318 | 21 | 26.6% | 38 min | 15.6 GB |
 
-| gate-level check | netlist | server | edge |
+The gate-level checks ran on the flat netlists that `make synth-<build>` wrote
+from commit fd56d71, whose RTL has not changed since, with the testbench of
+commit 6c9080f. The cells are those that `make synth-<build>` prints for the
+netlist, SRAM and register-file macros excluded.
+
+| build | netlist | `make gate-xcheck-<build>`: netlist from X in Icarus, control outputs known after reset | `make gate-smoke-<build>`: netlist against the ASAP7 cell models, `smoke` with the same testbench and reference model |
 |---|---|---|---|
-| `make gate-xcheck-<build>`: netlist from X in Icarus, control outputs known after reset | release RTL (189,603 and 122,295 cells) | pass, 200 cycles after reset | pass, 200 cycles after reset |
-| `make gate-smoke-<build>`: netlist against the ASAP7 cell models, `smoke` with the same testbench and reference model | release RTL | pass, 708 cycles, no DIMM violation | pass, 684 cycles, no DIMM violation |
+| edge | 123,389 cells, 73 macros | pass, 200 cycles after reset | pass, 684 cycles, no DIMM violation |
+| server | 189,823 cells, 115 macros | pass, 200 cycles after reset | pass, 708 cycles, no DIMM violation |
+| two-channel | not synthesized | not run | not run |
+
+The netlists of the release RTL (122,295 and 189,603 cells) had passed both
+checks with the same cycle counts.
 
 ## Known issues
 
