@@ -419,16 +419,15 @@ No unit has needed an RTL change.
    * - ``make gate-smoke-<build>``
      - pass, 708 cycles with no DIMM violation, 15 min with the build (4.1 GB)
      - pass, 684 cycles with no DIMM violation, 15 min with the build (2.7 GB)
-     - not finished
+     - pass, 759 cycles with no DIMM violation, 41 min with the build (8.9 GB)
 
 The checks ran on the flat netlists of commit fd56d71, 189,823 cells and 115
 macros (server, ``make synth-server``), 123,389 cells and 73 macros (edge,
 ``make synth-edge``) and 417,131 cells and 381 macros (two-channel, ``make
 synth-dual``), with the testbench of commit 6c9080f. The times are wall clock
 on the machine shared with two layouts, a synthesis and the testbench builds
-of other work. The two-channel smoke test had not finished its Verilator
-build when these figures were written, after more than 25 minutes in
-Verilator's own conversion at about 9 GB, so it has not been run. The netlists
+of other work. Most of the two-channel build time (26 of 41 minutes) is
+Verilator's own conversion of the netlist, which runs on one thread. The netlists
 of the release RTL (189,603 and 122,295 cells, testbench of commit
 2558e33), of the start of this release (194,090 and 127,385 cells) and of
 9b516dd (189,672 and 122,842 cells) passed both checks as well.

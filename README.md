@@ -43,8 +43,8 @@ run on it. All passed in the `.ci/run` below but `sched_watermark_share`,
 which passes since its read stream was split over the two channels. It meets
 the performance targets over four subchannels in the same tests, with a
 patrol scrub interval of its own. Its closure (flat synthesis and timing,
-layouts, the gate-level smoke test and a seed sweep) has not been done, so it
-is not yet part of a release.
+layouts and a seed sweep) has not been done, so it is not yet part of a
+release. Its flat netlist passes both gate-level checks.
 
 ## Builds
 
@@ -343,7 +343,7 @@ netlist, SRAM and register-file macros excluded.
 |---|---|---|---|
 | edge | 123,389 cells, 73 macros | pass, 200 cycles after reset | pass, 684 cycles, no DIMM violation |
 | server | 189,823 cells, 115 macros | pass, 200 cycles after reset | pass, 708 cycles, no DIMM violation |
-| two-channel | 417,131 cells, 381 macros | pass, 200 cycles after reset | not run, its Verilator build had not finished |
+| two-channel | 417,131 cells, 381 macros | pass, 200 cycles after reset | pass, 759 cycles, no DIMM violation on any subchannel |
 
 The netlists of the release RTL (122,295 and 189,603 cells) had passed both
 checks with the same cycle counts.
@@ -354,8 +354,8 @@ The two-channel build.
 
 - The build's closure has not been done: its flat synthesis and static
   timing (`make synth-dual`, `make sta-dual`, target below 500,000 cells at
-  333 MHz), the layouts of the units it changed, the gate-level smoke test of
-  its netlist, coverage figures of its own with cover points for its new cases,
+  333 MHz), the layouts of the units it changed, coverage figures of its own
+  with cover points for its new cases,
   and a seed sweep of its random tests.
 - `dual_cap_rotate` takes every grant cycle of the capped port from the
   rotation rule, which needs the cycle in which the first window starts. The
