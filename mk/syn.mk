@@ -69,9 +69,29 @@ sta-server sta-edge sta-dual: sta-%:
 sta-unit:
 	@test -n "$(UNIT)" || { echo "sta-unit: set UNIT=<module>"; exit 1; }
 	$(call STA_ENV,$(BUILD_KIND)) \
+	  CMB_PORT_DELAYS=$(if $(filter cmb_axi_port-dual,$(UNIT)-$(BUILD_KIND)),$(TOP)/syn/port_delays_dual.sdc) \
 	  CMB_NETLIST=$(UNIT_WORK)/results/asap7/$(UNIT_NICK)/base/1_2_yosys.v \
 	  CMB_REPORT=$(UNIT_WORK)/sta.rpt $(STA) -no_init -no_splash -exit syn/sta.tcl
 	$(PYTHON) syn/sta_check.py $(UNIT) $(UNIT_WORK)/sta.rpt
+
+# Pin delays of the two-channel AXI port, from the paths that cross the boundary of
+# every port instance in the flat netlist (make synth-dual first). The fragment is
+# committed, and the port's layout and make sta-unit read it.
+PORT_DELAY_MARGIN ?= 150
+PORT_DELAY_WORK    = $(BUILD)/syn/dual
+
+.PHONY: port-delays-dual
+
+port-delays-dual:
+	@test -f $(PORT_DELAY_WORK)/results/asap7/cmb_ddrc_dual/base/1_2_yosys.v || \
+	  { echo "port-delays-dual: no netlist, run make synth-dual first"; exit 1; }
+	$(PYTHON) syn/port_boundary.py $(PORT_DELAY_WORK)/results/asap7/cmb_ddrc_dual/base/1_2_yosys.v \
+	  $(PORT_DELAY_WORK)/port_crossings.tsv $(call STA_LIBS,dual,LIB_FILES)
+	$(call STA_ENV,dual) \
+	  CMB_NETLIST=$(PORT_DELAY_WORK)/results/asap7/cmb_ddrc_dual/base/1_2_yosys.v \
+	  CMB_CROSSINGS=$(PORT_DELAY_WORK)/port_crossings.tsv CMB_MARGIN=$(PORT_DELAY_MARGIN) CMB_BUILD=dual \
+	  CMB_FRAGMENT=$(TOP)/syn/port_delays_dual.sdc CMB_REPORT=$(PORT_DELAY_WORK)/port_delays.rpt \
+	  $(STA) -no_init -no_splash -exit syn/port_delays.tcl
 
 # Layout of one unit at its size in the build, through the flow's final report
 # (outside CI): make pnr-unit UNIT=cmb_datapath BUILD_KIND=server

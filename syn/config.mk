@@ -52,4 +52,9 @@ export PRE_FLOORPLAN_TCL = $(CMB_TOP)/syn/unit_floorplan.tcl
 # write-buffer macros were placed pin edge to pin edge across a 4 um channel, where
 # global routing could not fan out their 1,600 pins, so units keep 8 um beside them.
 export MACRO_PLACE_HALO = 8 2
+
+# The two-channel AXI port takes its pin delays from the build's flat netlist
+ifeq ($(CMB_UNIT)-$(CMB_BUILD),cmb_axi_port-dual)
+export CMB_PORT_DELAYS = $(CMB_TOP)/syn/port_delays_dual.sdc
+endif
 endif

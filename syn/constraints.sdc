@@ -16,6 +16,31 @@ set_input_delay  -min [expr {0.05 * $clk_period}] -clock clk -reference_pin $clo
 set_output_delay -max [expr {0.30 * $clk_period}] -clock clk -reference_pin $clock_reference [all_outputs]
 set_output_delay -min [expr {0.00 * $clk_period}] -clock clk -reference_pin $clock_reference [all_outputs]
 
+# The AXI port laid out alone in the two-channel build takes the delays its pins show in
+# the flat netlist (syn/port_delays.tcl), because its 512-bit paths to the subchannels
+# cross unit boundaries. Pins that no path crosses keep the rule above.
+if { [info exists ::env(CMB_PORT_DELAYS)] && $::env(CMB_PORT_DELAYS) ne "" } {
+  proc cmb_port_delay { direction pins max_delay min_delay } {
+    set reference [uplevel 1 {set clock_reference}]
+    set ports {}
+    foreach pattern $pins {
+      set found [get_ports -quiet $pattern]
+      if { [llength $found] == 0 } {
+        error "cmb_port_delay: no pin $pattern"
+      }
+      lappend ports {*}$found
+    }
+    if { $direction eq "input" } {
+      set_input_delay -max $max_delay -clock clk -reference_pin $reference $ports
+      set_input_delay -min $min_delay -clock clk -reference_pin $reference $ports
+    } else {
+      set_output_delay -max $max_delay -clock clk -reference_pin $reference $ports
+      set_output_delay -min $min_delay -clock clk -reference_pin $reference $ports
+    }
+  }
+  source $::env(CMB_PORT_DELAYS)
+}
+
 # The resets are asynchronous into synchronizers, so they are not timed
 set_false_path -from [get_ports {rst_n por_n}]
 
