@@ -308,8 +308,9 @@ clock tree synthesis with placement parasitics (`make pnr-stage`). Run time
 and peak memory are the sum and the largest of the finished steps, on the
 shared machine. The third run of the data path was made on commit 8122060,
 whose data path is the release's, the timing engine's run on 9b516dd, before
-the bank-wait slot fix in its readiness, and the other runs on the release
-RTL. Each unit's run is `make pnr-unit UNIT=<module> BUILD_KIND=<build>`, the
+the bank-wait slot fix in its readiness, the two-channel runs
+(`BUILD_KIND=dual`) on the two-channel RTL of commit fac97a0, and the other
+runs on the release RTL. Each unit's run is `make pnr-unit UNIT=<module> BUILD_KIND=<build>`, the
 step that `make pnr` repeats for every unit of its list. The AXI port's third
 run lost its detailed routing twice to the out-of-memory killer, so the flow's
 remaining steps were run again twice on the same work folder from its global
@@ -333,6 +334,7 @@ checked with `make pnr-check`.
 | AXI port (server), third | global route with no overflow; detailed route killed by the out-of-memory killer at 70% of its first pass (12.9 GB) while other jobs ran | 0 of 20,487 | 1,915 at 60% of the first pass | +274.7 ps | -0.2 ps | 17,313 | 21 | 26.6% | 49 min | 12.4 GB |
 | AXI port (server), third, detailed route continued from its global route | detailed route killed by the out-of-memory killer in its third pass (14.3 GB) while `.ci/run` ran | 0 of 20,487 | 4,057 after the first pass, 730 after the second | +274.7 ps | -0.2 ps | 17,313 | 21 | 26.6% | 55 min | 14.0 GB |
 | AXI port (server), third, detailed route continued again with the machine to itself | final report, pass | 20,492 of 20,492 | 0 | +268.7 ps | +36.4 ps | 17,318 | 21 | 26.6% | 38 min | 15.6 GB |
+| port arbiter (dual), first | final report, pass | 10,031 of 10,031 | 0 | +52.4 ps | +36.9 ps | 8,871 | 0 | 17.5% | 23 min | 3.8 GB |
 
 | gate-level check | netlist | server | edge |
 |---|---|---|---|
