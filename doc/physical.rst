@@ -31,6 +31,33 @@ these units. Without it, every macro written straight from a port fails hold
 by up to 220 ps (the macro clock arrives about 250 ps late and the macros ask
 for 50 ps of hold), and the hold repair runs out of buffers.
 
+Pin delays of the two-channel AXI port
+--------------------------------------
+
+In the two-channel build the AXI port feeds the arbiters and data paths of
+four subchannels and takes returned lines from all of them, so its pins on
+that side carry the longest paths between units. We take their delays from
+the flat netlist of the build (``make synth-dual``) rather than from the 30%
+rule. ``make port-delays-dual`` runs ``syn/port_boundary.py``, which finds
+every net that crosses the boundary of a port instance and sorts it into a pin
+group of ``cmb_axi_port``, and then ``syn/port_delays.tcl``, which times the
+crossings in OpenSTA and writes ``syn/port_delays_dual.sdc``. The port's unit
+layout and ``make sta-unit`` read that file in the two-channel build. Every
+other unit, and the port in the other builds, keeps the rule.
+
+Flat synthesis keeps the names of flops and macros but not those of the
+combinational cells, so a cell is counted in a port when every flop it feeds,
+or every flop that feeds it, is in that port. For each group, the input
+maximum is the latest arrival at the driver of a crossing net at WC, and the
+input minimum the earliest at BC. The output maximum is the period less the
+earliest required time at a load outside the port (WC), and the output
+minimum is the latest hold requirement there, negated (BC). Each figure is the
+worst over all eight ports, and every maximum gets 150 ps of margin for the
+wires between units (``PORT_DELAY_MARGIN``). The AXI pins are block pins,
+where the flat netlist shows only the block's own rule, so they keep the 30%
+rule without the margin. A group that crosses but is never timed, or whose
+maximum is negative or leaves the port no time, stops the target.
+
 Die of a unit alone
 -------------------
 
@@ -107,7 +134,8 @@ Every other instance in either build is a copy of one of these units, except
 the bandwidth caps, the scrubber and the reset synchronizers, which are under
 1% of the cells. The address mapper is laid out inside the arbiter. Paths
 between units are covered by the port budgets, because every unit sees at most
-30% of the period on each of its ports. Note that the queues are laid out at
+30% of the period on each of its ports. The two-channel AXI port is the
+exception, with the budgets of its flat netlist. Note that the queues are laid out at
 the edge depth only. The server queues have the same structure at twice the
 entries, so their selection trees are one level deeper and their timing is
 known only from ``make sta-server`` before placement.
