@@ -59,4 +59,9 @@ export MACRO_PLACE_HALO = 8 2
 ifeq ($(CMB_UNIT)-$(CMB_BUILD),cmb_datapath-dual)
 export PLACE_DENSITY = 0.25
 endif
+
+# The two-channel AXI port takes its pin delays from the build's flat netlist
+ifeq ($(CMB_UNIT)-$(CMB_BUILD),cmb_axi_port-dual)
+export CMB_PORT_DELAYS = $(CMB_TOP)/syn/port_delays_dual.sdc
+endif
 endif
