@@ -14,7 +14,8 @@ TB_TESTS_edge   := $(TB_TESTS)
 # The two-channel build runs every test above that applies to it, and its own tests
 TB_TESTS_DUAL_OWN := dual_map_full dual_same_id_split dual_outstanding_32 dual_return_four \
              dual_partial_fetch dual_cap_rotate dual_all_ports_write dual_list_power \
-             dual_reset_midburst_sr dual_reset_alone dual_device_fault dual_map_refused
+             dual_reset_midburst_sr dual_reset_alone dual_device_fault dual_map_refused \
+             dual_return_race
 TB_TESTS_DUAL_SKIP :=
 TB_TESTS_dual   := $(filter-out $(TB_TESTS_DUAL_SKIP),$(TB_TESTS)) $(TB_TESTS_DUAL_OWN)
 # The longest runs start first, so the last wave of a parallel make is short

@@ -1795,6 +1795,146 @@ task automatic test_dual_map_refused();
 endtask
 
 // ---------------------------------------------------------------------------
+// Same-ID read accepted around the return of an earlier line
+// ---------------------------------------------------------------------------
+
+int unsigned dual_race_reads = 0;
+
+// One trial on an idle port: read A, then read B with the same ID sent lead cycles later. The
+// cycles returned are those in which the master saw each handshake, A's AR and last R beat, B's
+// AR, and the first read word on A's subchannel at the PHY.
+task automatic dual_race_trial(int p, longint unsigned line_a, longint unsigned line_b,
+                               bit [7:0] id, int unsigned s_a, int lead, output longint a_ar,
+                               output longint a_word, output longint a_last, output longint b_ar);
+  cmb_axi_burst a;
+  cmb_axi_burst b;
+  longint start;
+  bit b_sent;
+  a = line_read(p, line_a, id);
+  b = line_read(p, line_b, id);
+  send(p, a);
+  start = cycle;
+  b_sent = 1'b0;
+  a_word = -1;
+  a_last = -1;
+  if (lead <= 0) begin
+    send(p, b);
+    b_sent = 1'b1;
+  end
+  for (int n = 0; n < 600 && (a_last < 0 || b.addr_time < 0); n++) begin
+    @(posedge clk);
+    if (a_word < 0 && phy_rddata_valid[s_a] === 1'b1) a_word = cycle;
+    if (a_last < 0 && a.r_seen == a.beats) a_last = cycle;
+    if (!b_sent && cycle - start >= lead) begin
+      send(p, b);
+      b_sent = 1'b1;
+    end
+  end
+  drain(3000);
+  dual_race_reads += 2;
+  a_ar = a.addr_time;
+  b_ar = b.addr_time;
+  check(a.r_seen == a.beats && b.r_seen == b.beats, $sformatf(
+        "p%0d id 0x%02h: %0d and %0d of 2 R beats for lines 0x%0h and 0x%0h", p, id, a.r_seen,
+        b.r_seen, line_a, line_b));
+endtask
+
+// Port p reads line A on subchannel s_a and then line B of the same ID on s_b, with B's AR
+// handshake swept over the cycles around A's return: from before A's read word reaches the
+// PHY side to four cycles after A's last R beat. Every pair of lines holds its own data, and
+// the scoreboard matches each R beat of the ID to the oldest open read, so B's data ahead of
+// A's fails on the bytes, and a B left out of its ID's chain fails the drain.
+task automatic dual_race_sweep(int unsigned k, int unsigned s_a, int unsigned s_b);
+  localparam int unsigned Cols = 16;
+  localparam int Late = 4;
+  longint unsigned line_a[Cols];
+  longint unsigned line_b[Cols];
+  bit seen[int];
+  int p;
+  bit [7:0] id;
+  int unsigned trial;
+  int early;
+  int lead_base;
+  int missed;
+  string offsets;
+  longint a_ar;
+  longint a_word;
+  longint a_last;
+  longint b_ar;
+  p = k % NumPorts;
+  id = 8'(16 * k + 3);
+  for (int c = 0; c < int'(Cols); c++) begin
+    line_a[c] = dual_line_of(s_a, k % 8, 1, 17'h2A0 + k, c);
+    line_b[c] = dual_line_of(s_b, k % 8, 1, 17'h2A0 + k, 64 + c);
+  end
+
+  // Distinct data, and the rows left open
+  for (int c = 0; c < int'(Cols); c++) begin
+    send(p, dual_write_data(p, line_a[c], dual_random_line(), 8'h1));
+    send(p, dual_write_data(p, line_b[c], dual_random_line(), 8'h1));
+  end
+  drain();
+  dual_settle();
+
+  // B long after A gives A's own timing
+  dual_race_trial(p, line_a[0], line_b[0], id, s_a, 80, a_ar, a_word, a_last, b_ar);
+  lead_base = int'(a_last - a_ar);
+  check(a_word >= 0 && a_word <= a_last, $sformatf("p%0d: no read word on s%0d before the last R beat",
+                                                   p, s_a));
+  early = (a_word >= 0 && a_word <= a_last) ? int'(a_word - a_last) - 1 : -6;
+  if (early > -6) early = -6;
+  if (early < -16) early = -16;
+  $display("dual_return_race p%0d s%0d then s%0d: AR to last R beat %0d cycles, read word at the PHY %0d cycles before it",
+           p, s_a, s_b, a_last - a_ar, a_last - a_word);
+
+  // Each offset of B's AR from A's last beat, aimed at and corrected up to four times
+  trial = 1;
+  for (int target = early; target <= Late; target++) begin
+    int lead;
+    lead = lead_base + target;
+    for (int attempt = 0; attempt < 4 && !seen.exists(target); attempt++) begin
+      int offset;
+      dual_race_trial(p, line_a[trial % Cols], line_b[trial % Cols], id, s_a, lead, a_ar, a_word,
+                      a_last, b_ar);
+      trial++;
+      offset = int'(b_ar - a_last);
+      seen[offset] = 1'b1;
+      lead += target - offset;
+    end
+  end
+
+  offsets = "";
+  missed = 0;
+  for (int offset = early; offset <= Late; offset++) begin
+    if (seen.exists(offset)) offsets = {offsets, $sformatf(" %0d", offset)};
+    else if (offset >= -3 && offset <= 3) missed++;
+  end
+  $display("dual_return_race p%0d s%0d then s%0d: %0d trials, B's AR at%s cycles from A's last beat",
+           p, s_a, s_b, trial, offsets);
+  check(missed == 0, $sformatf(
+        "scenario not reached: p%0d s%0d then s%0d missed %0d of the offsets -3 to 3", p, s_a,
+        s_b, missed));
+endtask
+
+// Across the channels in both orders, within one channel, and on one subchannel, where B can
+// take the slot and return entry that A has just left
+task automatic test_dual_return_race();
+  int unsigned pairs[6][2];
+  longint beats_before;
+  if (!dual_guard()) return;
+  pairs = '{'{0, 2}, '{2, 0}, '{1, 3}, '{3, 1}, '{0, 1}, '{3, 3}};
+  dual_reset_map();
+  cfg.set_reference_refresh();
+  dual_bring_up();
+  program_page(0, 8);
+  beats_before = sb.n_r_beats;
+  dual_race_reads = 0;
+  foreach (pairs[k]) dual_race_sweep(k, pairs[k][0], pairs[k][1]);
+  check(sb.n_r_beats - beats_before == 2 * dual_race_reads, $sformatf(
+        "%0d R beats for %0d single-line reads", sb.n_r_beats - beats_before, dual_race_reads));
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatch of this file's tests
 // ---------------------------------------------------------------------------
 
@@ -1813,3 +1953,4 @@ endtask
 `CMB_DUAL_TEST("dual_reset_alone", test_dual_reset_alone())
 `CMB_DUAL_TEST("dual_device_fault", test_dual_device_fault())
 `CMB_DUAL_TEST("dual_map_refused", test_dual_map_refused())
+`CMB_DUAL_TEST("dual_return_race", test_dual_return_race())
