@@ -371,11 +371,21 @@ The two-channel build.
   so the case is the ordinary return race that `same_id_split`,
   `same_id_reverse` and `dual_same_id_split` run into without sweeping that
   cycle.
-- `dual_map_full` saw a map write refused about 60 cycles after it had read
-  `STATUS.IDLE` as set with traffic disabled, while a subchannel closed banks
-  for the page timeout. The specification does not say that such a close
-  clears `STATUS.IDLE`. The test retries a refused write, and the cause was
-  not traced.
+- `dual_map_full` has one map write refused with traffic disabled, after it
+  read `STATUS.IDLE` as set. The command trace of seed 1 on the RTL of
+  commit fac97a0 (the dual testbench run as `Vcmb_tb_top +TEST=dual_map_full
+  +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 +CMDTRACE +APBTRACE`)
+  places it on a page-timeout close. In the DIMM model's cycle count,
+  subchannel 0 read bank group 7 bank 3 and bank group 0 bank 0 without
+  auto-precharge in cycles 1,306 and 1,307, `STATUS.IDLE` was read as set in
+  cycle 1,325, and the write of `XOR_BA0` was refused in cycle 1,367, the
+  cycle in which the PRE of bank group 0 bank 0 is on the slots. The PRE of
+  bank group 7 bank 3 follows in cycle 1,368. The two PREs come 60 and 62
+  cycles after their banks' last RD, inside the 56 to 64 cycles of the reset
+  `PAGE_TIMEOUT` of 64, which the test leaves unchanged. No REF or RFM went
+  out on any subchannel between cycles 959 and 1,735. This is the behaviour
+  the specification gives (Address map), and the test repeats the write, as
+  firmware must.
 - The four arbiters of the two-channel build each keep an identical set of
   folded bank masks (about 1,300 cells each). Building them once in the top
   would save about 3,900 cells but needs a new port on the arbiter and the
