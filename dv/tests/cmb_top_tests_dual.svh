@@ -1855,6 +1855,7 @@ task automatic dual_race_sweep(int unsigned k, int unsigned s_a, int unsigned s_
   int unsigned trial;
   int early;
   int lead_base;
+  int word_gap;
   int missed;
   string offsets;
   longint a_ar;
@@ -1876,19 +1877,27 @@ task automatic dual_race_sweep(int unsigned k, int unsigned s_a, int unsigned s_
   drain();
   dual_settle();
 
-  // B long after A gives A's own timing
-  dual_race_trial(p, line_a[0], line_b[0], id, s_a, 80, a_ar, a_word, a_last, b_ar);
-  lead_base = int'(a_last - a_ar);
-  check(a_word >= 0 && a_word <= a_last, $sformatf("p%0d: no read word on s%0d before the last R beat",
-                                                   p, s_a));
-  early = (a_word >= 0 && a_word <= a_last) ? int'(a_word - a_last) - 1 : -6;
+  // B long after A gives A's own timing. We take the shorter of two runs, because a refresh
+  // can delay either.
+  lead_base = 0;
+  word_gap = 0;
+  for (int n = 0; n < 2; n++) begin
+    dual_race_trial(p, line_a[n], line_b[n], id, s_a, 80, a_ar, a_word, a_last, b_ar);
+    check(a_word >= 0 && a_word <= a_last, $sformatf(
+          "p%0d: no read word on s%0d before the last R beat", p, s_a));
+    if (n == 0 || int'(a_last - a_ar) < lead_base) begin
+      lead_base = int'(a_last - a_ar);
+      word_gap = (a_word >= 0 && a_word <= a_last) ? int'(a_last - a_word) : 5;
+    end
+  end
+  early = -word_gap - 1;
   if (early > -6) early = -6;
   if (early < -16) early = -16;
   $display("dual_return_race p%0d s%0d then s%0d: AR to last R beat %0d cycles, read word at the PHY %0d cycles before it",
-           p, s_a, s_b, a_last - a_ar, a_last - a_word);
+           p, s_a, s_b, lead_base, word_gap);
 
   // Each offset of B's AR from A's last beat, aimed at and corrected up to four times
-  trial = 1;
+  trial = 2;
   for (int target = early; target <= Late; target++) begin
     int lead;
     lead = lead_base + target;
