@@ -365,12 +365,22 @@ The two-channel build.
   two-channel build the test now sends one read stream per channel, and on
   every build it counts each port's return slots on its own, since every
   port reads with one ID.
-- The port model's second two-channel case (a read accepted in the cycle
-  an earlier line of its ID returns, `doc/protocol_models.rst`) has no
-  directed test of its own. The two-channel port has no direct path into R,
-  so the case is the ordinary return race that `same_id_split`,
-  `same_id_reverse` and `dual_same_id_split` run into without sweeping that
-  cycle.
+- The port model's second two-channel case (a read accepted in the cycle an
+  earlier line of its ID returns, `doc/protocol_models.rst`) has its own
+  test, `dual_return_race`. A port reads line A and then a line B with the
+  same ID, and B's AR handshake is swept from six cycles before to four
+  after A's last R beat, which takes in the cycle A's read word is on the
+  PHY side, five cycles before that beat. It runs across the channels in
+  both orders (subchannel 0 then 2, 2 then 0, 1 then 3, 3 then 1), within
+  channel 0, and on subchannel 3 alone. Every line holds its own data and
+  the scoreboard matches each R beat to the oldest open read of its ID, so B
+  ahead of A fails on the data and a B left out of its chain fails the
+  drain. It passed on seed 1 in 5,540 cycles with every offset reached
+  (`make test-top BUILD=build-race TB_BUILDS=dual
+  TB_TESTS=dual_return_race`, which also ran the 12 other two-channel tests,
+  all passed). RREADY stays high, so B's line never returns while A waits on
+  R, and the test was added after the `.ci/run` whose counts are given
+  above.
 - `dual_map_full` has one map write refused with traffic disabled, after it
   read `STATUS.IDLE` as set. The command trace of seed 1 on the RTL of
   commit fac97a0 (the dual testbench run as `Vcmb_tb_top +TEST=dual_map_full
