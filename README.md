@@ -376,11 +376,10 @@ The two-channel build.
   the scoreboard matches each R beat to the oldest open read of its ID, so B
   ahead of A fails on the data and a B left out of its chain fails the
   drain. It passed on seed 1 in 5,540 cycles with every offset reached
-  (`make test-top BUILD=build-race TB_BUILDS=dual
-  TB_TESTS=dual_return_race`, which also ran the 12 other two-channel tests,
-  all passed). RREADY stays high, so B's line never returns while A waits on
-  R, and the test was added after the `.ci/run` whose counts are given
-  above.
+  (`make test-top TB_BUILDS=dual TB_TESTS=dual_return_race`, which also ran
+  the 12 other two-channel tests, all passed). RREADY stays high, so B's
+  line never returns while A waits on R, and the test was added after the
+  `.ci/run` whose counts are given above.
 - `dual_map_full` has one map write refused with traffic disabled, after it
   read `STATUS.IDLE` as set. The command trace of seed 1 on the RTL of
   commit fac97a0 (the dual testbench run as `Vcmb_tb_top +TEST=dual_map_full
