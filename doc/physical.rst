@@ -58,6 +58,15 @@ where the flat netlist shows only the block's own rule, so they keep the 30%
 rule without the margin. A group that crosses but is never timed, or whose
 maximum is negative or leaves the port no time, stops the target.
 
+The two rules can also put the first gates of a neighbouring unit in a port.
+In the two-channel netlist the arbiter's comparison of a port's read and write
+QoS sees only that port's pins, and the last gate of an arbiter grant can feed
+only the port's FIFO counters. A crossing at such a gate fits no pin group, so
+the script moves a gate that is fed by both halves of the port, or that only
+its loads put in the port, out of the port once and sorts the crossings again.
+It prints the gates it moved, and a crossing that still fits no group stops
+the target.
+
 Die of a unit alone
 -------------------
 

@@ -53,6 +53,15 @@ def read_liberty(paths):
     return cells
 
 
+class Unclassified(Exception):
+    """A crossing that fits no pin group, with the port cells that may be moved out."""
+
+    def __init__(self, message, cells):
+        super().__init__(message)
+        self.message = message
+        self.cells = cells
+
+
 TOKEN = re.compile(r"\\\S+|[A-Za-z_][\w$]*|\d+'[bBhHdD][0-9a-fA-FxXzZ_]+|\[\d+(?::\d+)?\]|[{},]")
 
 
@@ -342,10 +351,12 @@ def main():
     # Cells of each port: its registers and macros, and unnamed cells that only feed it
     # or are only fed by it
     member = []
+    rule = []
     for index, (name, _, _) in enumerate(netlist.cells):
         if sequential[index]:
             found = PORT_INSTANCE.match(name)
             member.append(int(found.group(1)) if found else -1)
+            rule.append(None)
             continue
         out_mask = 0
         for bit in cell_outputs[index]:
@@ -358,6 +369,7 @@ def main():
         if by_load >= 0 and by_source >= 0 and by_load != by_source:
             raise SystemExit(f"port_boundary: cell {name} joins port {by_source} to port {by_load}")
         member.append(by_load if by_load >= 0 else by_source)
+        rule.append("both" if by_load >= 0 and by_source >= 0 else "load" if by_load >= 0 else "source")
 
     def half(mask, port):
         return {tag.split(".", 1)[1] for tag in names(mask & port_mask[port])}
@@ -405,8 +417,11 @@ def main():
                 return "dp_port_fetch_req"
         elif units == {"u_regs"}:
             return "cfg"
-        raise SystemExit(f"port_boundary: net {net} enters port {port} from {sorted(units)} "
-                         f"into {sorted(inside)}, which is no pin group")
+        cells = [load[1] for load in loads[net]
+                 if load[0] == "cell" and load[2] is not None and member[load[1]] == port]
+        raise Unclassified(f"port_boundary: net {net} enters port {port} from {sorted(units)} "
+                           f"into {sorted(inside)}, which is no pin group",
+                           cells if all(rule[index] == "load" for index in cells) else [])
 
     def output_group(net, port, outside):
         ports = {load[1] for load in outside if load[0] == "output"}
@@ -434,12 +449,23 @@ def main():
                 return "port_dp_fetch_data"
         elif units and units <= {"u_init_power", "u_regs", "u_scrub", "top", "block output"}:
             return "port_idle"
-        raise SystemExit(f"port_boundary: net {net} leaves port {port} from {sorted(inside)} "
-                         f"to {sorted(units)}, which is no pin group")
+        source = driver[net][1]
+        movable = rule[source] == "source" and {"u_rd", "u_wr"} <= inside
+        raise Unclassified(f"port_boundary: net {net} leaves port {port} from {sorted(inside)} "
+                           f"to {sorted(units)}, which is no pin group", [source] if movable else [])
 
-    crossings = []
-    counts = defaultdict(int)
-    for net in set(driver) | set(loads):
+    def find_crossings():
+        crossings = []
+        counts = defaultdict(int)
+        faults = []
+        for net in sorted(set(driver) | set(loads)):
+            crossings.extend(net_crossings(net, faults))
+        for direction, port, group, net, targets in crossings:
+            counts[(direction, group, port)] += 1
+        return crossings, counts, faults
+
+    def net_crossings(net, faults):
+        found = []
         source = driver.get(net)
         source_port = member[source[1]] if source and source[0] == "cell" else -1
         entered = set()
@@ -456,17 +482,44 @@ def main():
                     entered.add(load_port)
                 outside.append(load)
         for port in sorted(entered):
-            group = input_group(net, port)
+            try:
+                group = input_group(net, port)
+            except Unclassified as fault:
+                faults.append(fault)
+                continue
             if group is not None:
                 targets = sorted({netlist.cells[load[1]][0] for load in loads[net]
                                   if load[0] == "cell" and load[2] is not None and member[load[1]] == port})
-                crossings.append(("input", port, group, net, targets))
-                counts[("input", group, port)] += 1
+                found.append(("input", port, group, net, targets))
         if source_port >= 0 and outside:
-            group = output_group(net, source_port, outside)
+            try:
+                group = output_group(net, source_port, outside)
+            except Unclassified as fault:
+                faults.append(fault)
+                return found
             targets = ["@output" if load[0] == "output" else netlist.cells[load[1]][0] for load in outside]
-            crossings.append(("output", source_port, group, net, targets))
-            counts[("output", group, source_port)] += 1
+            found.append(("output", source_port, group, net, targets))
+        return found
+
+    # Synthesis can pull the first gates of a neighbouring unit into a port's cone. The
+    # arbiter compares the QoS of a port's read and write heads, and that comparator
+    # sees only the port's own pins, so the source rule counts it in the port. The last
+    # gate of a grant can feed only the port's FIFO, so the load rule counts it in. The
+    # crossing at such a gate fits no pin group, so we move the gate out of the port once
+    # and classify again, and anything that still fits no group stops the run.
+    crossings, counts, faults = find_crossings()
+    moved = []
+    if faults:
+        for fault in faults:
+            if not fault.cells:
+                raise SystemExit(fault.message)
+            for index in fault.cells:
+                if member[index] >= 0:
+                    member[index] = -1
+                    moved.append(index)
+        crossings, counts, faults = find_crossings()
+        if faults:
+            raise SystemExit(faults[0].message)
 
     with open(args.output, "w") as table:
         for direction, port, group, net, targets in sorted(crossings, key=lambda c: c[:4]):
@@ -478,6 +531,9 @@ def main():
     for port in member:
         cells[port] += 1
     print("port_boundary: cells per port " + ", ".join(f"{port}: {cells[port]}" for port in ports))
+    if moved:
+        print(f"port_boundary: {len(moved)} cells moved out of their port: "
+              + ", ".join(sorted(netlist.cells[index][0] for index in moved)))
     for direction, group in sorted({(key[0], key[1]) for key in counts}):
         figures = ", ".join(str(counts[(direction, group, port)]) for port in ports)
         print(f"port_boundary: {direction} {group}: {figures}")
