@@ -359,7 +359,9 @@ step that `make pnr` repeats for every unit of its list. The AXI port's third
 run lost its detailed routing twice to the out-of-memory killer, so the flow's
 remaining steps were run again twice on the same work folder from its global
 route database, the last time with eight threads instead of three, and then
-checked with `make pnr-check`.
+checked with `make pnr-check`. The two-channel AXI port takes the delays of its
+subchannel-side pins from `syn/port_delays_dual.sdc`, which `make
+port-delays-dual` derives from the flat two-channel netlist.
 
 | unit (build), run | reached | routed nets | DRC | setup WC | hold BC | cells | macros | utilization | run time | peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -379,6 +381,7 @@ checked with `make pnr-check`.
 | AXI port (server), third, detailed route continued from its global route | detailed route killed by the out-of-memory killer in its third pass (14.3 GB) while `.ci/run` ran | 0 of 20,487 | 4,057 after the first pass, 730 after the second | +274.7 ps | -0.2 ps | 17,313 | 21 | 26.6% | 55 min | 14.0 GB |
 | AXI port (server), third, detailed route continued again with the machine to itself | final report, pass | 20,492 of 20,492 | 0 | +268.7 ps | +36.4 ps | 17,318 | 21 | 26.6% | 38 min | 15.6 GB |
 | port arbiter (dual), first | final report, pass | 10,031 of 10,031 | 0 | +52.4 ps | +36.9 ps | 8,871 | 0 | 17.5% | 23 min | 3.8 GB |
+| AXI port (dual), first, with the pin delays of `make port-delays-dual` | clock tree; global route and the later steps were still running when the row was written | 0 of 34,593 | not run | +66.8 ps | -6.3 ps | 28,756 | 40 | 26.9% | 8 min | 1.0 GB |
 
 The gate-level checks ran on the flat netlists that `make synth-<build>` wrote
 from commit fd56d71, whose RTL has not changed since, with the testbench of
