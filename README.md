@@ -401,9 +401,27 @@ checks with the same cycle counts.
 
 The two-channel build.
 
-- The build's closure has not been done: its flat synthesis and static
-  timing (`make synth-dual`, `make sta-dual`, target below 500,000 cells at
-  333 MHz), the layouts of the units it changed.
+- Layouts of the units it changed (`make pnr-unit UNIT=<module>
+  BUILD_KIND=dual`, then `make pnr-check`): the registers, init and power,
+  bandwidth caps, patrol scrub and port arbiter pass with every net routed,
+  no DRC violation and positive slack at both corners, and the timing
+  engine's repeat on the current RTL (server) passes with +138.0 ps setup and
+  +37.2 ps hold, 12,170 of 12,170 nets. The data path misses after two
+  attempts: global routing left 477 overflowing places at the common
+  placement density and 51 at density 0.25 (`syn/config.mk`), near the pin
+  edges, with +254.7 ps setup and +0.1 ps hold after clock tree synthesis
+  (`make pnr-stage`). The AXI port's first run, with the pin delays from the
+  flat netlist (`make port-delays-dual`, `syn/port_delays_dual.sdc`), reached
+  clock tree synthesis with +66.8 ps setup and -6.3 ps hold before repair,
+  and its global route showed 2,721 overflowing places between the columns
+  of the return-bank macros in its first iterations; its result was not
+  known at the landing.
+- The merged state of this work was not run through `.ci/run` before it
+  landed. Its parts were run one by one: `make test-regs` (1,737, 1,737 and
+  1,887 passed), the scheduler tests on all three builds, `dual_return_race`
+  and the twelve two-channel tests, the five random tests on 20 seeds of
+  every build (300 passed, `make test-seeds TB_COVERAGE= -j3`), the mutant
+  rows of the fifth draw and the sby-only proofs of m19 and m30.
 - `dual_cap_rotate` takes every grant cycle of the capped port from the
   rotation rule, which needs the cycle in which the first window starts. The
   test reads "the cycle after `WINDOW` becomes nonzero" as two cycles after
