@@ -81,13 +81,17 @@ TB_BINS   := $(TB_BUILD)/server/Vcmb_tb_top $(TB_BUILD)/edge/Vcmb_tb_top $(TB_BU
 
 tb-build: $(TB_BINS)
 
+# The file built marks a finished binary, so a waiting job (the top-level mutant lane of
+# .ci/run) can start on one build while the others still compile
 $(TB_BINS): $(TB_BUILD)/%/Vcmb_tb_top: $(TB_SRC) $(TB_COVER_SRC) $(TB_INC) $(TB_RTL)
 	@mkdir -p $(TB_BUILD)/$*
+	@rm -f $(TB_BUILD)/$*/built
 	@echo "verilator: testbench, $* build"
 	@$(VERILATOR) $(TB_FLAGS) $(TB_COVERAGE) $(call TB_GFLAGS,$*) -j $(TB_JOBS) \
 	  -Mdir $(TB_BUILD)/$*/obj -o ../Vcmb_tb_top -f $(call TB_FLIST,$*) $(TB_CHK) $(TB_SRC) $(TB_COVER_SRC) \
 	  > $(TB_BUILD)/$*/build.log 2>&1 || { grep -E "%Error" $(TB_BUILD)/$*/build.log | head -n 30; \
 	  tail -n 5 $(TB_BUILD)/$*/build.log; exit 1; }
+	@touch $(TB_BUILD)/$*/built
 
 # One result file per build and test; a failing test does not stop the others, and a run
 # needs only its own build, so TB_BUILDS=server builds and runs the server build alone
