@@ -33,7 +33,7 @@ include mk/coverage.mk
 include mk/gate.mk
 
 # Lint: Verilator -Wall and slang on each shipped build, design and checkers
-lint: lint-server lint-edge lint-dual
+lint: lint-server lint-edge lint-dual mutants-check
 
 lint-server:
 	$(VERILATOR) --lint-only -Wall --top-module cmb_ddrc -GEdge=0 $(WAIVERS) -f $(SERVER_F) -f $(CHK_F)

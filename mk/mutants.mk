@@ -13,7 +13,7 @@ MUTANT_TB_OPT   ?=
 MUTANT_UNIT_OPT ?=
 export MUTANT_TB_OPT MUTANT_UNIT_OPT
 
-.PHONY: mutants mutants-unit
+.PHONY: mutants mutants-unit mutants-check
 
 # Every row in its own copy under build/mutants, JOBS rows at a time. The
 # verdicts come from the report, so a failing row does not stop the others.
@@ -28,3 +28,7 @@ mutants-unit:
 	  xargs -r -P $(JOBS) -n 1 $(MUTANTS) run --jobs $(MUTANT_JOBS) \
 	  --timeout $(if $(filter dual,$(MUTANT_TARGET)),$(MUTANT_TIMEOUT_DUAL),$(MUTANT_TIMEOUT)) || true
 	@$(MUTANTS) report --target $(MUTANT_TARGET)
+
+# Every row's line is still in the RTL, by its number or its unique text
+mutants-check:
+	@$(MUTANTS) check

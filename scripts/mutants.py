@@ -11,6 +11,7 @@
   record [ID ...]             copy those results into the table's result column
   ids [--target T] [--longest-first]
                               the ids of the table, for make
+  check                       fail when a row's line is no longer in the RTL
 """
 
 import argparse
@@ -1254,6 +1255,21 @@ def command_ids(args):
     return 0
 
 
+def command_check(args):
+    """Every row's line is still found, so a rewrite that loses one fails early."""
+    rows = read_table()[1]
+    gone = []
+    for row in rows:
+        source = REPO / "rtl" / row["unit"]
+        lines = source.read_text().split("\n") if source.exists() else []
+        if current_line(row, lines) is None:
+            gone.append(row)
+    for row in gone:
+        print(f"mutants: {row['id']} line gone ({row['unit']}:{row['line']}): {row['old'].strip()}")
+    print(f"mutants: table check, {len(rows)} rows, {len(gone)} lines not found")
+    return 1 if gone or not rows else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -1276,9 +1292,11 @@ def main():
     ids = sub.add_parser("ids")
     ids.add_argument("--target", choices=SHARES)
     ids.add_argument("--longest-first", action="store_true")
+    sub.add_parser("check")
     args = parser.parse_args()
     handler = {"draw": command_draw, "apply": command_apply, "run": command_run,
-               "report": command_report, "record": command_record, "ids": command_ids}[args.command]
+               "report": command_report, "record": command_record, "ids": command_ids,
+               "check": command_check}[args.command]
     return handler(args) or 0
 
 

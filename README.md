@@ -83,7 +83,7 @@ registers through `include/cmb_ddrc_regs.h`.
 ## Running
 
 ```
-make lint      # Verilator -Wall and slang, all three builds
+make lint      # Verilator -Wall and slang, all three builds, and the mutant table's lines
 make test      # unit benches and top-level tests, all three builds
 make elab      # Yosys read_slang: no latch, loop, undriven or multiply driven net
 make coverage  # line, branch and cover-point coverage, from the runs of make test
@@ -105,7 +105,7 @@ make mutant-proof MUTANT=<row> [AGAINST=<row>]  # equivalence proof of a survivi
 CI runs `.ci/run`, which installs the Debian package `ccache` and the Python
 package `galois`. It runs four lanes side by side: the three top-level testbench
 builds, then `make test` and `make coverage`; the top-level share of the
-mutants once those builds are done; the scheduler's share; and `make lint`,
+mutants once the server build is done; the scheduler's share; and `make lint`,
 `make elab`, the unit benches with coverage, `make formal` and the ECC and
 register shares. The top-level testbench is built once per build with coverage
 instrumentation, so the passing runs of `make test` give `make coverage` its
