@@ -351,8 +351,8 @@ parasitics extracted from the routed wires, and a stopped run its slack after
 clock tree synthesis with placement parasitics (`make pnr-stage`). Run time
 and peak memory are the sum and the largest of the finished steps, on the
 shared machine. The third run of the data path was made on commit 8122060,
-whose data path is the release's, the timing engine's run on 9b516dd, before
-the bank-wait slot fix in its readiness, the two-channel runs
+whose data path is the release's, the timing engine's first run on 9b516dd, before
+the bank-wait slot fix in its readiness, its repeat and the two-channel runs
 (`BUILD_KIND=dual`) on the two-channel RTL of commit fac97a0, and the other
 runs on the release RTL. Each unit's run is `make pnr-unit UNIT=<module> BUILD_KIND=<build>`, the
 step that `make pnr` repeats for every unit of its list. The AXI port's third
@@ -382,6 +382,13 @@ port-delays-dual` derives from the flat two-channel netlist.
 | AXI port (server), third, detailed route continued again with the machine to itself | final report, pass | 20,492 of 20,492 | 0 | +268.7 ps | +36.4 ps | 17,318 | 21 | 26.6% | 38 min | 15.6 GB |
 | port arbiter (dual), first | final report, pass | 10,031 of 10,031 | 0 | +52.4 ps | +36.9 ps | 8,871 | 0 | 17.5% | 23 min | 3.8 GB |
 | AXI port (dual), first, with the pin delays of `make port-delays-dual` | clock tree; global route and the later steps were still running when the row was written | 0 of 34,593 | not run | +66.8 ps | -6.3 ps | 28,756 | 40 | 26.9% | 8 min | 1.0 GB |
+| timing engine (server), repeat on the two-channel RTL | final report, pass | 12,170 of 12,170 | 0 | +138.0 ps | +37.2 ps | 11,943 | not recorded | 25.6% | 67 min | 4.7 GB |
+| registers (dual), first | final report, pass | 7,397 of 7,397 | 0 | +439.4 ps | +37.8 ps | 7,142 | not recorded | 26.8% | 18 min | 3.4 GB |
+| init and power (dual), first | final report, pass | 1,787 of 1,787 | 0 | +1,057.5 ps | +17.3 ps | 1,618 | 1 | 21.6% | 5 min | 1.7 GB |
+| bandwidth caps (dual), first | final report, pass | 2,027 of 2,027 | 0 | +1,230.6 ps | +49.9 ps | 1,890 | not recorded | 14.5% | 6 min | 2.5 GB |
+| patrol scrub (dual), first | final report, pass | 2,043 of 2,043 | 0 | +684.7 ps | +40.3 ps | 1,872 | not recorded | 10.5% | 4 min | 1.9 GB |
+| data path (dual), first | global route left 477 overflowing places | 0 | not run | not recorded | not recorded | not recorded | 10 | not recorded | 78 min | not recorded |
+| data path (dual), second, at `PLACE_DENSITY` 0.25 | clock tree; global route left 51 overflowing places near the pin edges | 0 | not run | +254.7 ps | +0.1 ps | 31,356 | 10 | 5.4% | 22 min | 1.7 GB |
 
 The gate-level checks ran on the flat netlists that `make synth-<build>` wrote
 from commit fd56d71, whose RTL has not changed since, with the testbench of
@@ -485,8 +492,9 @@ Misses against the requirements and the unit lines.
   layout table), the AXI port on its third run, whose detailed routing was
   killed twice by the out-of-memory killer while other jobs shared the
   machine and finished when it was run again from the same global route with
-  the machine to itself. The timing engine's layout ran before the bank-wait
-  slot fix in its readiness (one function) and has not been repeated.
+  the machine to itself. The timing engine's first layout ran before the
+  bank-wait slot fix in its readiness, and its repeat on the two-channel RTL
+  passes (server, +138.0 ps setup and +37.2 ps hold).
 - The unit lines of the queues with scheduler (40,000 server and 20,000 edge
   per subchannel) and the timing engine (9,000) are missed: the scheduler is
   52,180 (server, before the open-row change) and 26,660 (edge) per
