@@ -45,6 +45,11 @@ crossings in OpenSTA and writes ``syn/port_delays_dual.sdc``. The port's unit
 layout and ``make sta-unit`` read that file in the two-channel build. Every
 other unit, and the port in the other builds, keeps the rule.
 
+The Tcl script loads the two corners, the netlist and the constraints through
+``syn/sta_load.tcl``, the same script that ``make sta`` uses. It stops with a
+message when no fast-corner libraries are given (``CMB_LIBS_BC``), because
+every minimum delay is timed at BC.
+
 Flat synthesis keeps the names of flops and macros but not those of the
 combinational cells, so a cell is counted in a port when every flop it feeds,
 or every flop that feeds it, is in that port. For each group, the input

@@ -45,4 +45,4 @@ if { [info exists ::env(CMB_PORT_DELAYS)] && $::env(CMB_PORT_DELAYS) ne "" } {
 set_false_path -from [get_ports {rst_n por_n}]
 
 # Before placement the synchronized reset drives every flop through an unbuffered
-# net, so syn/sta.tcl times data pins only (no recovery or removal checks)
+# net, so syn/sta_load.tcl times data pins only (no recovery or removal checks)

@@ -1,17 +1,7 @@
 # Pin delays of cmb_axi_port from the flat netlist of a build: sta -exit syn/port_delays.tcl,
-# with CMB_LIBS, CMB_LIBS_BC, CMB_NETLIST, CMB_SDC, CMB_CROSSINGS (syn/port_boundary.py),
-# CMB_MARGIN (ps), CMB_BUILD, CMB_FRAGMENT and CMB_REPORT set.
-define_corners WC BC
-foreach lib $::env(CMB_LIBS) {
-  read_liberty -corner WC $lib
-}
-foreach lib $::env(CMB_LIBS_BC) {
-  read_liberty -corner BC $lib
-}
-read_verilog $::env(CMB_NETLIST)
-link_design cmb_ddrc
-read_sdc $::env(CMB_SDC)
-set sta_recovery_removal_checks_enabled 0
+# with CMB_LIBS, CMB_LIBS_BC, CMB_NETLIST, CMB_SDC (read by syn/sta_load.tcl), CMB_CROSSINGS
+# (syn/port_boundary.py), CMB_MARGIN (ps), CMB_BUILD, CMB_FRAGMENT and CMB_REPORT set.
+source [file join [file dirname [info script]] sta_load.tcl]
 
 set period [get_property [get_clocks clk] period]
 set margin $::env(CMB_MARGIN)

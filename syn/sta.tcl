@@ -1,24 +1,7 @@
 # Static timing of a synthesized netlist: setup at the slow corner (WC) and hold at
 # the fast corner (BC). sta -exit syn/sta.tcl, with CMB_LIBS (WC), CMB_LIBS_BC,
-# CMB_NETLIST, CMB_SDC and CMB_REPORT set.
-if { ![info exists ::env(CMB_LIBS_BC)] || [llength $::env(CMB_LIBS_BC)] == 0 } {
-  puts "STA: no fast-corner libraries (CMB_LIBS_BC)"
-  exit 1
-}
-
-define_corners WC BC
-foreach lib $::env(CMB_LIBS) {
-  read_liberty -corner WC $lib
-}
-foreach lib $::env(CMB_LIBS_BC) {
-  read_liberty -corner BC $lib
-}
-read_verilog $::env(CMB_NETLIST)
-link_design cmb_ddrc
-read_sdc $::env(CMB_SDC)
-
-# Before placement the reset tree is not buffered, so only data pins are timed
-set sta_recovery_removal_checks_enabled 0
+# CMB_NETLIST, CMB_SDC (read by syn/sta_load.tcl) and CMB_REPORT set.
+source [file join [file dirname [info script]] sta_load.tcl]
 
 proc worst_slack { corner delay } {
   set paths [find_timing_paths -scenes $corner -path_delay $delay -group_path_count 1]
