@@ -260,70 +260,62 @@ def main():
     for target in alias:
         loads[resolve(target)].extend(loads.pop(target, []))
 
-    # Registers and block ports that reach every net, forward
-    fanin = {}
-    for net in list(driver):
-        if net in fanin:
-            continue
-        stack = [net]
-        while stack:
-            current = stack[-1]
-            if current in fanin:
-                stack.pop()
-                continue
-            source = driver.get(current)
-            if source is None:
-                fanin[current] = 0
-                stack.pop()
-            elif source[0] == "input":
-                fanin[current] = block_bit[current]
-                stack.pop()
-            elif sequential[source[1]]:
-                fanin[current] = cell_tag[source[1]]
-                stack.pop()
-            else:
-                pending = [bit for bit in cell_inputs[source[1]] if bit not in fanin]
+    # Registers and block ports on the far side of every net, depth first. A leaf is
+    # a register, a macro or a block pin. A combinational cell passes on the union of
+    # its neighbours.
+    def reach(nets, leaf, neighbours):
+        mask_of = {}
+        for net in nets:
+            stack = [net]
+            while stack:
+                current = stack[-1]
+                if current in mask_of:
+                    stack.pop()
+                    continue
+                following = neighbours(current)
+                pending = [bit for bit in following if bit not in mask_of]
                 if pending:
                     stack.extend(pending)
-                else:
-                    mask = 0
-                    for bit in cell_inputs[source[1]]:
-                        mask |= fanin[bit]
-                    for bit in cell_outputs[source[1]]:
-                        fanin[bit] = mask
-                    stack.pop()
-
-    # Registers and block ports that every net reaches, backward
-    fanout = {}
-    for net in list(loads):
-        if net in fanout:
-            continue
-        stack = [net]
-        while stack:
-            current = stack[-1]
-            if current in fanout:
-                stack.pop()
-                continue
-            pending = []
-            mask = 0
-            for load in loads.get(current, []):
-                if load[0] == "output":
-                    mask |= block_bit[load[3]]
-                elif load[2] is None:
                     continue
-                elif sequential[load[1]]:
-                    mask |= cell_tag[load[1]]
-                else:
-                    for bit in cell_outputs[load[1]]:
-                        if bit not in fanout:
-                            pending.append(bit)
-                        else:
-                            mask |= fanout[bit]
-            if pending:
-                stack.extend(pending)
-            else:
-                fanout[current] = mask
+                mask = leaf(current)
+                for bit in following:
+                    mask |= mask_of[bit]
+                mask_of[current] = mask
                 stack.pop()
+        return mask_of
+
+    # Forward, by driver
+    def source_leaf(net):
+        source = driver.get(net)
+        if source is None:
+            return 0
+        if source[0] == "input":
+            return block_bit[net]
+        return cell_tag[source[1]] if sequential[source[1]] else 0
+
+    def source_inputs(net):
+        source = driver.get(net)
+        if source is None or source[0] == "input" or sequential[source[1]]:
+            return []
+        return cell_inputs[source[1]]
+
+    # Backward, by loads. A clock pin ends the path without a tag.
+    def load_leaf(net):
+        mask = 0
+        for load in loads.get(net, []):
+            if load[0] == "output":
+                mask |= block_bit[load[3]]
+            elif load[2] is not None and sequential[load[1]]:
+                mask |= cell_tag[load[1]]
+        return mask
+
+    def load_outputs(net):
+        return [bit for load in loads.get(net, [])
+                if load[0] == "cell" and load[2] is not None and not sequential[load[1]]
+                for bit in cell_outputs[load[1]]]
+
+    fanin = reach(list(driver), source_leaf, source_inputs)
+    fanout = reach(list(loads), load_leaf, load_outputs)
 
     # Ports and their tags
     port_mask = defaultdict(int)
