@@ -17,7 +17,10 @@ the design out unit by unit. ``make pnr-unit UNIT=<module>`` takes one unit from
 elaborated build, with the parameters of that instance, and runs it through
 synthesis, floorplan, placement, clock tree, routing and the final report.
 ``make pnr`` runs the list of units one after the other and fails if any of
-them fails.
+them fails. Layouts started from one checkout also wait for each other on a
+lock in its build folder (``PNR_LOCK``), because a detailed router can take
+16 GB. Two checkouts with their own build folders do not wait for each other
+unless both set ``PNR_LOCK`` to the same file.
 
 Constraints of a unit alone
 ---------------------------
@@ -169,7 +172,9 @@ and the X check fails when Icarus reports a port of the netlist whose width
 differs from its connection.
 
 ``make gate-smoke-<build>`` builds the top-level testbench and reference model
-with Verilator against the netlist and runs the ``smoke`` test. The standard
+with Verilator against the netlist and runs the ``smoke`` test. The Verilator
+builds of one checkout run one at a time, under a lock in its build folder
+(``HEAVY``), as the layouts do. The standard
 cells come from the platform's Verilog models. Verilator does not take the
 UDP tables of the sequential models, so the flops come from the platform's
 ``dff.v`` and from ``dv/gate/cmb_asap7_seq.v``. The reset flop there follows

@@ -1,6 +1,6 @@
 # Gate-level checks of the synthesized whole-build netlists (outside CI)
 GATE_BUILD    := $(BUILD)/gate
-HEAVY         ?= flock /tmp/cmb_heavy.lock
+HEAVY         ?= flock $(BUILD)/heavy.lock
 IVERILOG      ?= iverilog
 VVP           ?= vvp
 ASAP7_VERILOG := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -23,7 +23,10 @@ gate-xcheck: gate-xcheck-server gate-xcheck-edge gate-xcheck-dual
 # into a netlist, so the build leaves them out. The netlist's top has no Edge or
 # Channels parameter to take (PINNOTFOUND), but the testbench still needs both for its
 # own port widths and models. CMB_GATE_NETLIST is defined for testbench code that
-# reaches into the design by hierarchical name.
+# reaches into the design by hierarchical name. The Verilator build runs under HEAVY, a
+# lock in the build folder, so the builds of one checkout run one at a time, because the
+# two-channel build alone takes about 9 GB. Checkouts that share a machine can give HEAVY
+# one lock file between them.
 gate-smoke-server gate-smoke-edge gate-smoke-dual: gate-smoke-%:
 	@test -f $(call GATE_NETLIST,$*) || { echo "gate-smoke-$*: no netlist, run make synth-$* first"; exit 1; }
 	@mkdir -p $(GATE_BUILD)/$*

@@ -94,9 +94,11 @@ port-delays-dual:
 	  $(STA) -no_init -no_splash -exit syn/port_delays.tcl
 
 # Layout of one unit at its size in the build, through the flow's final report
-# (outside CI): make pnr-unit UNIT=cmb_datapath BUILD_KIND=server
+# (outside CI): make pnr-unit UNIT=cmb_datapath BUILD_KIND=server. The flow runs under
+# PNR_LOCK, so layouts started from one checkout wait for each other, because one
+# detailed router can take 16 GB. Checkouts that share a machine can set one PNR_LOCK.
 PNR_JOBS  ?= 3
-PNR_LOCK  ?= /tmp/cmb_pnr.lock
+PNR_LOCK  ?= $(BUILD)/pnr.lock
 PNR_UNITS ?= server:cmb_axi_port server:cmb_datapath server:cmb_bank_timing edge:cmb_sched \
              server:cmb_refresh_rh server:cmb_slot_packer server:cmb_port_arb server:cmb_regs \
              server:cmb_init_power
