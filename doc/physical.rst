@@ -17,7 +17,10 @@ the design out unit by unit. ``make pnr-unit UNIT=<module>`` takes one unit from
 elaborated build, with the parameters of that instance, and runs it through
 synthesis, floorplan, placement, clock tree, routing and the final report.
 ``make pnr`` runs the list of units one after the other and fails if any of
-them fails.
+them fails. Layouts started from one checkout also wait for each other on a
+lock in its build folder (``PNR_LOCK``), because a detailed router can take
+16 GB. Two checkouts with their own build folders do not wait for each other
+unless both set ``PNR_LOCK`` to the same file.
 
 Constraints of a unit alone
 ---------------------------
@@ -44,6 +47,11 @@ group of ``cmb_axi_port``, and then ``syn/port_delays.tcl``, which times the
 crossings in OpenSTA and writes ``syn/port_delays_dual.sdc``. The port's unit
 layout and ``make sta-unit`` read that file in the two-channel build. Every
 other unit, and the port in the other builds, keeps the rule.
+
+The Tcl script loads the two corners, the netlist and the constraints through
+``syn/sta_load.tcl``, the same script that ``make sta`` uses. It stops with a
+message when no fast-corner libraries are given (``CMB_LIBS_BC``), because
+every minimum delay is timed at BC.
 
 Flat synthesis keeps the names of flops and macros but not those of the
 combinational cells, so a cell is counted in a port when every flop it feeds,
@@ -164,7 +172,9 @@ and the X check fails when Icarus reports a port of the netlist whose width
 differs from its connection.
 
 ``make gate-smoke-<build>`` builds the top-level testbench and reference model
-with Verilator against the netlist and runs the ``smoke`` test. The standard
+with Verilator against the netlist and runs the ``smoke`` test. The Verilator
+builds of one checkout run one at a time, under a lock in its build folder
+(``HEAVY``), as the layouts do. The standard
 cells come from the platform's Verilog models. Verilator does not take the
 UDP tables of the sequential models, so the flops come from the platform's
 ``dff.v`` and from ``dv/gate/cmb_asap7_seq.v``. The reset flop there follows
