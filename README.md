@@ -382,6 +382,7 @@ port-delays-dual` derives from the flat two-channel netlist.
 | AXI port (server), third, detailed route continued again with the machine to itself | final report, pass | 20,492 of 20,492 | 0 | +268.7 ps | +36.4 ps | 17,318 | 21 | 26.6% | 38 min | 15.6 GB |
 | port arbiter (dual), first | final report, pass | 10,031 of 10,031 | 0 | +52.4 ps | +36.9 ps | 8,871 | 0 | 17.5% | 23 min | 3.8 GB |
 | AXI port (dual), first, with the pin delays of `make port-delays-dual` | clock tree; global route and the later steps were still running when the row was written | 0 of 34,593 | not run | +66.8 ps | -6.3 ps | 28,756 | 40 | 26.9% | 8 min | 1.0 GB |
+| data path (dual), third, with its pins five tracks apart | global route with no overflow after one extra iteration; detailed route stopped at 10% of its first pass, after 26 minutes with 11.6 GB in memory and 13.4 GB in swap, to free the shared machine (its 26 minutes are in the run time) | 0 of 29,062 | 0 at 10% of the first pass | +294.5 ps | +0.3 ps | 23,274 | 10 | 5.7% | 80 min | 12.0 GB |
 
 The gate-level checks ran on the flat netlists that `make synth-<build>` wrote
 from commit fd56d71, whose RTL has not changed since, with the testbench of
