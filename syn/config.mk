@@ -60,7 +60,7 @@ ifeq ($(CMB_UNIT)-$(CMB_BUILD),cmb_datapath-dual)
 export PLACE_DENSITY = 0.25
 
 # The pin placer packs pins two tracks apart on the edges nearest the cells, and it put
-# 4,800 of the 7,400 pins on the left edge (M4 and M6 full along all of it) and most of
+# 4,800 of the 7,400 pins on the left edge (M4 and M6 full along most of it) and most of
 # the rest on the bottom. Five tracks apart, the slots of the die hold the pins only if
 # every edge takes a share, and the horizontal routes leave the left edge between pins.
 export PLACE_PINS_ARGS = -min_distance 5 -min_distance_in_tracks
