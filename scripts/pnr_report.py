@@ -120,7 +120,9 @@ def run_cost(log_dir):
     reached = None
     unfinished = None
     for log in logs:
-        match = STEP_LINE.search(read(log))
+        text = read(log)
+        # time still prints its figures for a step that a signal ended
+        match = None if "Command terminated by signal" in text else STEP_LINE.search(text)
         if not match:
             if unfinished is not None:
                 raise ReportError(f"no elapsed time in {unfinished} or {log}")

@@ -389,7 +389,7 @@ port-delays-dual` derives from the flat two-channel netlist.
 | patrol scrub (dual), first | final report, pass | 2,043 of 2,043 | 0 | +684.7 ps | +40.3 ps | 1,872 | not recorded | 10.5% | 4 min | 1.9 GB |
 | data path (dual), first | global route left 477 overflowing places | 0 | not run | not recorded | not recorded | not recorded | 10 | not recorded | 78 min | not recorded |
 | data path (dual), second, at `PLACE_DENSITY` 0.25 | clock tree; global route left 51 overflowing places near the pin edges | 0 | not run | +254.7 ps | +0.1 ps | 31,356 | 10 | 5.4% | 22 min | 1.7 GB |
-| data path (dual), third, with its pins five tracks apart | global route with no overflow after one extra iteration; detailed route stopped at 10% of its first pass, after 26 minutes with 11.6 GB in memory and 13.4 GB in swap, to free the shared machine (its 26 minutes are in the run time) | 0 of 29,062 | 0 at 10% of the first pass | +294.5 ps | +0.3 ps | 23,274 | 10 | 5.7% | 80 min | 12.0 GB |
+| data path (dual), third, with its pins five tracks apart | global route with no overflow after one extra iteration; detailed route stopped by hand at 10% of its first pass after 26 minutes, with 11.6 GB in memory and 13.4 GB in swap, to free the shared machine | 0 of 29,062 | 0 at 10% of the first pass | +294.5 ps | +0.3 ps | 23,274 | 10 | 5.7% | 54 min | 1.9 GB |
 
 The gate-level checks ran on the flat netlists that `make synth-<build>` wrote
 from commit fd56d71, whose RTL has not changed since, with the testbench of
