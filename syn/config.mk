@@ -63,5 +63,10 @@ endif
 # The two-channel AXI port takes its pin delays from the build's flat netlist
 ifeq ($(CMB_UNIT)-$(CMB_BUILD),cmb_axi_port-dual)
 export CMB_PORT_DELAYS = $(CMB_TOP)/syn/port_delays_dual.sdc
+
+# Keep 12 um between the return-bank register files stacked in a column, so that routes
+# on M2 and M4 can cross the column between them. The macros block M1 to M4, and with the
+# common 2 um the only horizontal layer across a column of them was M6.
+export MACRO_PLACE_HALO = 8 6
 endif
 endif
