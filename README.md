@@ -382,6 +382,7 @@ port-delays-dual` derives from the flat two-channel netlist.
 | AXI port (server), third, detailed route continued again with the machine to itself | final report, pass | 20,492 of 20,492 | 0 | +268.7 ps | +36.4 ps | 17,318 | 21 | 26.6% | 38 min | 15.6 GB |
 | port arbiter (dual), first | final report, pass | 10,031 of 10,031 | 0 | +52.4 ps | +36.9 ps | 8,871 | 0 | 17.5% | 23 min | 3.8 GB |
 | AXI port (dual), first, with the pin delays of `make port-delays-dual` | clock tree; global route and the later steps were still running when the row was written | 0 of 34,593 | not run | +66.8 ps | -6.3 ps | 28,756 | 40 | 26.9% | 8 min | 1.0 GB |
+| AXI port (dual), second, with 6 um above and below every macro | clock tree; global route still running when the row was written, in a second round of 30 iterations after the first round left overflow of 2,223, 1,006, 554, 1,215 and 658 at iterations 5 to 25 (802 at the fifth of the second round), mostly where M6 alone crosses the return-bank macros nearest the standard cells | 0 of 31,479 | not run | +117.1 ps | -0.3 ps | 25,648 | 40 | 26.8% | 16 min | 1.0 GB |
 
 The gate-level checks ran on the flat netlists that `make synth-<build>` wrote
 from commit fd56d71, whose RTL has not changed since, with the testbench of
