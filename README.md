@@ -381,7 +381,7 @@ port-delays-dual` derives from the flat two-channel netlist.
 | AXI port (server), third, detailed route continued from its global route | detailed route killed by the out-of-memory killer in its third pass (14.3 GB) while `.ci/run` ran | 0 of 20,487 | 4,057 after the first pass, 730 after the second | +274.7 ps | -0.2 ps | 17,313 | 21 | 26.6% | 55 min | 14.0 GB |
 | AXI port (server), third, detailed route continued again with the machine to itself | final report, pass | 20,492 of 20,492 | 0 | +268.7 ps | +36.4 ps | 17,318 | 21 | 26.6% | 38 min | 15.6 GB |
 | port arbiter (dual), first | final report, pass | 10,031 of 10,031 | 0 | +52.4 ps | +36.9 ps | 8,871 | 0 | 17.5% | 23 min | 3.8 GB |
-| AXI port (dual), first, with the pin delays of `make port-delays-dual` | clock tree; global route and the later steps were still running when the row was written | 0 of 34,593 | not run | +66.8 ps | -6.3 ps | 28,756 | 40 | 26.9% | 8 min | 1.0 GB |
+| AXI port (dual), first, with the pin delays of `make port-delays-dual` | clock tree; global route showed 2,721 overflowing places between the return-bank macro columns in its first iterations, and its later result was lost with its work folder | 0 of 34,593 | not run | +66.8 ps | -6.3 ps | 28,756 | 40 | 26.9% | 8 min | 1.0 GB |
 | timing engine (server), repeat on the two-channel RTL | final report, pass | 12,170 of 12,170 | 0 | +138.0 ps | +37.2 ps | 11,943 | not recorded | 25.6% | 67 min | 4.7 GB |
 | registers (dual), first | final report, pass | 7,397 of 7,397 | 0 | +439.4 ps | +37.8 ps | 7,142 | not recorded | 26.8% | 18 min | 3.4 GB |
 | init and power (dual), first | final report, pass | 1,787 of 1,787 | 0 | +1,057.5 ps | +17.3 ps | 1,618 | 1 | 21.6% | 5 min | 1.7 GB |
