@@ -16,6 +16,7 @@ TB_TESTS_DUAL_OWN := dual_map_full dual_same_id_split dual_outstanding_32 dual_r
              dual_partial_fetch dual_cap_rotate dual_all_ports_write dual_list_power \
              dual_reset_midburst_sr dual_reset_alone dual_device_fault dual_map_refused \
              dual_return_race
+TB_TESTS_DUAL_OWN += read_after_b phy_delay_split
 TB_TESTS_DUAL_SKIP :=
 TB_TESTS_DUAL_ALL := $(filter-out $(TB_TESTS_DUAL_SKIP),$(TB_TESTS)) $(TB_TESTS_DUAL_OWN)
 # The random tests, which make test-seeds also runs over many seeds
