@@ -131,6 +131,26 @@ coverage figures and cover points is not known.
 | the five random tests of `make test-seeds` (`TB_TESTS_RANDOM`) | `make test-top` | `make test-top` |
 | the other 49, `perf_stream`, `perf_random`, `perf_latency` and `watermark_qos` among them | `make test-top` | `make test-dual-rest` |
 
+Two of the two-channel build's own tests drive requests that meet where no
+other test does. `read_after_b` fills the write queue of one subchannel behind
+a list that only waits, so that the line of a port 0 write burst on that
+subchannel waits at the head of its port while the burst's lines on the other
+subchannels are queued. A partial write to the same line from port 1 and a read
+of the whole span from port 2 race the burst, and in the cycle after port 0's
+B handshake ports 1 to 3 read the span, the held line and the burst's own
+shape. By the ordering rules those reads return port 0's bytes (or port 1's,
+whose write is not ordered against it). Each of the four subchannels is held
+once for each shape: whole lines, partial lines, a WRAP that starts inside a
+line, and narrow beats. `phy_delay_split` gives the channels different PHY
+delays, which no other test changes from their reset values. It runs four
+settings of `RD_LAT` and `WR_DLY` (8 and 6 on channel 0 with 19 and 13 on
+channel 1, then 23 and 31 with 1 and 3, 5 and 4 with 6 and 5, and 1 and 3 with
+31 and 30). In each, every port writes lines of its own, full and partial, on
+all four subchannels, and every WR of such a line is checked against the
+fetch rule of its port. Same-ID pairs then read the slow channel's line first,
+and random bursts of every shape run with R and B held back. The two tests
+compile for every build but are listed for the two-channel build only.
+
 Every run ends with a statistics line that gives, among the scoreboard's
 counts, the DIMM model's own count of REFab, REFsb, RFMab and RFMsb commands on
 each subchannel. The masters, the APB driver, the address map and the tests
