@@ -149,7 +149,8 @@ channel 1, then 23 and 31 with 1 and 3, 5 and 4 with 6 and 5, and 1 and 3 with
 all four subchannels, and every WR of such a line is checked against the
 fetch rule of its port. Same-ID pairs then read the slow channel's line first,
 and random bursts of every shape run with R and B held back. The two tests
-compile for every build but are listed for the two-channel build only.
+are written for every build, but only the two-channel build has run them, so
+they are listed for that build alone.
 
 Every run ends with a statistics line that gives, among the scoreboard's
 counts, the DIMM model's own count of REFab, REFsb, RFMab and RFMsb commands on
