@@ -411,7 +411,7 @@ port-delays-dual` derives from the flat two-channel netlist.
 | data path (dual), first | global route left 477 overflowing places | 0 | not run | not recorded | not recorded | not recorded | 10 | not recorded | 78 min | not recorded |
 | data path (dual), second, at `PLACE_DENSITY` 0.25 | clock tree; global route left 51 overflowing places near the pin edges | 0 | not run | +254.7 ps | +0.1 ps | 31,356 | 10 | 5.4% | 22 min | 1.7 GB |
 | data path (dual), third, with its pins five tracks apart | global route with no overflow after one extra iteration; detailed route stopped by hand at 10% of its first pass after 26 minutes, with 11.6 GB in memory and 13.4 GB in swap, to free the shared machine | 0 of 29,062 | 0 at 10% of the first pass | +294.5 ps | +0.3 ps | 23,274 | 10 | 5.7% | 54 min | 1.9 GB |
-| AXI port (dual), second, with 6 um above and below every macro | clock tree; global route still running when the row was written, in a second round of 30 iterations after the first round left overflow of 2,223, 1,006, 554, 1,215 and 658 at iterations 5 to 25 (802 at the fifth of the second round), mostly where M6 alone crosses the return-bank macros nearest the standard cells | 0 of 31,479 | not run | +117.1 ps | -0.3 ps | 25,648 | 40 | 26.8% | 16 min | 1.0 GB |
+| AXI port (dual), second, with 6 um above and below every macro | clock tree; global route did not converge, and the run ended without a result at the 12th iteration of a second round of 30, after the first round left overflow of 2,223, 1,006, 554, 1,215 and 658 at iterations 5 to 25 (802 at the fifth of the second round), mostly where M6 alone crosses the return-bank macros nearest the standard cells | 0 of 31,479 | not run | +117.1 ps | -0.3 ps | 25,648 | 40 | 26.8% | 16 min | 1.0 GB |
 
 The gate-level checks ran on the flat netlists that `make synth-<build>` wrote
 from commit fd56d71, whose RTL has not changed since, with the testbench of
