@@ -436,22 +436,30 @@ The two-channel build.
   bandwidth caps, patrol scrub and port arbiter pass with every net routed,
   no DRC violation and positive slack at both corners, and the timing
   engine's repeat on the current RTL (server) passes with +138.0 ps setup and
-  +37.2 ps hold, 12,170 of 12,170 nets. The data path misses after two
-  attempts: global routing left 477 overflowing places at the common
-  placement density and 51 at density 0.25 (`syn/config.mk`), near the pin
-  edges, with +254.7 ps setup and +0.1 ps hold after clock tree synthesis
-  (`make pnr-stage`). The AXI port's first run, with the pin delays from the
-  flat netlist (`make port-delays-dual`, `syn/port_delays_dual.sdc`), reached
-  clock tree synthesis with +66.8 ps setup and -6.3 ps hold before repair,
-  and its global route showed 2,721 overflowing places between the columns
-  of the return-bank macros in its first iterations; its result was not
-  known at the landing.
-- The merged state of this work was not run through `.ci/run` before it
-  landed. Its parts were run one by one: `make test-regs` (1,737, 1,737 and
-  1,887 passed), the scheduler tests on all three builds, `dual_return_race`
-  and the twelve two-channel tests, the five random tests on 20 seeds of
-  every build (300 passed, `make test-seeds TB_COVERAGE= -j3`), the mutant
-  rows of the fifth draw and the sby-only proofs of m19 and m30.
+  +37.2 ps hold, 12,170 of 12,170 nets. The data path and the AXI port miss
+  after two attempts each (see the layout table).
+- The two-channel data path's global route overflowed near its pin edges in
+  its first two runs (477 places at the common placement density, 51 at
+  density 0.25). The pin placer had packed 4,800 of its 7,400 pins on the left
+  edge two tracks apart. A third run with the pins at least five tracks apart
+  (`PLACE_PINS_ARGS` in `syn/config.mk`), which spreads them over all four
+  edges, routed globally with no overflow, +294.5 ps setup and +0.3 ps hold
+  after clock tree synthesis. Its detailed route needed more than the 23 GB
+  of the machine (11.6 GB in memory and 13.4 GB in swap at 10% of its first
+  pass) and was stopped. The die is sized for the pins at about 6% cell use,
+  and the macro placer puts the ten macros on the left and bottom edges. A
+  smaller die with the macros in the middle was not tried.
+- The two-channel AXI port's global route overflows where its 32 return-bank
+  register files stand in columns. Each has its 208 pins on one edge and
+  blocks M1 to M4, so only M6 crosses a column. The first run (common unit
+  halo of 8 um by 2 um) showed 2,721 overflowing places between the columns,
+  and its result was lost with its work folder. The second, with 6 um above
+  and below every macro (`syn/config.mk`), left 658 overflowing places after
+  30 iterations, mostly on the M6 crossings over the columns nearest the
+  cells, and ended without a result in a second round. It reached clock tree
+  synthesis with +117.1 ps setup and -0.3 ps hold before repair. A placement
+  of the return banks in two blocks with their pins facing the middle (halo
+  4 um by 10 um) was placed but not routed.
 - `dual_cap_rotate` takes every grant cycle of the capped port from the
   rotation rule, which needs the cycle in which the first window starts. The
   test reads "the cycle after `WINDOW` becomes nonzero" as two cycles after
