@@ -12,10 +12,17 @@ FORMAL_LIMIT ?= 1800
 FORMAL_PROOFS := txn_queue sched timing_bank timing_group axi_port_rd refresh_rh_debt refresh_rh_count \
                  refresh_rh_reset sched_rfm bw_cap
 
+# Proofs outside CI (make formal-deep). The port's induction runs on a copy of
+# the package with 8 return slots, because at 16 and 32 the solver did not
+# finish within half an hour.
+FORMAL_DEEP_PROOFS ?= axi_port_rd_deep axi_port_rd_induct
+FORMAL_INDUCT_SLOTS  ?= 8
+FORMAL_INDUCT_SLOT_W ?= 3
+
 # One-line faults, one per proof
 FORMAL_MUTANTS ?= $(TOP)/formal/cmb_formal_mutants.txt
 
-.PHONY: formal formal-mutants mutant-proof
+.PHONY: formal formal-deep formal-mutants mutant-proof
 
 # A proof passes only when SymbiYosys reports PASS within the limit
 formal:
@@ -34,6 +41,35 @@ formal:
 	  fi; \
 	done; \
 	echo "formal: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+# The induction proof reads the package copy in place of rtl/cmb_pkg.sv
+formal-deep:
+	@mkdir -p $(FORMAL_BUILD)/deep
+	@sed -e 's/ReturnSlots = 32;/ReturnSlots = $(FORMAL_INDUCT_SLOTS);/' \
+	     -e 's/ReturnSlotW = 5;/ReturnSlotW = $(FORMAL_INDUCT_SLOT_W);/' \
+	     $(TOP)/rtl/cmb_pkg.sv > $(FORMAL_BUILD)/deep/cmb_pkg.sv
+	@grep -q 'ReturnSlots = $(FORMAL_INDUCT_SLOTS);' $(FORMAL_BUILD)/deep/cmb_pkg.sv || \
+	  { echo "formal-deep: the return slot count was not set in the package copy"; exit 1; }
+	@pass=0; fail=0; \
+	for proof in $(FORMAL_DEEP_PROOFS); do \
+	  sby_file=$(TOP)/formal/cmb_$$proof.sby; \
+	  if [ $$proof = axi_port_rd_induct ]; then \
+	    sed -e "s#^../rtl/cmb_pkg.sv\$$#$(FORMAL_BUILD)/deep/cmb_pkg.sv#" $$sby_file > $(FORMAL_BUILD)/deep/cmb_$$proof.sby; \
+	    sby_file=$(FORMAL_BUILD)/deep/cmb_$$proof.sby; \
+	  fi; \
+	  start=$$(date +%s); \
+	  (cd $(TOP)/formal && timeout $(FORMAL_LIMIT) $(SBY) -f -d $(FORMAL_BUILD)/$$proof $$sby_file) \
+	    > $(FORMAL_BUILD)/$$proof.log 2>&1 < /dev/null; \
+	  took=$$(( $$(date +%s) - start )); \
+	  if grep -q 'DONE (PASS' $(FORMAL_BUILD)/$$proof.log; then \
+	    pass=$$((pass + 1)); echo "PASS $$proof ($$took s)"; \
+	  else \
+	    fail=$$((fail + 1)); echo "FAIL $$proof ($$took s)"; \
+	    grep -m 5 -E 'Assert failed|failed assertion|ERROR|DONE' $(FORMAL_BUILD)/$$proof.log; \
+	  fi; \
+	done; \
+	echo "formal-deep: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
 # Each fault is applied to a copy of the RTL, and its proof must fail on it
