@@ -19,6 +19,8 @@ proof that errors, runs past its wall-clock limit (``FORMAL_LIMIT``, 1,800 s) or
 ends undecided counts as failed.
 ``make formal-mutants`` applies one-line faults to copies of the RTL in the
 build folder and expects each proof to fail on its fault.
+``make formal-deep`` runs the two longer proofs of the port, which are kept
+out of CI for their run time.
 
 Proofs
 ------
@@ -66,6 +68,16 @@ the same machine.
      - abc bmc3
      - bounded, 12 cycles
      - 29 s
+   * - axi_port_rd_deep (``make formal-deep``)
+     - as axi_port_rd
+     - smtbmc bitwuzla
+     - bounded, 14 cycles
+     - 400 s
+   * - axi_port_rd_induct (``make formal-deep``)
+     - as axi_port_rd with 8 return slots, and the chain invariants
+     - smtbmc bitwuzla
+     - unbounded (k-induction, depth 1)
+     - 14 s
    * - refresh_rh_debt
      - ``cmb_refresh_rh``, row hammer off
      - smtbmc yices
@@ -408,16 +420,90 @@ a_one_head is the property that catches the pick-while-linking race. If a new
 line links behind a slot that is picked for R in the same cycle, its ID is
 left without a head and its lines never go to R.
 
-This proof is bounded to 12 cycles, short of the 20 we aimed for. With abc
-bmc3 the twelfth cycle takes about 25 s on an idle machine and the thirteenth
-took six minutes. Yices and Boolector under smtbmc were slower. Bitwuzla
-reached 13 cycles in 48 s but needed about two and a half minutes more for the
-fourteenth, so it gains one cycle for about 20 s more than abc bmc3, which we
-have not taken. abc pdr did not converge, and a build with four return slots
-hit the same wall at the same cycle, so the limit comes from the interleavings of the ID chains rather than
-from the slot count. Twelve cycles cover reset, both bursts, linking, both
-return orders, a slot picked while a new line links and the first R beats of
-B.
+The proof in ``make formal`` is bounded to 12 cycles. With abc bmc3 the
+twelfth cycle takes about 25 s on an idle machine and the thirteenth took six
+minutes, and abc pdr does not converge on the four properties alone. Twelve
+cycles cover reset, both bursts, linking, both return orders, a slot picked
+while a new line links and the first R beats of B. ``make formal-deep`` runs
+two longer proofs of the same harness outside CI. axi_port_rd_deep takes the
+bound to 14 cycles with Bitwuzla, which fits in 10 minutes (400 s, 236 s of
+processor time, on a machine loaded about threefold). A fifteenth cycle would
+not, because the fourteenth alone took about four and a half minutes.
+axi_port_rd_induct removes the bound by k-induction.
+
+Chain invariants
+~~~~~~~~~~~~~~~~
+
+k-induction on the four properties alone fails, because the induction may
+start from states that reset cannot reach, such as a chain whose slots link
+in a loop or a second line marked as A. We close it with invariants over the
+slot flags, the next-index and slot register files, the request FIFOs, the
+splitter and the line on R. They are assertions of the harness, compiled in
+when ``CMB_CHAIN_INVARIANTS`` is defined, so the induction proves every one of
+them as well as assuming it. No assumption was added for them. The bounded
+proofs leave them out because they only slow the solver down there. The
+invariants have no checker SVA, because most of them are stated over the
+harness's own bookkeeping. In simulation the checker's a_same_id_order and
+a_one_head cover the same order.
+
+The invariants need an order of the waiting lines that does not come from the
+design. The harness keeps its own matrix ``older_q``, in which ``older_q[t][u]``
+is set when the line in slot ``t`` was allocated before the line in slot ``u``.
+A new line is younger than every other, and lines are allocated in AR order, so
+the matrix is AR order. A slot is waiting while it is busy and not on R.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Invariant
+     - Meaning
+   * - a_order
+     - the matrix is a strict total order over the waiting slots (antisymmetric
+       and transitive)
+   * - a_chain
+     - a waiting slot is head, or the successor taking over in this cycle,
+       exactly when no waiting slot of its key is older, and youngest exactly
+       when none is younger. A waiting slot that is not the youngest links to
+       the next younger waiting slot of its key.
+   * - a_youngest
+     - every key with a waiting slot has a youngest slot
+   * - a_pick_oldest
+     - a slot picked for R has no older waiting slot of its key, which is
+       same-ID order for every line, not only for A and B
+   * - a_slot_flags
+     - head and youngest flags sit only on waiting slots, a busy slot holds key
+       0 or 1 with the same ID and two beats in its register file, a line that
+       the subchannel model holds is waiting, not yet returned, in range and
+       marked as A exactly when it is A, and the error bit of a returned line
+       is set only for A
+   * - a_fifo_pointers
+     - the count and both pointers of each request FIFO agree
+   * - a_fifo_entries
+     - each FIFO entry names a waiting slot that is neither returned nor held
+       by the subchannel model, no slot is in two entries, and line bits 2 and 3
+       mark A and B exactly
+   * - a_out_line
+     - the line on R holds a busy, returned slot that is neither head nor
+       youngest, its ID, DECERR and last flag match the slot's words, its beat
+       count is 1 or 2, its error bit is set only for A, and a pending handoff
+       names a waiting slot that is not yet head
+   * - a_split_run
+     - the splitter holds a full-width INCR run from a line start, one or two
+       lines long, in lines 0 to 31 with the mark rules of the assumptions, and
+       holds A or B exactly while it is accepted and not yet allocated
+   * - a_marks
+     - A and B pass acceptance, allocation, pick for R and last beat in this
+       order, A before B, and while A waits, B is younger than A
+
+The slot count is the package constant ``ReturnSlots``, so ``make formal-deep``
+writes a copy of the package with 8 slots into the build folder and proves the
+induction there (``FORMAL_INDUCT_SLOTS`` and ``FORMAL_INDUCT_SLOT_W`` choose
+another size). Nothing in the harness or the invariants depends on the slot
+count, but the solver time grows fast with it. With 16 slots the same
+induction passed in 826 s (192 s of processor time) on a machine loaded about
+fivefold. With all 32 it had not finished after more than half an hour, so at
+32 slots the properties are proved only to the 12 and 14 cycle bounds.
 
 We also tried to prove it unbounded by k-induction (smtbmc yices at depth 12,
 with the assertions above as the only invariants). The induction step fails in
@@ -622,6 +708,10 @@ build folder and runs its proof, which must fail. The faults are listed in
      - cmb_axi_port_rd.sv
      - a line is picked for R without heading its chain
      - fails a_one_head at step 6 (27 s), and a_same_id_order at step 8 when a_one_head is removed
+   * - axi_port_rd
+     - cmb_axi_port_rd.sv
+     - a line leaves its slot on its first R beat instead of its last
+     - fails a_same_id_order at step 9 (20 s)
    * - refresh_rh_debt
      - cmb_refresh_rh.sv
      - the refresh turns urgent only above the limit

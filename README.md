@@ -88,6 +88,7 @@ make test      # unit benches and top-level tests, all three builds
 make elab      # Yosys read_slang: no latch, loop, undriven or multiply driven net
 make coverage  # line, branch and cover-point coverage, from the runs of make test
 make formal    # SymbiYosys proofs
+make formal-deep  # the port's 14-cycle bound and its k-induction with 8 return slots (outside CI)
 make mutants-unit UNIT=<ecc|regs|sched|top|dual>  # one share of the mutant table (dual outside CI)
 make model     # Murphi models (outside CI)
 make synth-<build>            # flat synthesis on ASAP7, the whole-build cell count (outside CI)
@@ -230,6 +231,8 @@ follow in parentheses.
 | Top-level tests, 54 on server and on edge, 66 on the two-channel build (its 12 own tests and every other test) | 173 passed, 0 failed, 1 known failure on the two-channel build (108 passed) | `make test-top` |
 | SymbiYosys proofs, 10 | 10 passed in 305 s: `txn_queue` 2 s, `sched` 36 s, `timing_bank` 35 s, `timing_group` 28 s, `axi_port_rd` (same-ID order over four subchannels, bounded at 12 cycles) 25 s, `refresh_rh_debt` 3 s, `refresh_rh_count` 27 s, `refresh_rh_reset` 24 s, `sched_rfm` (RFM service bound, bounded at 28 cycles) 124 s, `bw_cap` (cap window with four arbiters, k-induction) 1 s | `make formal` |
 | One-line faults of the formal proofs (13 rows), outside CI | 13 caught, in 3 min 47 s | `make formal-mutants` |
+| The port's same-ID proofs outside CI: `axi_port_rd_deep` (bounded at 14 cycles) and `axi_port_rd_induct` (k-induction over the chain invariants, 8 return slots) | 2 passed, 400 s and 14 s | `make formal-deep` |
+| The fault that frees a read slot on its first R beat (mutant m15), against the 12-cycle port proof | caught, a_same_id_order fails at step 9, 20 s | `make formal-mutants FORMAL_MUTANTS=<file with that row alone>` |
 | Coverage of lines and of if, case and `?:` arms, three builds, and the 35 cover points, from the 173 passing top-level runs and the unit benches | lines 97.1% of 2,198 and arms 92.8% of 1,020 on server and on edge, lines 97.3% of 2,231 and arms 92.5% of 1,029 on the two-channel build (need 90%), 35 of 35 cover points, 3 excluded ranges with reasons (97.6% and 93.4%) | `make coverage` |
 | Mutants of the ECC testbench's units (7 rows) | 7 killed | `make mutants-unit UNIT=ecc` |
 | Mutants of the register testbench's units (3 rows) | 2 killed, m39 proven equivalent by a sequential miter | `make mutants-unit UNIT=regs` |
@@ -581,9 +584,11 @@ Open checks and weaknesses.
   server build, with the earlier random numbers).
 - Verilator counts an `if` arm whose only statement is `return` as never
   taken, which lowers the branch figure slightly (`doc/coverage.rst`).
-- The port same-ID proof is bounded at 12 cycles, because k-induction fails
-  from states that reset cannot reach and closing it needs per-ID chain
-  invariants over the slot files.
+- The port same-ID proof is unbounded only with 8 return slots (and with 16 in
+  a run of 826 s), by k-induction over per-ID chain invariants (`make
+  formal-deep`). With all 32 slots the induction did not finish within half an
+  hour, so at 32 the properties are proved to 12 cycles in `make formal` and
+  to 14 cycles in `make formal-deep`.
 - Design review of the port rework: a 64-byte WRAP write that starts inside a
   line is two partial writes, so it does not clear a poisoned line (the
   specification says so). A port takes W at about two thirds of a beat per
