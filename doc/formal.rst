@@ -427,8 +427,9 @@ cycles cover reset, both bursts, linking, both return orders, a slot picked
 while a new line links and the first R beats of B. ``make formal-deep`` runs
 two longer proofs of the same harness outside CI. axi_port_rd_deep takes the
 bound to 14 cycles with Bitwuzla, which fits in 10 minutes (400 s, 236 s of
-processor time, on a machine loaded about threefold). A fifteenth cycle would
-not, because the fourteenth alone took about four and a half minutes.
+processor time, on a machine loaded about threefold). We did not run a
+fifteenth cycle, because the fourteenth alone took about four and a half
+minutes.
 axi_port_rd_induct removes the bound by k-induction.
 
 Chain invariants
@@ -501,9 +502,11 @@ writes a copy of the package with 8 slots into the build folder and proves the
 induction there (``FORMAL_INDUCT_SLOTS`` and ``FORMAL_INDUCT_SLOT_W`` choose
 another size). Nothing in the harness or the invariants depends on the slot
 count, but the solver time grows fast with it. With 16 slots the same
-induction passed in 826 s (192 s of processor time) on a machine loaded about
-fivefold. With all 32 it had not finished after more than half an hour, so at
-32 slots the properties are proved only to the 12 and 14 cycle bounds.
+induction passed in 274 s (``make formal-deep FORMAL_DEEP_PROOFS=axi_port_rd_induct
+FORMAL_INDUCT_SLOTS=16 FORMAL_INDUCT_SLOT_W=4``) on a machine loaded about
+threefold. With all 32 we stopped it undecided after an hour (38 minutes of
+processor time), so at 32 slots the properties are proved only to the 12 and
+14 cycle bounds.
 
 We also tried to prove it unbounded by k-induction (smtbmc yices at depth 12,
 with the assertions above as the only invariants). The induction step fails in

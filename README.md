@@ -585,8 +585,8 @@ Open checks and weaknesses.
 - Verilator counts an `if` arm whose only statement is `return` as never
   taken, which lowers the branch figure slightly (`doc/coverage.rst`).
 - The port same-ID proof is unbounded only with 8 return slots (and with 16 in
-  a run of 826 s), by k-induction over per-ID chain invariants (`make
-  formal-deep`). With all 32 slots the induction did not finish within half an
+  274 s, `FORMAL_INDUCT_SLOTS=16 FORMAL_INDUCT_SLOT_W=4`), by k-induction over per-ID chain invariants (`make
+  formal-deep`). With all 32 slots the induction was stopped undecided after an
   hour, so at 32 the properties are proved to 12 cycles in `make formal` and
   to 14 cycles in `make formal-deep`.
 - Design review of the port rework: a 64-byte WRAP write that starts inside a
