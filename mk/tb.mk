@@ -8,14 +8,16 @@ TB_TESTS  := smoke regs random_mix random_hot backpressure watermark_qos out_of_
              sched_reorder sched_bg_stream sched_hit_cap sched_merge_stream sched_watermark_share ref_same_bank rh_rfm_block rh_rfm_hammer rh_refsb_decrement ref_rh_corner rh_rfm_order rh_rfm_kept_refsb rh_rfm_kept_pd \
              ref_act_same_cycle arb_qos arb_aging arb_cap same_id_split \
              power_idle power_sr_debt power_sr_command reset_in_power_down reset_in_self_refresh \
-             reset_sr_exit scrub chipkill_line irq sb_selfcheck model_cases
+             reset_sr_exit scrub chipkill_line irq sb_selfcheck model_cases \
+             reset_first_cycle reset_por_alone
 TB_TESTS_server := $(TB_TESTS)
 TB_TESTS_edge   := $(TB_TESTS)
 # The two-channel build runs every test above that applies to it, and its own tests
 TB_TESTS_DUAL_OWN := dual_map_full dual_same_id_split dual_outstanding_32 dual_return_four \
              dual_partial_fetch dual_cap_rotate dual_all_ports_write dual_list_power \
              dual_reset_midburst_sr dual_reset_alone dual_device_fault dual_map_refused \
-             dual_return_race
+             dual_return_race \
+             dual_dram_reset_one
 TB_TESTS_DUAL_SKIP :=
 TB_TESTS_DUAL_ALL := $(filter-out $(TB_TESTS_DUAL_SKIP),$(TB_TESTS)) $(TB_TESTS_DUAL_OWN)
 # The random tests, which make test-seeds also runs over many seeds
