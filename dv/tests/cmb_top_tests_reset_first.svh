@@ -4,7 +4,7 @@
 // Watch while a reset is asserted
 // ---------------------------------------------------------------------------
 
-localparam int unsigned FirstPdIdle = 32'h00F0_0000;
+localparam int unsigned FirstPdIdle = 32'h0000_FFF0;
 localparam int unsigned FirstSrIdle = 32'h00FF_0000;
 localparam int unsigned FirstRefreshReset = 32'h0000_0220;
 
