@@ -1226,6 +1226,7 @@ endtask
 `include "cmb_top_tests_reset.svh"
 `include "cmb_top_tests_dual.svh"
 `include "cmb_top_tests_probe.svh"
+`include "cmb_top_tests_reset_first.svh"
 
 // ---------------------------------------------------------------------------
 // Dispatch
