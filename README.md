@@ -251,7 +251,7 @@ follow in parentheses.
 | DIMM model self-test | 139 passed, 0 failed | `make test-dimm` |
 | Top-level tests, 54 on server and on edge, 66 on the two-channel build (its 12 own tests and every other test) | 173 passed, 0 failed, 1 known failure on the two-channel build (108 passed) | `make test-top` |
 | SymbiYosys proofs, 10 | 10 passed in 305 s: `txn_queue` 2 s, `sched` 36 s, `timing_bank` 35 s, `timing_group` 28 s, `axi_port_rd` (same-ID order over four subchannels, bounded at 12 cycles) 25 s, `refresh_rh_debt` 3 s, `refresh_rh_count` 27 s, `refresh_rh_reset` 24 s, `sched_rfm` (RFM service bound, bounded at 28 cycles) 124 s, `bw_cap` (cap window with four arbiters, k-induction) 1 s | `make formal` |
-| One-line faults of the formal proofs (13 rows), outside CI | 13 caught, in 3 min 47 s | `make formal-mutants` |
+| One-line faults of the formal proofs (16 rows), outside CI | 16 caught, in 2 min 31 s | `make formal-mutants` |
 | The port's same-ID proofs outside CI: `axi_port_rd_deep` (bounded at 14 cycles) and `axi_port_rd_induct` (k-induction over the chain invariants, 8 return slots) | 2 passed, 400 s and 14 s | `make formal-deep` |
 | The fault that frees a read slot on its first R beat (mutant m15), against the 12-cycle port proof | caught, a_same_id_order fails at step 9, 20 s | `make formal-mutants FORMAL_MUTANTS=<file with that row alone>` |
 | Coverage of lines and of if, case and `?:` arms, three builds, and the 35 cover points, from the 173 passing top-level runs and the unit benches | lines 97.1% of 2,198 and arms 92.8% of 1,020 on server and on edge, lines 97.3% of 2,231 and arms 92.5% of 1,029 on the two-channel build (need 90%), 35 of 35 cover points, 3 excluded ranges with reasons (97.6% and 93.4%) | `make coverage` |
