@@ -1,7 +1,7 @@
 # Top-level testbench: one binary per build, each build running its own test list
 TB_BUILD  := $(BUILD)/tb
 TB_BUILDS ?= server edge dual
-TB_TESTS  := smoke regs random_mix random_hot backpressure watermark_qos out_of_range same_id_reverse poison partial_chain \
+TB_TESTS  := smoke regs random_mix random_hot random_rfm backpressure watermark_qos out_of_range same_id_reverse poison partial_chain \
              wrap_poison ecc reset_ctrl_alone power_min_time rh_reset sr_entry_open_page list_act_queued \
              same_cycle_return bypass_return reset_traffic reset_midburst \
              perf_stream perf_random perf_mix perf_latency \
@@ -19,7 +19,7 @@ TB_TESTS_DUAL_OWN := dual_map_full dual_same_id_split dual_outstanding_32 dual_r
 TB_TESTS_DUAL_SKIP :=
 TB_TESTS_DUAL_ALL := $(filter-out $(TB_TESTS_DUAL_SKIP),$(TB_TESTS)) $(TB_TESTS_DUAL_OWN)
 # The random tests, which make test-seeds also runs over many seeds
-TB_TESTS_RANDOM := random_mix random_hot backpressure reset_traffic perf_mix
+TB_TESTS_RANDOM := random_mix random_hot random_rfm backpressure reset_traffic perf_mix
 # With TB_DUAL_SPLIT=1 the two-channel build runs only its own tests and the random tests
 # under make test-top, and the rest of its list under make test-dual-rest
 TB_DUAL_SPLIT ?= 0
@@ -27,7 +27,7 @@ TB_TESTS_DUAL_CI   := $(filter $(TB_TESTS_DUAL_OWN) $(TB_TESTS_RANDOM),$(TB_TEST
 TB_TESTS_DUAL_REST := $(filter-out $(TB_TESTS_DUAL_CI),$(TB_TESTS_DUAL_ALL))
 TB_TESTS_dual   := $(if $(filter 1,$(TB_DUAL_SPLIT)),$(TB_TESTS_DUAL_CI),$(TB_TESTS_DUAL_ALL))
 # The longest runs start first, so the last wave of a parallel make is short
-TB_FIRST  := random_mix random_hot backpressure reset_traffic perf_stream perf_random perf_mix \
+TB_FIRST  := random_mix random_hot random_rfm backpressure reset_traffic perf_stream perf_random perf_mix \
              watermark_qos out_of_range
 TB_ORDER   = $(filter $(TB_FIRST),$(1)) $(filter-out $(TB_FIRST),$(1))
 TB_SEED   ?= 1

@@ -1225,6 +1225,7 @@ endtask
 `include "cmb_top_tests_power.svh"
 `include "cmb_top_tests_reset.svh"
 `include "cmb_top_tests_dual.svh"
+`include "cmb_top_tests_rfm.svh"
 
 // ---------------------------------------------------------------------------
 // Dispatch
