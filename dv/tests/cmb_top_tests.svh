@@ -1227,6 +1227,7 @@ endtask
 `include "cmb_top_tests_dual.svh"
 `include "cmb_top_tests_probe.svh"
 `include "cmb_top_tests_reset_first.svh"
+`include "cmb_top_tests_rfm.svh"
 
 // ---------------------------------------------------------------------------
 // Dispatch
