@@ -16,7 +16,7 @@ int unsigned         first_valid_in_reset = 0;
 int unsigned         first_ports_valid_at_release = 0;
 int unsigned         first_faults = 0;
 
-function void first_fault(string msg);
+function automatic void first_fault(string msg);
   first_faults++;
   if (first_faults <= 12) check(1'b0, msg);
   else test_errors++;

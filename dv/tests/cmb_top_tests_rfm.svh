@@ -48,7 +48,7 @@ localparam int unsigned RandomRfmResumedMinimum = 5;
 
 // Per subchannel, three banks of different indices, each with four hot rows of two lines, so
 // that the hot lines keep missing and every bank crosses the thresholds many times
-function void random_rfm_hot_set(ref longint unsigned hot[$]);
+function automatic void random_rfm_hot_set(ref longint unsigned hot[$]);
   for (int s = 0; s < NumSc; s++) begin
     int unsigned first_index;
     first_index = test_rng.range(3);
