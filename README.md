@@ -38,14 +38,14 @@ violation and positive slack at both corners. What is missed is listed under
 Known issues.
 
 The two-channel build, the first item of the later work, is in RTL and
-tested at the top level. Its twelve own tests and every other top-level test
-run on it. All passed in the `.ci/run` below but `sched_watermark_share`,
-which passes since its read stream was split over the two channels. It meets
-the performance targets over four subchannels in the same tests, with a
-patrol scrub interval of its own. Its random tests pass on 20 seeds, its
+tested at the top level. Its sixteen own tests and every other top-level
+test run on it, and all passed in the `.ci/run` below. It meets the
+performance targets over four subchannels in the same tests, with a patrol
+scrub interval of its own. Its first five random tests pass on 20 seeds,
+while `random_rfm` fails on some seeds of every build (see Known issues). Its
 flat netlist meets the cell limit and the clock and passes both gate-level
-checks. The layouts of its changed units are not all done (see Known issues),
-so it is not yet part of a release.
+checks. The layouts of its data path and AXI port miss after two attempts
+each (see Known issues), so it is not yet part of a release.
 
 ## Builds
 
@@ -117,20 +117,19 @@ listed in `dv/tests/known_failures.txt` are reported as known failures and do
 not fail `make test`. At the end `.ci/run` prints the time of each part.
 
 By default `make test-top` runs the whole list of every build. With
-`TB_DUAL_SPLIT=1` it runs only 19 tests on the two-channel build, and `make
-test-dual-rest` runs the other 49 outside CI. `make coverage` then takes the
-two-channel build's figure from the 19 runs, and its streaming, random-read
+`TB_DUAL_SPLIT=1` it runs only 22 tests on the two-channel build, and `make
+test-dual-rest` runs the other 51 outside CI. `make coverage` then takes the
+two-channel build's figure from the 22 runs, and its streaming, random-read
 and latency figures come from `make test-dual-rest`. CI keeps the default,
-whose `make -n test-top` gives the same 174 runs as before the option was
-added. Neither `make coverage` nor `.ci/run` has been run with
-`TB_DUAL_SPLIT=1`, so whether the 19 runs reach the two-channel build's
+whose `make -n test-top` gives all 187 runs. Neither `make coverage` nor `.ci/run` has been run with
+`TB_DUAL_SPLIT=1`, so whether the 22 runs reach the two-channel build's
 coverage figures and cover points is not known.
 
 | two-channel tests | `TB_DUAL_SPLIT=0` (default) | `TB_DUAL_SPLIT=1` |
 |---|---|---|
-| its twelve own tests (`TB_TESTS_DUAL_OWN`) | `make test-top` | `make test-top` |
+| its sixteen own tests (`TB_TESTS_DUAL_OWN`) | `make test-top` | `make test-top` |
 | the six random tests of `make test-seeds` (`TB_TESTS_RANDOM`) | `make test-top` | `make test-top` |
-| the other 49, `perf_stream`, `perf_random`, `perf_latency` and `watermark_qos` among them | `make test-top` | `make test-dual-rest` |
+| the other 51, `perf_stream`, `perf_random`, `perf_latency` and `watermark_qos` among them | `make test-top` | `make test-dual-rest` |
 
 Two of the two-channel build's own tests drive requests that meet where no
 other test does. `read_after_b` fills the write queue of one subchannel behind
