@@ -152,6 +152,22 @@ and random bursts of every shape run with R and B held back. The two tests
 are written for every build, but only the two-channel build has run them, so
 they are listed for that build alone.
 
+Three tests take each reset input alone and in traffic, with accesses from
+the first cycle after it. `reset_first_cycle` pulses `rst_n` with the DIMM
+awake, once idle and once with every port busy, and keeps AR, AW and W valid
+on every port from the first edge after the release. No port may be ready,
+hold a response or drive a valid slot while the reset is low, the registers
+must read their reset values afterwards, and every port must take its
+transfer in its first ready cycle. `reset_por_alone` does the same with
+`por_n` alone, which also takes `dram_reset_n` low and loses the DRAM's
+contents, so every line is written again before it is read. On the
+two-channel build `dual_dram_reset_one` resets the DRAM of one channel
+through the command list while all eight ports run traffic, once per
+channel. The other channel's pin must not move, no command may reach the
+reset channel's subchannels while its pin is low, and reads and writes sent
+to it from the first cycle after the pin rises must complete with their
+data.
+
 Every run ends with a statistics line that gives, among the scoreboard's
 counts, the DIMM model's own count of REFab, REFsb, RFMab and RFMsb commands on
 each subchannel. The masters, the APB driver, the address map and the tests
@@ -662,6 +678,17 @@ Row hammer.
 
 Open checks and weaknesses.
 
+- The DIMM model keeps its banks' open rows through a DRAM reset, where a
+  device closes every bank. `reset_por_alone` therefore adds a PREA to its
+  power-up list after the reset, which a device would take as a no-op, so
+  that the model does not report the first REFab against a bank opened
+  before the reset. The model's self-test asserts the kept state, and it was
+  not changed.
+- In `dual_dram_reset_one` a read held on port 0 toward the reset channel was
+  accepted only after the command list ended, 213 and 618 cycles after the
+  pin rose, because the ports' queues were full while the schedulers were
+  held. The specification says that queued requests wait but gives no bound
+  on when a port accepts again.
 - The readiness look-ahead and the new close rule of this release were
   reviewed after they were built, not before. The review found one low finding, which is open: a PRE or ACT judged ready two cycles ahead can lose its slots to the CAS and ACT placed before it in the placement cycle, which costs it one cycle (design review, Review of the readiness look-ahead). The trace of the random-read drop found a second fault there, the bank-wait slot, which is fixed.
 - The random tests have had two sweeps of 20 seeds, on the release RTL (two
