@@ -237,40 +237,38 @@ byte for byte at every level, and so were their logs apart from the times.
 | `-O1` | 501 s (1,043 processor-s) | 14.0 | 12.0 s | 31.3 s | 5.3 s |
 | `-O2` | 857 s (2,244 processor-s) | 8.0 | 9.8 s | 24.4 s | 4.0 s |
 
-The `.ci/run` that added the two-channel build took 2,558 s (43 minutes) on a
-clean clone of commit 50761e1 with an empty HOME, on the 8-core machine, against
-2,143 s for release 1.0 (commit dfd4039). The third
-testbench build and the 66 runs of the two-channel build added most of the
-difference. Its parts, from the table that `.ci/run` prints (load is the mean
-load average while the part ran, start is seconds from the start of the run):
+The last `.ci/run` took 2,435 s (41 minutes) on a clean clone of commit
+4814b65 with an empty HOME, on the 8-core machine with no other work but one
+short simulation, against 2,143 s for release 1.0 (commit dfd4039). The third
+testbench build and the 73 runs of the two-channel build added most of the
+difference. The top-level mutant copies start once the server testbench is
+built, which took them off the end of the run. Its parts, from the table that
+`.ci/run` prints (load is the mean load average while the part ran, start is
+seconds from the start of the run):
 
 | part | make target | time | load | start |
 |---|---|---|---|---|
-| top-level testbench builds with coverage, cold object cache | `make -j3 tb-build TB_JOBS=4` | 1,154 s | 5.7 | 0 s |
-| top-level and unit tests | `make -j8 test` | 1,086 s | 13.2 | 1,154 s |
-| unit benches with coverage | `make -j2 coverage-units` | 465 s | 7.0 | 0 s |
-| coverage merge and thresholds | `make -j8 coverage` | 8 s | 10.0 | 2,240 s |
-| lint, three builds | `make -j2 lint` | 93 s | 6.3 | 465 s |
-| elaboration, three builds | `make -j2 elab` | 54 s | 5.3 | 558 s |
-| proofs | `make formal` | 305 s | 4.4 | 612 s |
-| ECC mutants | `make mutants-unit UNIT=ecc JOBS=2` | 79 s | 4.5 | 917 s |
-| register mutants | `make mutants-unit UNIT=regs JOBS=2` | 381 s | 9.0 | 996 s |
-| scheduler mutants | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` | 511 s | 7.0 | 0 s |
-| top-level mutants | `make mutants-unit UNIT=top JOBS=3 MUTANT_JOBS=2 MUTANT_TIMEOUT=3600` | 1,401 s | 11.3 | 1,156 s |
+| top-level testbench builds with coverage, cold object cache | `make -j3 tb-build TB_JOBS=4` | 1,182 s | 6.9 | 0 s |
+| top-level and unit tests | `make -j8 test` | 1,207 s | 14.9 | 1,182 s |
+| unit benches with coverage | `make -j2 coverage-units` | 507 s | 7.9 | 0 s |
+| coverage merge and thresholds | `make -j8 coverage` | 9 s | 9.1 | 2,389 s |
+| lint, three builds | `make -j2 lint` | 94 s | 8.6 | 507 s |
+| elaboration, three builds | `make -j2 elab` | 55 s | 7.2 | 601 s |
+| proofs | `make formal` | 296 s | 4.7 | 656 s |
+| ECC mutants | `make mutants-unit UNIT=ecc JOBS=2` | 82 s | 4.7 | 952 s |
+| register mutants | `make mutants-unit UNIT=regs JOBS=2` | 859 s | 14.8 | 1,034 s |
+| scheduler mutants | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` | 614 s | 8.0 | 0 s |
+| top-level mutants | `make mutants-unit UNIT=top JOBS=3 MUTANT_JOBS=2 MUTANT_TIMEOUT=3600` | 1,424 s | 13.7 | 1,011 s |
 
-The lane of the testbench builds, `make test` and `make coverage` sets the
-time, and the half hour that the project aims at is not reached (see Known
-issues).
+The lane of the testbench builds, `make test` and `make coverage` and the lane
+of the top-level mutants both end at about 2,435 s, and the 36 minutes of the
+previous measure are not reached (see Known issues).
 
 ## Measured results
 
 Unless a row says otherwise, these figures come from the run of `.ci/run` on
-a clean clone of commit 50761e1 with an empty HOME, which added the
-two-channel build (7,694 checks passed, 0 failed, `dual.sched_watermark_share`
-reported as a known failure). An earlier run on commit 0a2641d had also failed
-`dual.bypass_return`, whose test asked for bank group 10 with eight ports; the
-test was fixed before this run. The release's own figures, where they differ,
-follow in parentheses.
+a clean clone of commit 4814b65 with an empty HOME (8,012 checks passed, 0
+failed). The release's own figures, where they differ, follow in parentheses.
 
 | measurement | figure | make target |
 |---|---|---|
@@ -278,16 +276,16 @@ follow in parentheses.
 | Elaboration, three builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | ECC codeword and line tests against the galois vectors, poison proof | 2,242 passed, 0 failed | `make test-ecc`, `make ecc-vectors-check` |
 | Scheduler testbench (14 server and 12 edge runs) | 26 passed, 0 failed | `make test-sched` |
-| Register test through the C header (DPI-C), three builds | 1,637 passed on server and on edge, 1,787 on the two-channel build, 0 failed (1,601 each) | `make test-regs` |
+| Register test through the C header (DPI-C), three builds | 1,737 passed on server and on edge, 1,887 on the two-channel build, 0 failed (1,601 each) | `make test-regs` |
 | DIMM model self-test | 139 passed, 0 failed | `make test-dimm` |
-| Top-level tests, 54 on server and on edge, 66 on the two-channel build (its 12 own tests and every other test) | 173 passed, 0 failed, 1 known failure on the two-channel build (108 passed) | `make test-top` |
-| SymbiYosys proofs, 10 | 10 passed in 305 s: `txn_queue` 2 s, `sched` 36 s, `timing_bank` 35 s, `timing_group` 28 s, `axi_port_rd` (same-ID order over four subchannels, bounded at 12 cycles) 25 s, `refresh_rh_debt` 3 s, `refresh_rh_count` 27 s, `refresh_rh_reset` 24 s, `sched_rfm` (RFM service bound, bounded at 28 cycles) 124 s, `bw_cap` (cap window with four arbiters, k-induction) 1 s | `make formal` |
+| Top-level tests, 57 on server and on edge, 73 on the two-channel build (its 16 own tests and every other test) | 187 passed, 0 failed, 0 known failures | `make test-top` |
+| SymbiYosys proofs, 10 | 10 passed in 296 s: `txn_queue` 2 s, `sched` 23 s, `timing_bank` 46 s, `timing_group` 40 s, `axi_port_rd` (same-ID order over four subchannels, bounded at 12 cycles) 33 s, `refresh_rh_debt` 3 s, `refresh_rh_count` 27 s, `refresh_rh_reset` 23 s, `sched_rfm` (RFM service bound, bounded at 28 cycles) 98 s, `bw_cap` (cap window with four arbiters, k-induction) 1 s | `make formal` |
 | One-line faults of the formal proofs (16 rows), outside CI | 16 caught, in 2 min 31 s | `make formal-mutants` |
 | The port's same-ID proofs outside CI: `axi_port_rd_deep` (bounded at 14 cycles) and `axi_port_rd_induct` (k-induction over the chain invariants, 8 return slots) | 2 passed, 400 s and 14 s | `make formal-deep` |
 | The fault that frees a read slot on its first R beat (mutant m15), against the 12-cycle port proof | caught, a_same_id_order fails at step 9, 20 s | `make formal-mutants FORMAL_MUTANTS=<file with that row alone>` |
-| Coverage of lines and of if, case and `?:` arms, three builds, and the 35 cover points, from the 173 passing top-level runs and the unit benches | lines 97.1% of 2,198 and arms 92.8% of 1,020 on server and on edge, lines 97.3% of 2,231 and arms 92.5% of 1,029 on the two-channel build (need 90%), 35 of 35 cover points, 3 excluded ranges with reasons (97.6% and 93.4%) | `make coverage` |
+| Coverage of lines and of if, case and `?:` arms, three builds, and the cover points, from the 187 passing top-level runs and the unit benches | lines 97.1% of 2,198 and arms 93.0% of 1,020 on server and on edge, lines 97.4% of 2,224 and arms 92.9% of 1,027 on the two-channel build (need 90%), 40 of 40 cover points (35 common and 5 of the two-channel build), 3 excluded ranges with reasons (97.6% and 93.4%) | `make coverage` |
 | Mutants of the ECC testbench's units (7 rows) | 7 killed | `make mutants-unit UNIT=ecc` |
-| Mutants of the register testbench's units (3 rows) | 2 killed, m39 proven equivalent by a sequential miter | `make mutants-unit UNIT=regs` |
+| Mutants of the register testbench's units (7 rows, with the fifth draw's m41, m45, m46 and m49) | 5 killed, m39 proven equivalent by a sequential miter and m49 by eqy | `make mutants-unit UNIT=regs` |
 | Mutants of the scheduler testbench's units (6 rows) | 5 killed, m19 proven equivalent by eqy (sby strategy) | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` |
 | Mutants checked by top-level tests (14 rows, one build and one test each) | 11 killed, m30 proven equivalent by eqy (sby strategy), m06 and m38 survived as waived | `make mutants-unit UNIT=top` |
 | Mutants over the lines of the two-channel work (m41 to m52: 4 register rows, and 8 top-level rows on the two-channel build that run outside CI), on the RTL of commit fd56d71 | 11 killed (m45 once the register test checked the timing fields), m49 proven equivalent by eqy; the 8 two-channel rows took 3,592 s one after another | `scripts/mutants.py run <row>` row by row, as `make mutants-unit UNIT=dual` and `UNIT=regs` do |
@@ -589,13 +587,17 @@ Misses against the requirements and the unit lines.
   all, well inside the range between seeds (design review, Trace of the
   watermark figures, `make test-seeds TB_BUILDS=server
   SEED_TESTS="watermark_qos sched_watermark_share" SEED_COUNT=10`).
-- `.ci/run` aims at about half an hour and took 43 minutes in its last run,
-  with the two-channel build added, on the shared 8-core machine (timing
-  table above), 36 minutes in release 1.0's and 50 minutes in the run before
-  that. The testbench at `-O1` cut the runs to about a fifth of
-  their processor time, and the builds now set the time. After three
-  attempts (130 minutes, then 42 without coverage and the top-level mutants,
-  then 69 and 50 with them) this is listed.
+- `.ci/run` aims at no more than the 36 minutes of release 1.0 and took 41
+  minutes (2,435 s) in its last run, with the two-channel build and this
+  round's six new top-level tests (timing table above). The run of the last
+  landing took 45 minutes (2,685 s) and failed on a mutant row whose line had
+  moved. Starting the top-level mutant copies once the server testbench is
+  built, instead of all three, took about four minutes off, and the new tests
+  added about two minutes to `make test`. The testbench builds and `make
+  test` now set the time together with the top-level mutants. The two-channel
+  list can be split out of CI (`TB_DUAL_SPLIT=1`, `make test-dual-rest`), but
+  that was not measured, because the mutant lane ends at about the same time
+  and would also have to shrink. After these attempts this is listed.
 
 Row hammer.
 
