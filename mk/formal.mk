@@ -24,26 +24,33 @@ FORMAL_MUTANTS ?= $(TOP)/formal/cmb_formal_mutants.txt
 
 .PHONY: formal formal-deep formal-mutants mutant-proof
 
-# A proof passes only when SymbiYosys reports PASS within the limit
+# A proof passes only when SymbiYosys reports PASS within the limit: $(1) the proofs,
+# $(2) the shell expression of a proof's sby file, $(3) the summary's name
+define formal_proofs
+@pass=0; fail=0; \
+for proof in $(1); do \
+  sby_file=$(2); \
+  start=$$(date +%s); \
+  (cd $(TOP)/formal && timeout $(FORMAL_LIMIT) $(SBY) -f -d $(FORMAL_BUILD)/$$proof $$sby_file) \
+    > $(FORMAL_BUILD)/$$proof.log 2>&1 < /dev/null; \
+  took=$$(( $$(date +%s) - start )); \
+  if grep -q 'DONE (PASS' $(FORMAL_BUILD)/$$proof.log; then \
+    pass=$$((pass + 1)); echo "PASS $$proof ($$took s)"; \
+  else \
+    fail=$$((fail + 1)); echo "FAIL $$proof ($$took s)"; \
+    grep -m 5 -E 'Assert failed|failed assertion|ERROR|DONE' $(FORMAL_BUILD)/$$proof.log; \
+  fi; \
+done; \
+echo "$(3): $$pass passed, $$fail failed"; \
+[ $$fail -eq 0 ]
+endef
+
 formal:
 	@mkdir -p $(FORMAL_BUILD)
-	@pass=0; fail=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  start=$$(date +%s); \
-	  (cd $(TOP)/formal && timeout $(FORMAL_LIMIT) $(SBY) -f -d $(FORMAL_BUILD)/$$proof cmb_$$proof.sby) \
-	    > $(FORMAL_BUILD)/$$proof.log 2>&1; \
-	  took=$$(( $$(date +%s) - start )); \
-	  if grep -q 'DONE (PASS' $(FORMAL_BUILD)/$$proof.log; then \
-	    pass=$$((pass + 1)); echo "PASS $$proof ($$took s)"; \
-	  else \
-	    fail=$$((fail + 1)); echo "FAIL $$proof ($$took s)"; \
-	    grep -m 5 -E 'Assert failed|failed assertion|ERROR|DONE' $(FORMAL_BUILD)/$$proof.log; \
-	  fi; \
-	done; \
-	echo "formal: $$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	$(call formal_proofs,$(FORMAL_PROOFS),cmb_$$proof.sby,formal)
 
-# The induction proof reads the package copy in place of rtl/cmb_pkg.sv
+# The induction proof reads the package copy in place of rtl/cmb_pkg.sv, through a copy
+# of its sby file
 formal-deep:
 	@mkdir -p $(FORMAL_BUILD)/deep
 	@sed -e 's/ReturnSlots = 32;/ReturnSlots = $(FORMAL_INDUCT_SLOTS);/' \
@@ -51,26 +58,9 @@ formal-deep:
 	     $(TOP)/rtl/cmb_pkg.sv > $(FORMAL_BUILD)/deep/cmb_pkg.sv
 	@grep -q 'ReturnSlots = $(FORMAL_INDUCT_SLOTS);' $(FORMAL_BUILD)/deep/cmb_pkg.sv || \
 	  { echo "formal-deep: the return slot count was not set in the package copy"; exit 1; }
-	@pass=0; fail=0; \
-	for proof in $(FORMAL_DEEP_PROOFS); do \
-	  sby_file=$(TOP)/formal/cmb_$$proof.sby; \
-	  if [ $$proof = axi_port_rd_induct ]; then \
-	    sed -e "s#^../rtl/cmb_pkg.sv\$$#$(FORMAL_BUILD)/deep/cmb_pkg.sv#" $$sby_file > $(FORMAL_BUILD)/deep/cmb_$$proof.sby; \
-	    sby_file=$(FORMAL_BUILD)/deep/cmb_$$proof.sby; \
-	  fi; \
-	  start=$$(date +%s); \
-	  (cd $(TOP)/formal && timeout $(FORMAL_LIMIT) $(SBY) -f -d $(FORMAL_BUILD)/$$proof $$sby_file) \
-	    > $(FORMAL_BUILD)/$$proof.log 2>&1 < /dev/null; \
-	  took=$$(( $$(date +%s) - start )); \
-	  if grep -q 'DONE (PASS' $(FORMAL_BUILD)/$$proof.log; then \
-	    pass=$$((pass + 1)); echo "PASS $$proof ($$took s)"; \
-	  else \
-	    fail=$$((fail + 1)); echo "FAIL $$proof ($$took s)"; \
-	    grep -m 5 -E 'Assert failed|failed assertion|ERROR|DONE' $(FORMAL_BUILD)/$$proof.log; \
-	  fi; \
-	done; \
-	echo "formal-deep: $$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	@sed -e "s#^../rtl/cmb_pkg.sv\$$#$(FORMAL_BUILD)/deep/cmb_pkg.sv#" $(TOP)/formal/cmb_axi_port_rd_induct.sby \
+	  > $(FORMAL_BUILD)/deep/cmb_axi_port_rd_induct.sby
+	$(call formal_proofs,$(FORMAL_DEEP_PROOFS),$$(if [ $$proof = axi_port_rd_induct ]; then echo $(FORMAL_BUILD)/deep/cmb_$$proof.sby; else echo cmb_$$proof.sby; fi),formal-deep)
 
 # Each fault is applied to a copy of the RTL, and its proof must fail on it
 formal-mutants:
