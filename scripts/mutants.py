@@ -816,14 +816,19 @@ def current_line(row, lines):
     return matches[0] if len(matches) == 1 else None
 
 
+def row_source(row):
+    """The lines of the row's unit and where the row's line is now (None when gone)."""
+    source = REPO / "rtl" / row["unit"]
+    lines = source.read_text().split("\n") if source.exists() else []
+    return lines, current_line(row, lines)
+
+
 def apply_row(row, directory):
     directory = Path(directory).resolve()
     if directory == REPO or REPO.is_relative_to(directory) or any(
             directory.is_relative_to(REPO / name) for name in COPIED):
         sys.exit(f"mutants: refusing to write into {directory}")
-    source = REPO / "rtl" / row["unit"]
-    lines = source.read_text().split("\n") if source.exists() else []
-    number = current_line(row, lines)
+    lines, number = row_source(row)
     if number is None:
         print(f"mutants: {row['id']} line gone ({row['unit']}:{row['line']})")
         return EXIT_LINE_GONE
@@ -1078,8 +1083,7 @@ def command_run(args):
     start = time.monotonic()
     deadline = start + args.timeout
 
-    source = REPO / "rtl" / row["unit"]
-    number = current_line(row, source.read_text().split("\n") if source.exists() else [])
+    number = row_source(row)[1]
     moved = f"line {row['line']} now at {number}; " if number not in (None, row["line"]) else ""
 
     def finish(state, detail, code):
@@ -1258,12 +1262,7 @@ def command_ids(args):
 def command_check(args):
     """Every row's line is still found, so a rewrite that loses one fails early."""
     rows = read_table()[1]
-    gone = []
-    for row in rows:
-        source = REPO / "rtl" / row["unit"]
-        lines = source.read_text().split("\n") if source.exists() else []
-        if current_line(row, lines) is None:
-            gone.append(row)
+    gone = [row for row in rows if row_source(row)[1] is None]
     for row in gone:
         print(f"mutants: {row['id']} line gone ({row['unit']}:{row['line']}): {row['old'].strip()}")
     print(f"mutants: table check, {len(rows)} rows, {len(gone)} lines not found")
