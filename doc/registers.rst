@@ -91,7 +91,7 @@ Register map
      - WO
      - Command list start
    * - 0x040 + 4i
-     - TIM (i = 0 to 18)
+     - TIM (i = 0 to 19)
      - RW
      - DRAM timings in tCK
    * - 0x0A0, 0x0A4, 0x0A8
