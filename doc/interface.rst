@@ -108,7 +108,9 @@ traffic is enabled (``CTRL.TRAFFIC_EN``), so no port accepts a transfer while
 the logic behind it is held. Each port then derives its subchannel hash, and in
 the two-channel build its channel hash, from the map registers, so ``arready``
 and ``awready`` stay low for the first 17 cycles in which traffic is enabled,
-in every build.
+in every build. A port derives them after reset and after any cycle in which
+traffic was disabled while it held no work. A port whose traffic is enabled
+again while it still holds work keeps its hashes and accepts at once.
 
 Clearing ``CTRL.TRAFFIC_EN`` stops only new AR and AW handshakes. Bursts
 already accepted run to completion: their read lines are returned, ``wready``
