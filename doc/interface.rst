@@ -138,9 +138,9 @@ address within the 32-byte bus.
   own line request. A 64-byte WRAP write that starts inside a line is also two
   requests to that line (for example 4 beats of 16 bytes from offset 16 give
   the runs 16 to 63 and 0 to 15), while such a read is one.
-* W beats are accepted only after their burst's AW handshake, and the number of
-  W beats comes from AWLEN. WLAST is not checked, and strobes outside a narrow
-  beat's own byte lanes are ignored.
+* W beats are accepted only from the cycle after their burst's AW handshake,
+  and the number of W beats comes from AWLEN. WLAST is not checked, and
+  strobes outside a narrow beat's own byte lanes are ignored.
 * Reserved burst type 3 is treated as INCR. A burst that crosses a 4 KB boundary
   is not checked, and its addresses simply continue.
 * Exclusive accesses (``AxLOCK`` = 1) are treated as normal accesses and are
