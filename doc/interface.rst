@@ -503,8 +503,12 @@ A miss waits on a bank with open hits    At most ``HIT_CAP`` + 3 hits that arriv
                                          after the miss are served before the bank
                                          is closed for it. Hits queued before the
                                          miss are served first.
-Urgent refresh or RFM on a bank          No new ACT or hit to the bank from three
-                                         cycles after the request is raised.
+Urgent refresh or RFM on a bank          No new ACT or hit to the banks that the
+                                         requested command covers (for RFMSB those
+                                         of the named index) from three cycles
+                                         after the request is raised. Other banks
+                                         at ``RFM_THRESH`` still take ACTs up to
+                                         ``BLOCK_THRESH``.
 Refresh below its postponement limit     Sent only while no ready request targets
                                          its banks and no RFM is requested.
 A bank requests an RFM                   A REF or RFM is on the slots by cycle
