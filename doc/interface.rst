@@ -494,7 +494,9 @@ Situation                                Bound
 Reads and writes both ready              The scheduler works in batches of one
                                          direction. A write batch places at most
                                          ``STARVE_CAP`` + 2 WR commands while reads
-                                         stay ready.
+                                         stay ready. ``STARVE_CAP`` = 0 means no
+                                         cap, and then this bound and the next do
+                                         not apply.
 A write batch ended at its cap           The next read batch places at least
                                          ``STARVE_CAP`` RD commands before the next
                                          WR, unless a cycle comes with no ready

@@ -687,7 +687,7 @@ Capacity, scheduler and refresh
      - 23:16
      - STARVE_CAP
      - 32
-     - Longest batch while the other direction waits
+     - Longest batch while the other direction waits, 0 for no cap
    * - PAGE
      - 15:0
      - PAGE_TIMEOUT
