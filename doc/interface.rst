@@ -782,18 +782,19 @@ Each codeword decodes to one of four results, checked in this order:
 4. Uncorrectable: any other syndrome.
 
 A line takes the worst result of its eight codewords, in the order poisoned,
-uncorrectable, corrected, clean, and the server build adds the line check below.
+uncorrectable, corrected, clean, and the x4 chipkill builds (server and
+two-channel) add the line check below.
 A corrected line returns OKAY with the corrected data and is logged. An
 uncorrectable or poisoned line returns SLVERR on every beat and is logged. The
 data of an SLVERR beat is not specified.
 
-Line check (server build)
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Line check (x4 chipkill builds)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A failed x4 device puts its error at the same position in all eight codewords.
 Errors that the decoder corrects at different positions in one line are
 therefore not a device failure, and are more likely two failures or a
-miscorrected multi-symbol error. The server build reports such a line as
+miscorrected multi-symbol error. These builds report such a line as
 uncorrectable rather than corrected. When no codeword of a line is poisoned or
 uncorrectable, the line result is:
 
@@ -900,7 +901,7 @@ Outcome
 
 A scrub is a partial write with no strobe set. It is queued like one, with its
 merge read, and the merge read is decoded like any read (including the line
-check of the server build). The result decides what happens to the line.
+check of the x4 chipkill builds). The result decides what happens to the line.
 
 =====================  ====================================================  ==================
 Merge read result      Action                                                Logged as
