@@ -1266,9 +1266,12 @@ ACT and RD are then timed with the new values. In the same
 way, raising ``OCC`` of MRW from 1 to 2 is refused while a list runs, so a list
 command can never straddle a cycle under two occupancies.
 
-Firmware that follows the self-refresh sequence under Power states always
-meets the rule, because the PREA of the entry closes every bank before
-``SR_PENDING`` clears and no wait runs in self-refresh.
+Firmware that follows the self-refresh sequence under Power states meets the
+rule from the cycle in which the SRE is on ``phy_slot``, because the PREA of
+the entry has closed every bank and no wait runs in self-refresh.
+``SR_PENDING`` clears when the SRE is handed on, a few cycles before it is
+placed (tRP after the PREA). In those cycles the block is not always idle, so
+a write made then can be refused and must be repeated.
 
 The full map with every field, reset value and access is in the register
 reference below (see :doc:`registers`).
@@ -1554,7 +1557,9 @@ To run a list while the DRAM is in self-refresh, firmware writes SR_EXIT, waits
 until ``POWER`` reads 0 and then starts the list. To change timing registers,
 firmware clears ``CTRL.TRAFFIC_EN``, waits for ``STATUS.IDLE``, writes
 SR_ENTER, waits until ``POWER`` reads 2 with ``SR_PENDING`` clear, writes the
-registers, writes SR_EXIT and sets ``CTRL.TRAFFIC_EN`` again.
+registers, writes SR_EXIT and sets ``CTRL.TRAFFIC_EN`` again. A register
+write made before the SRE is on ``phy_slot`` can be refused, and firmware
+repeats a refused write until it completes without PSLVERR.
 
 Reset
 -----
