@@ -982,6 +982,9 @@ Same-bank         One round, which is one REFSB to each of the bank indices 0, 1
 those eight banks closed. The REFSB commands of a round go out in index order
 0, 1, 2, 3, and no index gets a second REFSB before all four have had one,
 because the device moves on to its next refresh row only after the whole set.
+A REFSB from the command list in all-bank mode opens a same-bank round as in
+same-bank mode, and the controller ends that round with a REFAB. A round
+partly done when ``SAME_BANK`` is cleared is also ended by a REFAB.
 
 The debt never exceeds ``REFRESH.POSTPONE``, which must be 1 to 15, except
 through a command list (see below). It can go below zero down to minus
