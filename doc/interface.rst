@@ -1122,7 +1122,9 @@ decrement of a REF or RFM is applied to its banks one bank group per cycle,
 starting in the cycle the command is on the slots, in each cycle with no ACT on
 the slots. It therefore takes at least 8 cycles for a same-bank command and 32
 for an all-bank command, normally well inside tRFC, and the decrements of
-several commands are applied one after another. Until the last covered bank of
+several commands are applied one after another. Each step subtracts the
+``REF_DEC`` or ``RFM_DEC`` in force in its own cycle, so a write to
+``ROW_HAMMER1`` applies to the steps still owed. Until the last covered bank of
 an index is updated, every bank of that index is blocked for ACT, and while any
 decrement is outstanding no RFM is requested. Reset and a change of either
 threshold make the block compare every count again in the same way, in 32

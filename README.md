@@ -638,23 +638,13 @@ Row hammer.
   rebuilt.
 - `random_rfm` on two-channel seed 13 (all-bank refresh, RFMSB phase,
   `RFM_THRESH` 14, `REF_DEC` 1, `RFM_DEC` 3) fails the RFM service bound 20
-  times on subchannel 1, bank group 7, bank 3. The trace (command and APB
-  traces of the same run) shows the cause. A REFAB went out in cycle 19,112
-  with `REF_DEC` 0, and its 32-step decrement walk ran to cycle 19,143. The
-  test wrote `ROW_HAMMER1` with `REF_DEC` 1 in cycle 19,135, with traffic
-  disabled and `STATUS.IDLE` set, so the walk's step of bank 31 came after
-  the new value took effect. The slot monitor gives that step the `REF_DEC`
-  in force when the REFAB was on the slots (0), and the controller's later
-  RFMs fit a count one lower, which is what the new value (1) at the step
-  would give. From then on the bank's count by the monitor reaches
-  `RFM_THRESH` one ACT before the controller's. The specification gives each
-  command its own change and says a register takes effect in the cycle after
-  its write, which favours the monitor, but it does not say which decrement a
-  walk already under way uses, and `STATUS.IDLE` does not show an owed walk,
-  so firmware cannot wait one out. The specification must settle this (a walk
-  keeps the decrement of its command, the new value applies to the steps still
-  owed, or the row-hammer fields may not be written while a walk is owed)
-  before either the controller or the monitor is changed.
+  times on subchannel 1, bank group 7, bank 3. The test writes `ROW_HAMMER1`
+  (`REF_DEC` 0 to 1) while a REFAB's decrement walk still owes that bank's
+  step. The slot monitor gives the step the `REF_DEC` in force when the REFAB
+  was on the slots, while the specification (Activation counters) and the
+  controller use the value in force in the step's own cycle, so the monitor's
+  count reaches `RFM_THRESH` one ACT early. The monitor has not yet been
+  changed.
 - The slot monitor follows the RFMSB name as the specification gives it.
   `rh_rfm_kept_refsb` and `rh_rfm_kept_pd` keep a name across an urgent REFSB
   of another index and across a power-down, each with a lower index waiting,
