@@ -1026,7 +1026,9 @@ Refresh and the command list
 
 The command list owns the DRAM while it runs. It may leave banks open between
 entries or wait out timings the controller does not keep, so the controller
-sends no refresh and no RFM of its own until the list ends. The interval keeps
+sends no refresh and no RFM of its own until the list ends. A bank left open
+at the end of a list is served and closed by the scheduler like one that
+traffic opened. The interval keeps
 running and the debt keeps counting, and a REFAB or REFSB that the list sends
 pays debt like any other. Firmware is responsible for the debt during a list
 that runs with ``REF_EN`` set: the list must end before the debt would pass
