@@ -1360,10 +1360,12 @@ channel 0, and one with a mask of 0xC drives that of channel 1.
 
 The list starts at entry 0 on a write of 1 to ``LIST_CTRL.START`` and ends at
 op 31 or after entry 63. While it runs, the schedulers issue nothing else and
-``STATUS.LIST_BUSY`` is set. ``STATUS.LIST_DONE`` is set at the end and stays set
-until the next start. Entries reach the schedulers at least five cycles apart,
-even with ``WAIT`` at 0, so the timing engine has taken in each list command
-before the next one is placed.
+``STATUS.LIST_BUSY`` is set. Commands they had already chosen can still reach
+``phy_slot`` up to the cycle after the access cycle of the start.
+``STATUS.LIST_DONE`` is set at the end and stays set until the next start.
+Entries reach the schedulers at least five cycles apart, even with ``WAIT`` at
+0, so the timing engine has taken in each list command before the next one is
+placed.
 
 Power states
 ------------
