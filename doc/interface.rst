@@ -1351,8 +1351,11 @@ subchannel s. The single-channel builds ignore ``SC_MASK_HIGH``, which was a
 reserved field there, so their lists keep their encoding and an ``SC_MASK_LOW``
 of 3 names both subchannels as before. A command goes to each subchannel that
 the mask names and that the build has, and the list waits until each of them
-has placed it. A command entry whose mask names no subchannel of the build is a
-wait only. Op 24 and op 25 drive the pin of each channel c whose subchannel
+has placed it. A REFAB, REFSB, RFMAB, RFMSB or SRE is placed only once the
+banks it covers are closed, and while the list runs nothing but the list closes
+a bank, so a list run after traffic must close the banks first (PREA), as the
+recovery list does. A command entry whose mask names no subchannel of the build
+is a wait only. Op 24 and op 25 drive the pin of each channel c whose subchannel
 bits 2c or 2c + 1 the mask names, and a mask that names no subchannel of the
 build drives the pin of every channel. A reset entry with a mask of 0 thus
 drives every pin in every build, one with a mask of 3 drives the pin of
