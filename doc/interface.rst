@@ -1407,8 +1407,10 @@ port and no subchannel holds work). It restarts at zero in every cycle in which
 any port holds work, which is from an AR or AW handshake until the last R beat
 or the B response of that burst has left and its lines have left the port,
 while traffic is disabled (``CTRL.TRAFFIC_EN`` clear), while the
-``dram_reset_n`` of any channel is low, while the command list runs, and when
-self-refresh is left. In a cycle in which only a subchannel has work, such as a
+``dram_reset_n`` of any channel is low, while the command list runs, and from
+the cycle after a self-refresh exit decision until the cycle in which the last
+SRX is on ``phy_slot``. It counts again during the tXS hold that follows. In a
+cycle in which only a subchannel has work, such as a
 refresh, the precharge that closes an open bank at its ``PAGE_TIMEOUT``, or a
 patrol scrub request, it neither counts nor restarts, so periodic refreshes,
 closes and scrubs do not keep the block out of self-refresh. The count stops
