@@ -1484,7 +1484,9 @@ cycles of the AR or AW handshake that woke the block, or within ceil(t / 8) +
 8 cycles of the entry command, whichever is later, where t is
 ``POWER_TIM.PD`` after PDE and ``POWER_TIM.CSSR`` after SRE. The timing
 engine holds every other command until tXP after PDX or tXS after SRX,
-measured in tCK from the slot of the exit.
+measured in tCK from the slot of the exit. It does so after every SRX and PDX,
+also when the device was awake and when the exit came from the command list,
+and the timing lock then waits for the same time.
 
 The DRAM must stay in power-down for tPD and in self-refresh for tCSSR before
 it is woken. The sequencer counts ceil(t / 8) cycles from the cycle after the
