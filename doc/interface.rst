@@ -1710,7 +1710,8 @@ R beat, minus ``RD_LAT``
 =========================================  =====================  =====================
 
 Streaming uses four ports in the server build and eight in the two-channel
-build. The edge build runs the same tests and reports against its two-port
+build, with one ID per port. The random tests draw each burst's ID from 16
+values. The edge build runs the same tests and reports against its two-port
 ceiling, which is half the channel peak.
 
 Reference timing set
