@@ -24,8 +24,12 @@ def find(pattern, text, where):
     return match
 
 
+CHECKS = [("max", "setup"), ("min", "hold"), ("recovery", "recovery"), ("removal", "removal")]
+CORNERS = ["WC", "BC"]
+
 CORNER_LINES = [
-    re.compile(r"slack (\S+) (max|min) worst (\S+) total (\S+)"),
+    re.compile(r"slack (\S+) (max|min|recovery|removal) worst (\S+) total (\S+)"),
+    re.compile(r"slack (\S+) (recovery|removal) none"),
     re.compile(r"nets signal (\d+) routed (\d+)"),
     re.compile(r"cells (\d+) area ([\d.]+)"),
     re.compile(r"macros (\d+) area ([\d.]+)"),
@@ -41,18 +45,20 @@ def corner_figures(path):
 
     slack = {}
     for corner, check, worst, total in re.findall(
-        r"^slack (\S+) (max|min) worst (\S+) total (\S+)$", text, re.MULTILINE
+        r"^slack (\S+) (max|min|recovery|removal) worst (\S+) total (\S+)$", text, re.MULTILINE
     ):
         try:
             slack[(corner, check)] = (float(worst), float(total))
         except ValueError:
             raise ReportError(f"unparsed slack of {corner} {check} in {path}")
-    for key in [("WC", "max"), ("WC", "min"), ("BC", "max"), ("BC", "min")]:
-        if key not in slack:
-            raise ReportError(f"no {key[1]} slack at corner {key[0]} in {path}")
-        # STA gives a slack of about 1e30 when no path is timed
-        if abs(slack[key][0]) > 1e6:
-            raise ReportError(f"no timed {key[1]} path at corner {key[0]} in {path}")
+    # Every unit has reset flops, so a corner without a recovery or removal path is an error
+    for corner in CORNERS:
+        for check, label in CHECKS:
+            if (corner, check) not in slack:
+                raise ReportError(f"no {label} slack at corner {corner} in {path}")
+            # STA gives a slack of about 1e30 when no path is timed
+            if abs(slack[(corner, check)][0]) > 1e6:
+                raise ReportError(f"no timed {label} path at corner {corner} in {path}")
 
     nets = find(r"^nets signal (\d+) routed (\d+)$", text, path)
     cells = find(r"^cells (\d+) area ([\d.]+)$", text, path)
@@ -145,10 +151,10 @@ def last_stage_report(reports):
 
 def describe(figures):
     slack = figures["slack"]
+    timing = ", ".join(f"{label} {corner} {slack[(corner, check)][0]:+.1f} ps"
+                       for check, label in CHECKS for corner in CORNERS)
     return (
-        f"nets {figures['routed_nets']}/{figures['signal_nets']} routed, "
-        f"setup WC {slack[('WC', 'max')][0]:+.1f} ps, hold BC {slack[('BC', 'min')][0]:+.1f} ps "
-        f"(setup BC {slack[('BC', 'max')][0]:+.1f}, hold WC {slack[('WC', 'min')][0]:+.1f}), "
+        f"nets {figures['routed_nets']}/{figures['signal_nets']} routed, {timing}, "
         f"cells {figures['cells']} ({figures['cell_area']:.1f} um2), "
         f"macros {figures['macros']} ({figures['macro_area']:.1f} um2), "
         f"utilization {figures['utilization']:.1f}%"
@@ -186,8 +192,6 @@ def main():
         print(f"PNR ERROR {name}: {error}")
         return 1
 
-    setup_wc = figures["slack"][("WC", "max")][0]
-    hold_bc = figures["slack"][("BC", "min")][0]
     print(f"PNR {name}: DRC {drc}, {describe(figures)}, {cost}")
 
     failures = []
@@ -195,10 +199,11 @@ def main():
         failures.append(f"{figures['signal_nets'] - figures['routed_nets']} nets unrouted")
     if drc != 0:
         failures.append(f"{drc} router DRC violations")
-    if setup_wc < 0:
-        failures.append(f"setup slack {setup_wc:.1f} ps at WC")
-    if hold_bc < 0:
-        failures.append(f"hold slack {hold_bc:.1f} ps at BC")
+    for check, label in CHECKS:
+        for corner in CORNERS:
+            worst = figures["slack"][(corner, check)][0]
+            if worst < 0:
+                failures.append(f"{label} slack {worst:.1f} ps at {corner}")
     for failure in failures:
         print(f"PNR FAIL {name}: {failure}")
     return 1 if failures else 0

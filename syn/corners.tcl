@@ -13,6 +13,24 @@ foreach corner $::env(CORNERS) {
     set total [sta::total_negative_slack -corner $corner -$check]
     puts $report [format "slack %s %s worst %.1f total %.1f" $corner $check $worst $total]
   }
+
+  # Recovery and removal on their own, from the path group of the asynchronous checks.
+  # They are part of the max and min figures above as well.
+  foreach {check delay} {recovery max removal min} {
+    set paths [find_timing_paths -path_group asynchronous -path_delay $delay -scenes $corner \
+      -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
+    set total 0.0
+    foreach path $paths {
+      set total [expr {$total + [get_property $path slack]}]
+    }
+    set paths [find_timing_paths -path_group asynchronous -path_delay $delay -scenes $corner]
+    if { [llength $paths] == 0 } {
+      puts $report "slack $corner $check none"
+      continue
+    }
+    set worst [get_property [lindex $paths 0] slack]
+    puts $report [format "slack %s %s worst %.1f total %.1f" $corner $check $worst $total]
+  }
 }
 
 # Nets with two or more pins and no wire are counted as unrouted
