@@ -46,12 +46,13 @@ synth-unit:
 
 # Static timing of a synthesized netlist, setup at the slow corner and hold at the fast
 # corner (make synth-<build> first). The clock is ideal before layout, so only setup
-# decides here, and hold is signed off after clock tree synthesis in make pnr.
+# (with recovery on a unit's reset pins) decides here, and hold is signed off after
+# clock tree synthesis in make pnr.
 STA ?= sta
 STA_LIBS = $(shell $(MAKE) -s -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(TOP)/syn/config.mk \
              CMB_BUILD=$(1) CMB_TOP=$(TOP) WORK_HOME=$(BUILD)/syn/$(1) print-$(2) | sed -n 's/^$(2): //p')
 STA_ENV = CMB_LIBS="$(call STA_LIBS,$(1),LIB_FILES)" CMB_LIBS_BC="$(call STA_LIBS,$(1),BC_LIB_FILES)" \
-          CMB_SDC=$(TOP)/syn/constraints.sdc
+          CMB_SDC=$(TOP)/syn/constraints.sdc CMB_PORT_BUDGET=$(TOP)/syn/port_budget.txt
 
 .PHONY: sta sta-server sta-edge sta-dual sta-unit
 
@@ -65,10 +66,10 @@ sta-server sta-edge sta-dual: sta-%:
 	  CMB_REPORT=$(BUILD)/syn/$*/sta.rpt $(STA) -no_init -no_splash -exit syn/sta.tcl
 	$(PYTHON) syn/sta_check.py $* $(BUILD)/syn/$*/sta.rpt
 
-# One unit after make synth-unit, with the block's port constraints on its ports
+# One unit after make synth-unit, with the pin budgets of its layout
 sta-unit:
 	@test -n "$(UNIT)" || { echo "sta-unit: set UNIT=<module>"; exit 1; }
-	$(call STA_ENV,$(BUILD_KIND)) \
+	$(call STA_ENV,$(BUILD_KIND)) CMB_UNIT=$(UNIT) \
 	  CMB_PORT_DELAYS=$(if $(filter cmb_axi_port-dual,$(UNIT)-$(BUILD_KIND)),$(TOP)/syn/port_delays_dual.sdc) \
 	  CMB_NETLIST=$(UNIT_WORK)/results/asap7/$(UNIT_NICK)/base/1_2_yosys.v \
 	  CMB_REPORT=$(UNIT_WORK)/sta.rpt $(STA) -no_init -no_splash -exit syn/sta.tcl
@@ -92,6 +93,22 @@ port-delays-dual:
 	  CMB_CROSSINGS=$(PORT_DELAY_WORK)/port_crossings.tsv CMB_MARGIN=$(PORT_DELAY_MARGIN) CMB_BUILD=dual \
 	  CMB_FRAGMENT=$(TOP)/syn/port_delays_dual.sdc CMB_REPORT=$(PORT_DELAY_WORK)/port_delays.rpt \
 	  $(STA) -no_init -no_splash -exit syn/port_delays.tcl
+
+# Pin budgets of the laid-out units against the nets between them in every build
+# (outside CI). The two-channel build also lays out the caps and the scrubber.
+BUDGET_UNITS = $(sort $(foreach entry,$(PNR_UNITS),$(lastword $(subst :, ,$(entry)))) cmb_bw_cap cmb_scrub)
+
+.PHONY: budget-check
+
+budget-check:
+	@mkdir -p $(BUILD)/budget
+	@for build in server edge dual; do \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/budget/$$build.log -c syn/port_budget.tcl -- \
+	    $$build $(BUILD)/budget/$$build.json $(BUDGET_UNITS) > /dev/null || \
+	    { echo "budget-check: elaboration of $$build failed, see $(BUILD)/budget/$$build.log"; exit 1; }; \
+	done
+	$(PYTHON) syn/port_budget.py --budget syn/port_budget.txt --fragment syn/port_delays_dual.sdc \
+	  --units "$(BUDGET_UNITS)" $(foreach build,server edge dual,$(build)=$(BUILD)/budget/$(build).json)
 
 # Layout of one unit at its size in the build, through the flow's final report
 # (outside CI): make pnr-unit UNIT=cmb_datapath BUILD_KIND=server. The flow runs under

@@ -7,6 +7,7 @@ export VERILOG_FILES      = $(addprefix $(CMB_TOP)/,$(shell cat $(CMB_TOP)/rtl/c
 export VERILOG_DEFINES    = -D CMB_USE_MACROS
 export VERILOG_TOP_PARAMS = Edge $(if $(filter edge,$(CMB_BUILD)),1,0) Channels $(if $(filter dual,$(CMB_BUILD)),2,1)
 export SDC_FILE           = $(CMB_TOP)/syn/constraints.sdc
+export CMB_PORT_BUDGET    = $(CMB_TOP)/syn/port_budget.txt
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc

@@ -9,7 +9,9 @@ proc worst_slack { corner delay } {
     puts "STA: no $delay path found at corner $corner"
     exit 1
   }
-  return [format "%.1f" [get_property [lindex $paths 0] slack]]
+  # One path per group (clk, and asynchronous for a unit's reset pins)
+  set slacks [lsort -real [lmap path $paths {get_property $path slack}]]
+  return [format "%.1f" [lindex $slacks 0]]
 }
 
 set setup_wc [worst_slack WC max]
@@ -37,13 +39,13 @@ close $report
 sta::redirect_file_append_begin $::env(CMB_REPORT)
 puts ""
 puts "== Worst setup path"
-report_checks -scenes WC -path_delay max -format full -fields {fanout} -digits 1
+report_checks -scenes WC -path_delay max -sort_by_slack -format full -fields {fanout} -digits 1
 puts ""
 puts "== Ten worst setup endpoints"
 report_checks -scenes WC -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end -digits 1
 puts ""
 puts "== Worst hold path at the fast corner"
-report_checks -scenes BC -path_delay min -format full -fields {fanout} -digits 1
+report_checks -scenes BC -path_delay min -sort_by_slack -format full -fields {fanout} -digits 1
 sta::redirect_file_end
 
 puts "STA: worst setup slack $setup_wc ps (WC), worst hold slack $hold_bc ps (BC)"

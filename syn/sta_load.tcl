@@ -15,5 +15,9 @@ read_verilog $::env(CMB_NETLIST)
 link_design cmb_ddrc
 read_sdc $::env(CMB_SDC)
 
-# Before placement the reset tree is not buffered, so only data pins are timed
-set sta_recovery_removal_checks_enabled 0
+# In the flat netlist before placement each synchronizer drives its thousands of reset
+# pins through one unbuffered net, whose delay means nothing, so recovery and removal
+# are left to the layout. A unit alone has its resets on pins, and they stay on.
+if { ![info exists ::env(CMB_UNIT)] || $::env(CMB_UNIT) in {"" cmb_ddrc} } {
+  set sta_recovery_removal_checks_enabled 0
+}
