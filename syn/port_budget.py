@@ -124,6 +124,7 @@ class Design:
                 continue
             if module in units:
                 instance = kind.split("$", 1)[1] if "$" in kind else cell_name
+                instance = instance.removeprefix("cmb_ddrc.")
                 for port, bits in cell["connections"].items():
                     direction = cell["port_directions"][port]
                     for index, bit in enumerate(bits):
@@ -232,7 +233,7 @@ def check_build(design, budget, fragment):
                          f"input max {high:.0f} < {period:.0f} ps", pin)
                 if low + out_low > 0:
                     fail(f"{pin_name(driver)} to {pin_name(pin)}: input min {low:.0f} ps is later "
-                         f"than output min {-out_low:.0f} ps", pin)
+                         f"than the {0.0 - out_low:.0f} ps that output min guarantees", pin)
             elif source[0] == "block":
                 if high < block_in[0] * period or low > block_in[1] * period:
                     fail(f"{pin_name(pin)} from block pin {source[1]}: looser than the block rule", pin)
