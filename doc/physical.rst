@@ -4,9 +4,12 @@ Physical design
 We lay the controller out on ASAP7 with the stock OpenROAD flow scripts, from
 the same flow configuration (``syn/config.mk``) and constraints
 (``syn/constraints.sdc``) that synthesis and static timing use. The clock is
-333 MHz (3,000 ps). Every data input has a maximum delay of 30% and a minimum
-of 5% of the period, and every output a maximum of 30% and a minimum of 0%.
-The resets are asynchronous into synchronizers and are not timed. The SRAM and
+333 MHz (3,000 ps). Every pin of the block has the block rule: a data input
+has a maximum delay of 30% and a minimum of 5% of the period, and an output a
+maximum of 30% and a minimum of 0%. The block's resets are asynchronous into
+synchronizers, so no path from ``rst_n`` or ``por_n`` is timed. A unit laid
+out alone takes its pin delays from a budget table instead (see Pin budgets
+between units). The SRAM and
 register-file macros (fakeram7_64x256, fakeregfile_32x46 and
 fakeregfile_64x64) are given to the flow as extra LEF and Liberty files.
 
@@ -34,6 +37,78 @@ these units. Without it, every macro written straight from a port fails hold
 by up to 220 ps (the macro clock arrives about 250 ps late and the macros ask
 for 50 ps of hold), and the hold repair runs out of buffers.
 
+Pin budgets between units
+-------------------------
+
+A net between two laid-out units is timed twice, once in each layout, so the
+output delay at the driver and the input delay at the receiver must leave the
+two sides no more than the period together. ``syn/port_budget.txt`` gives
+each such net, by pin name, the share of the period that the driving unit may
+use up to its pin. The driver's output delay is the rest of the period and the
+receiver's input delay is the share, so the two add up to exactly the period.
+For example, ``sched_arb_rd_free`` has a share of 0.24, so the scheduler must
+drive it within 720 ps of the clock and the arbiter sees it arrive at 720 ps.
+Both minimum delays are 0, so a receiver never assumes a later earliest
+arrival than the driver guarantees. Where the two ends of a net have different
+names (``regs_cfg`` and ``cfg``, or ``init_sched_hold`` and ``init_ref_hold``),
+each name has a row. Pins without a row keep the block rule. These are the
+block pins (AXI, APB, PHY and ``irq``). ``dram_reset_n`` leaves the block and
+also feeds the refresh managers and the registers, so it has a row, whose
+output delay of 53% of the period is stricter than the rule. A share outside 0.30
+to 0.70 leaves one side more than the block rule, and its row says why. In
+``syn/constraints.sdc`` the table is applied when the flow or ``make
+sta-unit`` runs one unit (``CMB_UNIT``), and the block rule, read from the same
+table, when it runs the whole block.
+
+The shares come from the units' own netlists (``make synth-unit``). For every
+pin we timed the path from the pin to the unit's flops, from the flops to the
+pin, and through the unit from pin to pin, and chose each share so that
+every segment of a path across units gets at least its delay before layout
+and the remaining time is spread over the segments. Paths through a unit
+matter most here. The arbiter's grant goes from the port FIFO heads
+(``port_arb_rd_req``) and the queues' free counts to ``arb_port_rd_ready`` and
+to the timing engine in the same cycle, so the heads and the counts get early
+shares. The tightest is the placement loop: the scheduler's picks
+(``sched_pack_pick_s3``) pass through the packer to the timing engine
+(``pack_timing_query_s3``), whose legality answer (``timing_pack_legal_s3``)
+goes back to the packer, which places the picks and reports them
+(``pack_issue_s3``) to the scheduler, the timing engine and the refresh
+manager, all in one cycle. Before layout this loop takes about 2,550 ps of
+the 3,000 along its worst bits, and by pin name alone it does not fit at all,
+because the late fields of a pick (its valid and auto-precharge bits) are not
+the ones the timing engine reads. Its rows are therefore per field, with
+``bits=`` lists over the four picks. The rank, bank and command fields of a
+pick get 0.08 of the period, the legality answer 0.37 and the placed valid
+bits 0.71.
+
+The reset pins of a unit carry the outputs of the block's synchronizers,
+which are synchronous to ``clk``, so each unit times ``rst_n`` and ``por_n``
+like data inputs (share 0.30, minimum 0), and its layout checks recovery and
+removal on every flop they reach. The false path from the reset pins is kept
+for the whole block only. Before placement, ``make sta`` on the flat netlist
+turns recovery and removal off (``syn/sta_load.tcl``), because each
+synchronizer there drives thousands of reset pins through one unbuffered net
+whose delay means nothing. ``make sta-unit`` keeps them on, as the layouts do.
+
+``make budget-check`` (outside CI) checks the table against the design. It
+elaborates each of the three builds with Yosys, with the units of
+``PNR_UNITS`` and the caps and scrubber (``cmb_bw_cap``, ``cmb_scrub``) as
+black boxes, walks every net into a unit pin bit by bit through the top-level
+glue (the idle AND and the return valid of each port), and applies the same
+delays as the SDC. It fails when a net between two units has output max plus
+input max below the period or an input minimum above the driver's output
+minimum, when a unit pin driven or read by a block pin is looser than the
+block rule, when a pin driven by a top-level flop (the cycle count and the
+reset synchronizers) has no row, when a net cannot be placed, and when a row
+matches no pin. With the old 30% rule on every unit pin it reports 424
+failures in the server build, each a pair of instance pins (for example
+``port_arb_rd_req`` from port 0 to the arbiter of subchannel 0, with 900 +
+900 ps of maximum delay and an input minimum of 150 ps against an output
+minimum of 0).
+
+Note that the table covers the units, not the wires and glue between them on
+the assembled block, which no unit layout contains.
+
 Pin delays of the two-channel AXI port
 --------------------------------------
 
@@ -45,8 +120,11 @@ rule. ``make port-delays-dual`` runs ``syn/port_boundary.py``, which finds
 every net that crosses the boundary of a port instance and sorts it into a pin
 group of ``cmb_axi_port``, and then ``syn/port_delays.tcl``, which times the
 crossings in OpenSTA and writes ``syn/port_delays_dual.sdc``. The port's unit
-layout and ``make sta-unit`` read that file in the two-channel build. Every
-other unit, and the port in the other builds, keeps the rule.
+layout and ``make sta-unit`` read that file in the two-channel build, and each
+pin takes the stricter of the fragment and the budget table: the larger
+maximum and the smaller minimum. Its neighbours are laid out with the table
+alone, so every net between them still adds up to at least the period, and
+``make budget-check`` checks the two-channel build with the fragment applied.
 
 The Tcl script loads the two corners, the netlist and the constraints through
 ``syn/sta_load.tcl``, the same script that ``make sta`` uses. It stops with a
@@ -104,8 +182,10 @@ The flow runs with the slow corner (WC) and the fast corner (BC) both loaded,
 and repairs setup and hold across them. Its own final report
 (``6_finish.rpt``) merges the corners, so ``syn/corners.tcl`` runs after it
 (``POST_FINAL_REPORT_TCL``) and writes ``6_corners.rpt`` with the worst and
-total slack of each check at each corner, the routed nets, and the cell and
-macro area. Both reports are in ``reports/asap7/<design>/base`` under the
+total slack of the setup and hold checks at each corner, the worst and total
+recovery and removal slack at each corner (the path group of the asynchronous
+checks, which the setup and hold figures include as well), the routed nets,
+and the cell and macro area. Both reports are in ``reports/asap7/<design>/base`` under the
 unit's work folder, ``build/pnr/<build>_<unit>``.
 
 ``make pnr-check`` (``scripts/pnr_report.py``) reads those figures, the
@@ -114,11 +194,12 @@ memory. A unit passes when the following hold:
 
 - every signal net with two pins or more has wires,
 - the detailed router ends with no violation,
-- the worst setup slack at WC is not negative,
-- the worst hold slack at BC is not negative.
+- the worst setup, hold, recovery and removal slack is not negative at WC and
+  at BC (eight figures).
 
-A missing report, a line of ``6_corners.rpt`` the script cannot read, or a run
-that stopped before its final report fails the unit as well. For a stopped
+A missing report, a line of ``6_corners.rpt`` the script cannot read, a
+corner without a timed recovery or removal path (every unit has reset flops),
+or a run that stopped before its final report fails the unit as well. For a stopped
 run the script names the last stage finished. ``make pnr-stage UNIT=<module>``
 adds the corner figures of one stage's database (after clock tree synthesis
 by default, with placement parasitics), so that a unit that does not route
@@ -150,9 +231,7 @@ Unit                  Build   Parameters and reason
 Every other instance in either build is a copy of one of these units, except
 the bandwidth caps, the scrubber and the reset synchronizers, which are under
 1% of the cells. The address mapper is laid out inside the arbiter. Paths
-between units are covered by the port budgets, because every unit sees at most
-30% of the period on each of its ports. The two-channel AXI port is the
-exception, with the budgets of its flat netlist. Note that the queues are laid out at
+between units are covered by the pin budgets. Note that the queues are laid out at
 the edge depth only. The server queues have the same structure at twice the
 entries, so their selection trees are one level deeper and their timing is
 known only from ``make sta-server`` before placement.
@@ -203,18 +282,54 @@ cycle after the release, on these outputs:
 Results
 -------
 
-All nine units have been through the whole flow: the AXI port, the queues
-and scheduler, the data path, the timing engine, the refresh manager, the
-slot packer, the port arbiter, the registers and the init and power
-sequencer. Each has every net routed, no violation left by the detailed
-router and positive slack at both corners, so each passes ``make
-pnr-check``. ``make pnr`` itself, which
-runs the whole list one unit after the other in about six hours, has not
-been run as one command. Its units were run with ``make pnr-unit``, which is
-the step ``make pnr`` repeats for each of them.
+No unit has been laid out with the pin budgets, the timed reset pins and the
+eight-figure ``make pnr-check`` described above. Before layout, ``make
+synth-unit`` and ``make sta-unit`` with the budgets give the following worst
+setup slack at WC (ideal clock, no wires, recovery included). The three units
+of the placement loop are left with 9 to 21 ps. The earlier layouts, made
+with the block rule on every pin, ended 110 to 370 ps below what ``make
+sta-unit`` gives their netlists under that rule (the timing engine +388.7 ps
+before layout and +71.1 ps after, the packer +129.7 ps and +16.3 ps, the
+arbiter +146.4 ps and +17.6 ps), so the layouts of the three loop units are
+expected to fail setup until the loop's RTL changes, and the arbiter's is
+marginal.
+
+====================  ============  ======  ==========  ==========================================================
+Unit                  Build         Cells   Setup WC    Worst path
+====================  ============  ======  ==========  ==========================================================
+``cmb_slot_packer``   server         2,400   +8.6 ps    ``sched_pack_pick_s3[108]`` to ``pack_timing_query_s3[108]``
+``cmb_bank_timing``   server        11,169  +13.5 ps    ``pre_hit_q[18]`` to ``timing_pack_legal_s3[24]``
+``cmb_sched``         edge          26,439  +21.3 ps    ``pack_issue_s3[31]`` to the write queue's ``queue_sched_count``
+``cmb_port_arb``      server         4,330  +141.5 ps   ``dp_arb_scrub_valid`` to ``arb_port_wr_ready[2]``
+``cmb_regs``          server         5,465  +141.6 ps   a register flop to ``regs_cfg[226]``
+``cmb_init_power``    server         1,040  +188.1 ps   ``regs_init_sr_exit`` to ``init_regs_refused``
+``cmb_scrub``         two-channel    1,585  +201.6 ps   ``cfg[320]`` to ``scrub_arb_valid[0]``
+``cmb_axi_port``      server        10,113  +295.4 ps   a write FIFO read pointer to ``port_arb_wr_req[101]``
+``cmb_axi_port``      two-channel   13,906  +295.4 ps   a write FIFO read pointer to ``port_arb_wr_req[107]``
+``cmb_datapath``      server        10,868  +373.3 ps   ``dp_sched_mbuf_ready[0]`` flop to its pin
+``cmb_refresh_rh``    server         3,432  +391.4 ps   ``cfg[218]`` to ``ref_sched_req[35]``
+``cmb_bw_cap``        two-channel    1,663  +410.8 ps   ``cap_arb_capped[0]`` flop to its pin
+====================  ============  ======  ==========  ==========================================================
+
+The cell counts exclude macros. Before layout the worst hold slack of every
+unit is -25.8 ps (removal at a reset pin) or -50.0 ps (a pin straight into a
+macro), because the minimum input delay is now 0 and the clock is ideal. The
+layout repairs hold after clock tree synthesis.
+
+The runs below were made earlier, with the block rule on every unit pin and
+untimed reset pins, and were judged on setup at WC and hold at BC only. All
+nine units went through the whole flow: the AXI port, the queues and
+scheduler, the data path, the timing engine, the refresh manager, the slot
+packer, the port arbiter, the registers and the init and power sequencer.
+Each had every net routed, no violation left by the detailed router and
+positive setup slack at WC and hold slack at BC. Their reports have no
+recovery or removal figures, so none of them passes ``make pnr-check`` now.
+``make pnr`` itself, which runs the whole list one unit after the other in
+about six hours, has not been run as one command. Its units were run with
+``make pnr-unit``, which is the step ``make pnr`` repeats for each of them.
 
 The table gives every run of ``make pnr-unit`` so far, the stage it reached
-and its figures from ``make pnr-check``. For a run that reached the final
+and its figures from the ``make pnr-check`` of that time. For a run that reached the final
 report, slack is taken from ``6_corners.rpt`` with parasitics extracted from
 the routed wires. For a run that stopped earlier, it comes from ``make
 pnr-stage`` on the database after clock tree synthesis, with placement

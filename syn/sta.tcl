@@ -1,6 +1,7 @@
 # Static timing of a synthesized netlist: setup at the slow corner (WC) and hold at
 # the fast corner (BC). sta -exit syn/sta.tcl, with CMB_LIBS (WC), CMB_LIBS_BC,
-# CMB_NETLIST, CMB_SDC (read by syn/sta_load.tcl) and CMB_REPORT set.
+# CMB_NETLIST, CMB_SDC and CMB_PORT_BUDGET (read by syn/sta_load.tcl), CMB_UNIT for one
+# unit, and CMB_REPORT set.
 source [file join [file dirname [info script]] sta_load.tcl]
 
 proc worst_slack { corner delay } {
