@@ -264,6 +264,9 @@ def main():
         for entry in args.builds:
             build, _, json_path = entry.partition("=")
             design = Design(json_path, units)
+            missing = units - {pin[0] for pin, _ in design.unit_pins}
+            if missing:
+                raise BudgetError(f"no instance of {', '.join(sorted(missing))} in the {build} build")
             nets, failures = check_build(design, budget, fragment if build == "dual" else None)
             if args.nets:
                 for net in sorted(nets):

@@ -14,7 +14,9 @@ hierarchy -top cmb_ddrc
 # Each laid-out unit stays one cell with its ports. The wrappers, synchronizers and
 # glue between units are flattened into the top, where the script walks through them.
 foreach unit $units {
-  if { [llength [tee -q -s result.string select -list-mod "${unit}\$*"]] == 0 } {
+  # A selection that matches nothing returns its warning as the result
+  set found [tee -q -s result.string select -list-mod "${unit}\$*"]
+  if { ![string match "${unit}\$*" [lindex $found 0]] } {
     error "port_budget: no instance of $unit in the $build build"
   }
   blackbox "${unit}\$*"
