@@ -2,8 +2,8 @@
 // PRE, maintenance, each at the first run of free slots at or after the earliest
 // slot the timing engine allows. A pick that does not fit, or that clashes with a
 // pick already placed this cycle, is withheld and stays queued. The placed picks
-// are reported back the same cycle, and the picks with their slots are registered
-// and spread over the eight slots toward the PHY.
+// are reported back the same cycle, and each is registered in its first slot
+// toward the PHY.
 module cmb_slot_packer
   import cmb_pkg::*;
 (
@@ -230,31 +230,54 @@ module cmb_slot_packer
     end
   end
 
-  // Slot register
-  // The four picks and their slots are held rather than the eight slots, which
-  // needs half the flops. Placed picks never share a slot.
-  cmb_slot_t [NumPicks-1:0]               out_pick_q;
-  logic      [NumPicks-1:0][SlotIdxW-1:0] out_slot_q;
+  // Slot registers
+  // Every slot has a register of its own, and only its valid bit is reset. A
+  // reset reaches the flops at slightly different times, and a shared decode
+  // behind reset flops could then move a pick to another slot or merge two picks
+  // while it spreads. With one valid flop per slot, a slot shows its whole command
+  // or nothing, so the PHY, which this reset does not reach, never sees a command
+  // that was not placed.
+  localparam int unsigned SlotFieldW = $bits(cmb_slot_t) - 1;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_pick_q <= '0;
-      out_slot_q <= '0;
-    end else begin
+  logic [     NumPicks-1:0][SlotsPerCycle-1:0] pick_start;
+  logic [SlotsPerCycle-1:0]                    slot_valid_d;
+  logic [SlotsPerCycle-1:0]                    slot_valid_q;
+  logic [SlotsPerCycle-1:0][   SlotFieldW-1:0] slot_field_d;
+  logic [SlotsPerCycle-1:0][   SlotFieldW-1:0] slot_field_q;
+
+  for (genvar i = 0; i < NumPicks; i++) begin : g_start
+    assign pick_start[i] = g_place[i].blocked ? '0 : g_place[i].first;
+  end
+
+  // Picks that are not blocked never share a slot, so the fields are ORed
+  always_comb begin
+    slot_valid_d = '0;
+    slot_field_d = '0;
+    for (int k = 0; k < SlotsPerCycle; k++) begin
       for (int i = 0; i < NumPicks; i++) begin
-        out_pick_q[i]       <= sched_pack_pick_s3[i];
-        out_pick_q[i].valid <= placed[i];
-        out_slot_q[i]       <= placed_slot[i];
+        if (pick_start[i][k]) begin
+          slot_valid_d[k] |= sched_pack_pick_s3[i].valid;
+          slot_field_d[k] |= sched_pack_pick_s3[i][SlotFieldW-1:0];
+        end
       end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= '0;
+    end else begin
+      slot_valid_q <= slot_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot_field_q <= slot_field_d;
+  end
+
   always_comb begin
-    phy_slot_q = '0;
-    for (int i = 0; i < NumPicks; i++) begin
-      for (int k = 0; k < SlotsPerCycle; k++) begin
-        if (out_pick_q[i].valid && (out_slot_q[i] == SlotIdxW'(k))) phy_slot_q[k] |= out_pick_q[i];
-      end
+    for (int k = 0; k < SlotsPerCycle; k++) begin
+      phy_slot_q[k] = cmb_slot_t'({slot_valid_q[k], slot_field_q[k]});
     end
   end
 
