@@ -506,28 +506,42 @@ module cmb_init_power
   // A reset op moves the pin of every channel with a subchannel in its mask.
   // A mask that names no subchannel of this build moves every pin, so a list
   // written for one channel drives both.
-  logic                dram_reset_op;
   logic [Channels-1:0] dram_reset_channel;
-
-  assign dram_reset_op = (seq_state_q == SeqExec) &&
-      ((entry_q.op == ListOpDramResetLow) || (entry_q.op == ListOpDramResetHigh));
+  logic [Channels-1:0] dram_toggle_d;
+  logic [Channels-1:0] dram_toggle_q;
 
   always_comb begin
+    logic [NumSc-1:0] load_sc_mask;
+    load_sc_mask = NumSc'({ram_entry.sc_mask_high, ram_entry.sc_mask_low});
     for (int c = 0; c < Channels; c++) begin
-      dram_reset_channel[c] = (entry_sc_mask[2*c+:2] != '0) || (entry_sc_mask == '0);
+      dram_reset_channel[c] = (load_sc_mask[2*c+:2] != '0) || (load_sc_mask == '0);
+      dram_toggle_d[c] = (seq_state_q == SeqLoad) && dram_reset_channel[c] &&
+          (((ram_entry.op == ListOpDramResetLow) && dram_reset_n_q[c]) ||
+           ((ram_entry.op == ListOpDramResetHigh) && !dram_reset_n_q[c]));
     end
   end
 
-  // Only the power-on reset clears the DRAM reset, because a DIMM that sees it
-  // loses its mode registers and refresh state. A controller reset that lands
-  // in the cycle of a DRAM reset op can leave these flops at either value,
-  // which the specification allows.
+  // The op is decoded as its entry loads, into a one-bit toggle request per pin
+  // that is set through the op's own cycle. The controller reset can only clear
+  // that flop, so a reset that reaches the sequencer's flops in any order never
+  // decodes a pin move out of other states or ops, and only a reset landing in
+  // the op's cycle can leave the pin at its old level.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dram_toggle_q <= '0;
+    end else begin
+      dram_toggle_q <= dram_toggle_d;
+    end
+  end
+
+  // Only the power-on reset clears the pins, because a DIMM that sees a reset
+  // loses its mode registers and refresh state
   for (genvar c = 0; c < Channels; c++) begin : g_dram_reset
     always_ff @(posedge clk or negedge por_n) begin
       if (!por_n) begin
         dram_reset_n_q[c] <= 1'b0;
-      end else if (dram_reset_op && dram_reset_channel[c]) begin
-        dram_reset_n_q[c] <= (entry_q.op == ListOpDramResetHigh);
+      end else if (dram_toggle_q[c]) begin
+        dram_reset_n_q[c] <= !dram_reset_n_q[c];
       end
     end
   end

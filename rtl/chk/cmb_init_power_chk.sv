@@ -34,7 +34,7 @@ module cmb_init_power_chk
     input logic                             sr_entry_go,
     input logic                             in_self_refresh,
     input logic             [ Channels-1:0] dram_reset_n,
-    input logic                             dram_reset_op,
+    input logic                             list_exec,
     input logic                             dram_reset_high,
     input logic                             list_cmd_go,
     input cmb_list_entry_t                  list_entry,
@@ -108,9 +108,13 @@ module cmb_init_power_chk
 
   // Only a list op moves a DRAM reset pin, exactly the pins of the channels it
   // names, and a controller reset never does
+  logic                dram_reset_op;
   logic [Channels-1:0] reset_named_q;
   logic                reset_high_q;
   logic [Channels-1:0] dram_reset_n_last_q;
+
+  assign dram_reset_op = list_exec &&
+      ((list_entry.op == ListOpDramResetLow) || (list_entry.op == ListOpDramResetHigh));
 
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) begin
@@ -214,7 +218,7 @@ bind cmb_init_power cmb_init_power_chk #(
     .sr_entry_go         (sr_entry_go),
     .in_self_refresh     (pwr_state_q == PwrSelfRefresh),
     .dram_reset_n        (dram_reset_n_q),
-    .dram_reset_op       (dram_reset_op),
+    .list_exec           (seq_state_q == SeqExec),
     .dram_reset_high     (entry_q.op == ListOpDramResetHigh),
     .list_cmd_go         ((seq_state_q == SeqExec) && entry_is_cmd),
     .list_entry          (entry_q),

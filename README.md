@@ -285,7 +285,7 @@ failed). The release's own figures, where they differ, follow in parentheses.
 | The fault that frees a read slot on its first R beat (mutant m15), against the 12-cycle port proof | caught, a_same_id_order fails at step 9, 20 s | `make formal-mutants FORMAL_MUTANTS=<file with that row alone>` |
 | Coverage of lines and of if, case and `?:` arms, three builds, and the cover points, from the 187 passing top-level runs and the unit benches | lines 97.1% of 2,198 and arms 93.0% of 1,020 on server and on edge, lines 97.4% of 2,224 and arms 92.9% of 1,027 on the two-channel build (need 90%), 40 of 40 cover points (35 common and 5 of the two-channel build), 3 excluded ranges with reasons (97.6% and 93.4%) | `make coverage` |
 | Mutants of the ECC testbench's units (7 rows) | 7 killed | `make mutants-unit UNIT=ecc` |
-| Mutants of the register testbench's units (7 rows, with the fifth draw's m41, m45, m46 and m49) | 5 killed, m39 proven equivalent by a sequential miter and m49 by eqy | `make mutants-unit UNIT=regs` |
+| Mutants of the register testbench's units (6 rows, with the fifth draw's m45, m46 and m49) | 4 killed, m39 proven equivalent by a sequential miter and m49 by eqy | `make mutants-unit UNIT=regs` |
 | Mutants of the scheduler testbench's units (6 rows) | 5 killed, m19 proven equivalent by eqy (sby strategy) | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` |
 | Mutants checked by top-level tests (14 rows, one build and one test each) | 11 killed, m30 proven equivalent by eqy (sby strategy), m06 and m38 survived as waived | `make mutants-unit UNIT=top` |
 | Mutants over the lines of the two-channel work (m41 to m52: 4 register rows, and 8 top-level rows on the two-channel build that run outside CI), on the RTL of commit fd56d71 | 11 killed (m45 once the register test checked the timing fields), m49 proven equivalent by eqy; the 8 two-channel rows took 3,592 s one after another | `scripts/mutants.py run <row>` row by row, as `make mutants-unit UNIT=dual` and `UNIT=regs` do |
