@@ -25,4 +25,7 @@ select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 # Undriven and multiply driven nets and combinational loops are errors
 check -assert -noinit
 
+# Reset structure at the PHY slots and DRAM reset pins, on the flattened design
+source [file join [file dirname [info script]] reset_check.tcl]
+
 log "ELAB PASS $build"

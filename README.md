@@ -85,7 +85,8 @@ registers through `include/cmb_ddrc_regs.h`.
 ```
 make lint      # Verilator -Wall and slang, all three builds, and the mutant table's lines
 make test      # unit benches and top-level tests, all three builds
-make elab      # Yosys read_slang: no latch, loop, undriven or multiply driven net
+make elab      # Yosys read_slang: no latch, loop, undriven or multiply driven net,
+               # and the reset structure of phy_slot and dram_reset_n
 make coverage  # line, branch and cover-point coverage, from the runs of make test
 make formal    # SymbiYosys proofs
 make formal-deep  # the port's 14-cycle bound and its k-induction with 8 return slots (outside CI)
@@ -274,6 +275,7 @@ failed). The release's own figures, where they differ, follow in parentheses.
 |---|---|---|
 | Lint, three builds | clean | `make lint` |
 | Elaboration, three builds | no latch, loop, undriven or multiply driven net | `make elab` |
+| Reset structure on the flattened design, three builds: every `phy_slot` bit straight from a flop, only the valid bits reset, and each `dram_reset_n` flop enabled straight by one flop that `rst_n` clears (run by `make elab`, not in the run above) | holds on all three builds; fails on the RTL of commit 1e05a02 (server build) | `make elab` |
 | ECC codeword and line tests against the galois vectors, poison proof | 2,242 passed, 0 failed | `make test-ecc`, `make ecc-vectors-check` |
 | Scheduler testbench (14 server and 12 edge runs) | 26 passed, 0 failed | `make test-sched` |
 | Register test through the C header (DPI-C), three builds | 1,737 passed on server and on edge, 1,887 on the two-channel build, 0 failed (1,601 each) | `make test-regs` |
