@@ -392,6 +392,17 @@ bit and slot only at the end. Legality stays exact throughout.
   decodes the command from those early fields and gates with ``valid`` last.
   The refresh manager's debt and round flags and the queues' row-hit and late
   flops do so.
+* Each of the eight slots toward ``phy_slot`` has a register of its own. Only
+  its valid flop is reset, and the other fields come from flops with no reset
+  and no logic after them. A controller reset reaches the flops over a short
+  spread of time, and behind a shared decode of picks and slot numbers it
+  could move a pick to a lower slot or OR two picks together before their
+  valid bits clear. With one register per slot it can only drop a command.
+  Picks that are not blocked never share a slot, so the fields of slot k are
+  the OR of the unblocked picks whose first free slot is k. The eight
+  registers hold 240 flops per subchannel, where the four picks with their
+  slot numbers took 132, and ``make elab`` checks this structure on the
+  flattened design of every build.
 * The queues compare each entry's bank with every pick and its row with the
   row of the pick that carries an ACT (the ACT pick, or the maintenance pick for
   a list ACT, chosen by command) straight from the pick register, in parallel
@@ -815,9 +826,9 @@ PSLVERR instead of queuing them.
 
 The block has two resets. The controller reset ``rst_n`` clears every queue,
 slot, counter and register, but not the DIMM. The power-on reset ``por_n`` does
-the same and also clears the ``dram_reset_n`` flop in ``cmb_init_power``, the
-only flop of the controller that ``rst_n`` does not reach. We AND the two
-inputs in front of the controller's synchronizer and give ``por_n`` a
+the same and also clears the ``dram_reset_n`` flops in ``cmb_init_power``, the
+only control flops of the controller that ``rst_n`` does not reach. We AND the
+two inputs in front of the controller's synchronizer and give ``por_n`` a
 synchronizer of its own, so a controller reset leaves ``dram_reset_n`` where
 the list put it and a DIMM that keeps running never sees a reset pulse.
 ``STATUS.DRAM_RESET_N`` then tells firmware whether to run the power-up list or
@@ -827,6 +838,23 @@ comes out of reset active, whatever state the DIMM is in. The recovery list of
 the specification therefore first sends both power exits, which an awake device
 ignores, and waits tXS before it closes any bank, so the controller never needs
 to know whether the DIMM was asleep when it was reset.
+
+In silicon the controller reset reaches its flops over a short spread of time,
+and while it spreads the sequencer's state and entry bits can show any mix of
+old and cleared values. SeqWait with op 26 or 31, for example, can pass
+through SeqExec with op 24. The pin flops therefore never decode the
+sequencer. When an op 24 or 25 entry loads, we compare the level it asks for
+with each pin it names and register a one-bit toggle request per pin, which is
+set through the op's cycle and enables the pin flop, whose data is its own
+inverse. The controller reset can only clear a request, so a reset that lands
+in any other cycle leaves the pins alone, and one that lands in the op's cycle
+leaves each pin at its old or its new level. A request, or a slot's valid bit,
+that catches a wrong value at a clock edge inside the spread is cleared by the
+same reset before the next edge, because the reset tree reaches every flop
+within a cycle, as its timed release needs anyway. ``make elab`` checks the
+structure on the flattened design of every build. Each pin flop must be reset
+by ``por_n`` alone, have its enable straight from one flop that ``rst_n``
+clears to 0, and take its data from nothing but that flop and itself.
 
 Interrupts
 ----------

@@ -664,7 +664,7 @@ Field      Bits   Meaning
 A command occupies ``OCC[cmd]`` consecutive slots. It sits in the first, with
 ``valid`` set, and the slots it occupies after the first carry ``valid`` low. A
 command never straddles two cycles. All slots are invalid while reset is
-asserted.
+asserted. The fields of a slot with ``valid`` low are undefined.
 
 ======  ===========  ===================================================
 Code    Command      Notes
@@ -1576,7 +1576,10 @@ the power sequencer. The activation counters restart as given under Counts
 across a controller reset, at 511 after ``rst_n`` alone while the DRAM runs, so
 with row hammer on the first traffic after a controller reset waits for RFMs.
 All command slots of every subchannel are invalid from the moment either reset
-is asserted. The AXI ready signals of every port are low from that moment and
+is asserted. Each slot is held in a register of its own in which only ``valid``
+is reset, so a reset that lands near a clock edge can drop a command from a
+slot, but it never shows a command in another slot or one mixed from two. The
+AXI ready signals of every port are low from the assertion and
 stay low until firmware enables traffic, either by writing ``CTRL.TRAFFIC_EN``
 or by list op 26, so no port accepts a transfer while the logic behind it is in
 reset. The command list keeps its contents through both resets, and is
