@@ -586,6 +586,18 @@ so the block covers every ACT placed up to the previous cycle. No legal
 sequence notices that extra cycle, because the next ACT to the bank is tRC
 away.
 
+An ACT that takes a count to the RFM threshold also sets the bank's
+``fresh_q`` flag, which holds back the bank's RFM request (``rfm_want``) until
+a RD, WR, PRE, PREA or PRESB covering the bank is placed. Those are decoded
+from the packer's report into ``used_q`` and clear the flag a cycle later, the
+same delay as the count update, so the request rises the same number of cycles
+after the RD as it did after the ACT. The stop of hits that the request brings
+would otherwise close the row three cycles after it opened, well before tRCD,
+and with an ``RFM_DEC`` of 1 the next ACT would cross the threshold again
+without ever reading. The count-level flag (``rfm_reach``) still makes an owed
+refresh urgent at once. We kept the stop in the scheduler as it was, so the
+RFM service bound did not change.
+
 After a controller reset the DRAM still holds its own counts, which the
 controller had kept at or below the blocking threshold. We restart the counts
 so that they stay at or above the device's, using two flags and the compare
@@ -608,7 +620,7 @@ and leaves it unknown. Restarting at 511 alone is safe without any firmware
 rule, but with a low blocking threshold and small decrements it keeps the banks
 blocked for many refresh intervals after every reset.
 
-When an owed refresh covers a bank that wants an RFM, the refresh is made
+When an owed refresh covers a bank at the RFM threshold, the refresh is made
 urgent at once and the RFMs covering that bank are held. The refresh is owed
 anyway and lowers the count too, so it goes first and often makes the RFM
 unnecessary. Being urgent, it closes its banks like an RFM and does not wait

@@ -592,7 +592,8 @@ kept RFMSB index, which worked its cases through the refresh manager and the
 scheduler's first stage cycle by cycle. Rows 18 to 21 are fixed, and row 20
 leaves the power-down case on the edge build and the list-run case open. Row 22
 came from aligning the top-level slot monitor with the RFM bound, and row 23
-from the release's CI run.
+from the release's CI run. Row 24 was found at the top-level ports and
+registers after the release.
 
 .. list-table::
    :header-rows: 1
@@ -939,6 +940,22 @@ from the release's CI run.
        the block. The RTL is unchanged, and the test measures from the last R
        or B handshake.
      - ``top:power_idle`` on both builds
+   * - 24
+     - ``RFM_DEC`` 1, ``REF_DEC`` 0, ``RFM_THRESH`` 8 (RFMAB), refresh with
+       ``PULLIN`` 2, and reads that alternate between two rows of one bank,
+       each sent after the previous one returned. The ACT that takes the
+       count from 7 to 8 raises the RFM request, hits stop three cycles
+       later, and the RD, which needs tRCD (6 cycles), never goes. The RFM
+       brings the count back to 7 and the next ACT starts the same round, so
+       the read never returns.
+     - high
+     - A bank requests its RFM only once the row that its crossing ACT
+       opened has had a RD or WR or has been closed. The stop of hits and the
+       RFM bound are unchanged, and R is counted from the cycle after that RD
+       or WR. An owed refresh still becomes urgent at the crossing ACT, which
+       costs at most one unused ACT per refresh.
+     - ``top:rh_rfm_dec_one`` on every build, ``top:random_rfm`` on the
+       seeds that draw ``RFM_DEC`` 1
 
 Review of the readiness look-ahead
 ----------------------------------

@@ -529,7 +529,7 @@ indices continues while a REFsb runs. Refreshes and RFMs that share a bank go
 in the order given under Refresh and RFM order.
 
 The RFM bound is counted from a request cycle R of the bank. A testbench finds
-R from the commands on the slots alone. In cycle R both of these hold, and in
+R from the commands on the slots alone. In cycle R all of these hold, and in
 the cycle before at least one does not:
 
 * The bank's count, kept by the table under Activation counters over the
@@ -544,11 +544,14 @@ the cycle before at least one does not:
   ``BLOCK_THRESH``. These follow the steps still owed, except that compare
   steps still owed for a bank index the earlier walk has not reached are not
   owed twice.
+* If the ACT that took the count from ``RFM_THRESH`` - 1 to ``RFM_THRESH``
+  opened the bank's row, that row has had a RD or WR, or the bank has been
+  closed since by a PRE, PREA or PRESB.
 
-R is therefore at the earliest the cycle after the ACT that takes the count to
-``RFM_THRESH``. Every REF or RFM on the slots, including one from the command
-list, ends the stretch that began at R, and the bound holds again from the
-first cycle of the next stretch. The compare walk is part of the second
+R is therefore at the earliest the cycle after the first RD or WR of the row
+that the ACT taking the count to ``RFM_THRESH`` opened. Every REF or RFM on
+the slots, including one from the command list, ends the stretch that began
+at R, and the bound holds again from the first cycle of the next stretch. The compare walk is part of the second
 condition, so a stretch begins only once its 32 steps are done, however long
 draining traffic delays them. A refresh that becomes urgent during the
 stretch (see Refresh and RFM order) can hold the RFM back or share the PREs
@@ -587,9 +590,9 @@ An index counts as requested from the first cycle of the earliest stretch
 among its banks that is still running, before any move of R, and that cycle
 is compared with the bank's R after any move. The index that the RFMSB
 request names (see Activation counters) also counts as requested from the
-cycle it was named until its name ends. Take RFMSB mode with the ACT in R3 - 1 taking bank 31
-(index 3) to ``RFM_THRESH`` and a later ACT taking bank 5 (index 1) there, so
-that bank 5's stretch begins at R1 > R3. The request names index 3 from R3.
+cycle it was named until its name ends. Take RFMSB mode with bank 31 (index 3)
+starting a stretch in R3 and bank 5 (index 1) starting one in a later cycle
+R1. The request names index 3 from R3.
 RFMSB 3 still goes out by R3 + T_RFM and ends bank 5's stretch without
 covering it. Bank 5 starts a new stretch once that RFMSB's decrement is done,
 and RFMSB 1 follows within the bound of the new stretch.
@@ -1065,6 +1068,18 @@ A bank whose count is at or above ``ROW_HAMMER0.RFM_THRESH`` requests refresh
 management. With ``ROW_HAMMER0.RFM_SAME_BANK`` set the controller sends RFMSB,
 and otherwise RFMAB. The RFM is served like an urgent refresh: no new ACT and
 no further row hit to the covered banks, which are closed before it goes out.
+
+The row that the ACT taking a count to ``RFM_THRESH`` opens is used before the
+RFM is requested. The request waits until a RD or WR to that row is on the
+slots, or until the bank is closed without one. No ACT can go to the open
+bank meanwhile, so its count stays where it is. Without the wait the stop of
+hits would close the row before its first RD, because tRCD is longer than the
+three cycles the stop allows. For example, with ``RFM_THRESH`` 8 and
+``RFM_DEC`` 1, the ACT that takes a bank from 7 to 8 opens the row of a queued
+read, the RD follows tRCD later, and then the RFM is requested. It brings the
+count back to 7, so the next ACT serves the next read in the same way. The
+wait applies only to the request. An owed refresh becomes urgent as soon as
+the count reaches ``RFM_THRESH`` (see Refresh and RFM order).
 How it is ordered against refreshes is given under Refresh and RFM order below.
 
 When the RFMSB request is raised with no index named, it names the lowest bank
@@ -1150,9 +1165,9 @@ is done. Take ``POSTPONE`` = 2, ``PULLIN`` = 2, all-bank refresh and RFMAB,
 bank 5 in which every read needs an ACT:
 
 * With a debt of 0 the REFAB is requested as a pull-in and is not urgent. The
-  ACT that takes bank 5 to 40 raises the RFM. The pulled-in REFAB neither holds
-  it back nor goes while it is requested, so the RFMAB goes out once the banks
-  are closed, within the RFM bound under Scheduling. The count falls to 24,
+  RD after the ACT that takes bank 5 to 40 raises the RFM. The pulled-in
+  REFAB neither holds it back nor goes while it is requested, so the RFMAB
+  goes out once the banks are closed, within the RFM bound under Scheduling. The count falls to 24,
   the reads go on, and the pulled-in REFAB waits for idle time as before.
 * With one refresh owed, the same ACT makes the REFAB urgent at once. It goes
   out first, the count falls to 24 and no RFM is sent.

@@ -459,31 +459,77 @@ module cmb_refresh_rh
     end
   end
 
+  // Rows opened by the ACT that took a count to RFM_THRESH
+  // The RFM request would stop the hits of such a row before its first CAS, so
+  // with a small RFM_DEC the next ACT would cross again and nothing would ever
+  // be read. The bank asks for its RFM only once the row has had a RD or WR or
+  // is closed. No ACT can reach an open bank, so its count stays put meanwhile.
+  logic [NumBanks-1:0] used_banks;
+  logic [NumBanks-1:0] used_q;
+  logic [NumBanks-1:0] fresh_q;
+
+  // The ACT pick carries only ACTs
+  always_comb begin
+    used_banks = '0;
+    for (int p = 0; p < NumPicks; p++) begin
+      if (p == int'(PICK_ACT)) continue;
+      for (int b = 0; b < NumBanks; b++) begin
+        logic covered;
+        unique case (pack_issue_s3[p].cmd)
+          CMD_RD, CMD_WR, CMD_PRE:
+          covered = ({pack_issue_s3[p].bg, pack_issue_s3[p].ba} == BankW'(b));
+          CMD_PRESB: covered = (pack_issue_s3[p].ba == BaW'(b % NumIdx));
+          CMD_PREA: covered = 1'b1;
+          default: covered = 1'b0;
+        endcase
+        if (covered && pack_issue_s3[p].valid) used_banks[b] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q  <= '0;
+      fresh_q <= '0;
+    end else begin
+      used_q <= used_banks;
+      for (int b = 0; b < NumBanks; b++) begin
+        if (act_hit[b]) fresh_q[b] <= unit_rfm_flag && !rfm_q[b];
+        else if (used_q[b]) fresh_q[b] <= 1'b0;
+      end
+    end
+  end
+
   // Thresholds
   // While any walk is owed no RFM is requested, and a bank still owed one
-  // counts as not wanting an RFM.
+  // counts as not reaching its threshold.
   logic                rfm_on;
+  logic [NumBanks-1:0] rfm_reach;
   logic [NumBanks-1:0] rfm_want;
 
-  assign rfm_on   = (cfg.rh_rfm_thresh != '0);
-  assign rfm_want = {NumBanks{rfm_on}} & rfm_q & ~{NumGroups{idx_owed}};
+  assign rfm_on    = (cfg.rh_rfm_thresh != '0);
+  assign rfm_reach = {NumBanks{rfm_on}} & rfm_q & ~{NumGroups{idx_owed}};
+  assign rfm_want  = rfm_reach & ~fresh_q;
 
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
 
-  // Banks wanting an RFM, by bank index
+  // Banks at the threshold and banks wanting an RFM, by bank index
+  logic [NumIdx-1:0] idx_reach;
   logic [NumIdx-1:0] idx_want;
 
   always_comb begin
-    idx_want = '0;
+    idx_reach = '0;
+    idx_want  = '0;
     for (int b = 0; b < NumBanks; b++) begin
+      if (rfm_reach[b]) idx_reach[b%NumIdx] = 1'b1;
       if (rfm_want[b]) idx_want[b%NumIdx] = 1'b1;
     end
   end
 
   // Refresh before RFM
-  // An owed refresh whose banks include one that wants an RFM goes first and is
+  // An owed refresh whose banks include one at the RFM threshold goes first and is
   // urgent at once, because the RFM would stop that bank's queued requests and
   // a refresh that is not urgent waits for them. The RFM is re-evaluated on the
   // lowered count once the walk has passed the bank.
@@ -506,8 +552,8 @@ module cmb_refresh_rh
   always_comb begin
     idx_held = '0;
     if (owed) begin
-      if (ref_same_bank) idx_held[round_next] = idx_want[round_next];
-      else idx_held = idx_want;
+      if (ref_same_bank) idx_held[round_next] = idx_reach[round_next];
+      else idx_held = idx_reach;
     end
     ref_first  = |idx_held;
     idx_ready  = idx_want & ~idx_held;

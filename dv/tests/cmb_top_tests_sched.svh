@@ -52,9 +52,10 @@ longint      window_wr[NumSc];
 bit          wr_log_on = 1'b0;
 longint      wr_log[NumSc][$];
 
-// Last ACT per bank, with its row
+// Last ACT per bank, with its row, and the first RD, WR or close of that row (-1 until then)
 longint      act_time[NumSc][NumBanks];
 int unsigned act_row [NumSc][NumBanks];
+longint      use_time[NumSc][NumBanks];
 
 // RFM service bound: stretches from a request cycle R of a bank to the next REF or RFM. An
 // urgent refresh moves R, while the index counts as requested from the first cycle of its
@@ -82,6 +83,10 @@ int unsigned rfm_name_checked = 0;
 int unsigned rfm_bound_restarted = 0;
 longint      rfm_bound_worst = 0;
 bit          rfm_from_restart[NumSc][NumBanks];
+
+// A row opened by the ACT that took its bank to RFM_THRESH, with no RD or WR yet. The bank does
+// not request its RFM until the row has had one or is closed.
+bit          rfm_fresh[NumSc][NumBanks];
 
 // The index the RFMSB request names. It counts as requested from the cycle it was named until
 // one of the events under Activation counters ends the name, and it outlives the stretches.
@@ -203,6 +208,7 @@ class cmb_slot_monitor;
     for (int b = 0; b < NumBanks; b++) begin
       rfm_cond_prev[s][b] = 1'b0;
       rfm_start[s][b] = -1;
+      rfm_fresh[s][b] = 1'b0;
     end
     rfm_name[s] = -1;
     rfm_name_sure[s] = 1'b0;
@@ -276,7 +282,8 @@ class cmb_slot_monitor;
       rfm_index_at_thresh[s][i] = 1'b0;
     end
     for (int b = 0; b < NumBanks; b++) begin
-      rfm_cond_pre[s][b] = rh_rfm_thresh != 0 && slot_count[s][b] >= rh_rfm_thresh && rfm_walk_owed[s] == 0;
+      rfm_cond_pre[s][b] = rh_rfm_thresh != 0 && slot_count[s][b] >= rh_rfm_thresh && rfm_walk_owed[s] == 0
+          && !rfm_fresh[s][b];
       if (rh_rfm_thresh != 0 && slot_count[s][b] >= rh_rfm_thresh) rfm_index_at_thresh[s][b%4] = 1'b1;
     end
     debt = rfm_debt_ahead(s);
@@ -564,13 +571,25 @@ class cmb_slot_monitor;
           && bank % 4 != refsb_index[s])
         beside_refsb[s]++;
       rfm_bound_command(s, slot);
+      if (slot.cmd inside {CMD_RD, CMD_WR, CMD_PRE}) begin
+        rfm_fresh[s][bank] = 1'b0;
+        if (use_time[s][bank] < 0) use_time[s][bank] = cycle;
+      end
+      if (slot.cmd inside {CMD_PREA, CMD_PRESB})
+        for (int b = 0; b < NumBanks; b++)
+          if (slot.cmd == CMD_PREA || b % 4 == int'(slot.ba)) begin
+            rfm_fresh[s][b] = 1'b0;
+            if (use_time[s][b] < 0) use_time[s][b] = cycle;
+          end
       case (slot.cmd)
         CMD_ACT: begin
           act_now = 1'b1;
+          rfm_fresh[s][bank] = rh_rfm_thresh != 0 && slot_count[s][bank] + 1 == rh_rfm_thresh;
           if (slot_count[s][bank] < 511) slot_count[s][bank]++;
           if (slot_count[s][bank] > slot_count_max[s][bank]) slot_count_max[s][bank] = slot_count[s][bank];
           act_time[s][bank] = cycle;
           act_row[s][bank] = 32'(slot.addr);
+          use_time[s][bank] = -1;
           if (rh_rfm_thresh != 0 && slot_count[s][bank] == rh_rfm_thresh && debt > 0
               && covers(!ref_same_bank_mode, 32'(refsb_next[s]), bank))
             owed_refresh_met_rfm++;
@@ -636,6 +655,7 @@ initial begin
       slot_count_max[s][b] = 0;
       act_time[s][b] = -1;
       act_row[s][b] = 0;
+      use_time[s][b] = -1;
     end
     refsb_next[s] = 0;
     refab_seen[s] = 0;
@@ -2120,6 +2140,13 @@ task automatic order_wait_act(int unsigned bank, longint previous, output longin
   seen = (act_time[0][bank] == previous) ? -1 : act_time[0][bank];
 endtask
 
+// R of a bank on subchannel 0 whose ACT in the given cycle took it to RFM_THRESH: the cycle after
+// the first RD, WR or close of the row that ACT opened, or -1 if none came
+function longint order_request(int unsigned bank, longint act);
+  if (act < 0 || act_time[0][bank] != act || use_time[0][bank] < 0) return -1;
+  return use_time[0][bank] + 1;
+endfunction
+
 // Serial reads until the DIMM model's count of the bank is the target. A count above it waits
 // for the RFM it has requested.
 task automatic order_hammer_to(int unsigned bank, int unsigned target);
@@ -2165,23 +2192,25 @@ task automatic order_index_trial(int unsigned thresh, ref int unsigned reached);
   check(act_high >= 0 && act_low >= 0, "no ACT for a read to a bank below RFM_THRESH");
   if (act_high < 0 || act_low < 0) return;
 
-  r_high = act_high + 1;
+  r_high = order_request(31, act_high);
+  r_low = order_request(5, act_low);
   first = order_next_maint(act_high);
   check(first >= 0, "no REF or RFM after bank 31 reached RFM_THRESH");
   if (first < 0) return;
   m_high = order_events[first].cycle;
-  if (!(act_low > act_high && act_low + 1 < m_high)) begin
-    $display("order trial: ACT of bank 31 in cycle %0d, of bank 5 in cycle %0d, first REF or RFM in cycle %0d, not the case",
-             act_high, act_low, m_high);
+  if (!(r_high >= 0 && r_low > r_high && r_low < m_high)) begin
+    $display("order trial: ACT of bank 31 in cycle %0d, of bank 5 in cycle %0d, R3 %0d, R1 %0d, first REF or RFM in cycle %0d, not the case",
+             act_high, act_low, r_high, r_low, m_high);
     return;
   end
   reached++;
-  r_low = act_low + 1;
   deadline = r_high + order_t_rfm(8);
   check(order_events[first].cmd == CMD_RFMSB && order_events[first].ba == 3, $sformatf(
         "first REF or RFM after R3 = %0d and R1 = %0d is %s %0d in cycle %0d, expected RFMSB 3",
         r_high, r_low, order_events[first].cmd.name(), order_events[first].ba, m_high));
   check(m_high <= deadline, $sformatf("first RFMSB in cycle %0d, R3 %0d, bound %0d", m_high, r_high, deadline));
+  check(order_stretch(5, m_high, record) && record.first == r_low && !record.exempt,
+        "the slot monitor has no judged stretch of bank 5 from R1 passed by RFMSB 3");
 
   // Bank 5 starts again once the 8 steps of the first RFMSB are done
   r_low = order_walk_end(m_high, 8);
@@ -2197,15 +2226,13 @@ task automatic order_index_trial(int unsigned thresh, ref int unsigned reached);
   check(m_low <= deadline, $sformatf("second RFMSB in cycle %0d, bank 5 again from %0d, bound %0d",
                                      m_low, r_low, deadline));
   $display("order trial: R3 %0d, R1 %0d, %s %0d in cycle %0d (bound %0d), bank 5 again from %0d, %s %0d in cycle %0d (bound %0d)",
-           r_high, act_low + 1, order_events[first].cmd.name(), order_events[first].ba, m_high,
+           r_high, order_request(5, act_low), order_events[first].cmd.name(), order_events[first].ba, m_high,
            r_high + order_t_rfm(8), r_low, order_events[second].cmd.name(), order_events[second].ba,
            m_low, deadline);
 
   // The slot monitor found the same stretches and judged them
   check(order_stretch(31, m_high, record) && record.first == r_high && !record.exempt,
         "the slot monitor has no judged stretch of bank 31 from R3 ended by RFMSB 3");
-  check(order_stretch(5, m_high, record) && record.first == act_low + 1 && !record.exempt,
-        "the slot monitor has no judged stretch of bank 5 from R1 passed by RFMSB 3");
   check(order_stretch(5, m_low, record) && record.first == r_low && !record.exempt,
         "the slot monitor has no judged stretch of bank 5 after the decrement of RFMSB 3");
 endtask
@@ -2240,7 +2267,8 @@ task automatic order_list_trial(int unsigned thresh, ref int unsigned reached);
   check(first >= 0, "no REF or RFM after bank 31 reached RFM_THRESH");
   if (first < 0) return;
   if (rfm_bound_restarted == restarted
-      || !order_stretch(31, order_events[first].cycle, record) || record.first <= act_high + 1) begin
+      || !order_stretch(31, order_events[first].cycle, record)
+      || record.first <= order_request(31, act_high)) begin
     $display("list trial: ACT of bank 31 in cycle %0d, %s %0d in cycle %0d, list done by %0d, not the case",
              act_high, order_events[first].cmd.name(), order_events[first].ba,
              order_events[first].cycle, list_end);
@@ -2276,7 +2304,8 @@ endtask
 
 // One refresh owed below its limit, every bank open, then the ACT that takes bank 31 to
 // RFM_THRESH makes the REFAB urgent at once. The REFAB goes first, closes every bank and must
-// be on the slots by R + T_RFM with N = 32, where R has moved to the cycle after the urgency.
+// be on the slots by R + T_RFM with N = 32. The urgency comes before R, the cycle after the
+// first RD or close of bank 31's new row, so R does not move.
 task automatic order_urgent_trial(int unsigned thresh, ref int unsigned reached);
   longint act_high;
   longint refab_before;
@@ -2324,18 +2353,18 @@ task automatic order_urgent_trial(int unsigned thresh, ref int unsigned reached)
     return;
   end
   reached++;
-  deadline = act_high + 2 + order_t_rfm(32);
+  deadline = order_request(31, act_high) + order_t_rfm(32);
   check(order_events[first].cmd == CMD_REFAB, $sformatf(
         "first REF or RFM after the urgency is %s in cycle %0d, expected the urgent REFAB",
         order_events[first].cmd.name(), order_events[first].cycle));
   check(order_events[first].cycle <= deadline, $sformatf(
-        "REFAB in cycle %0d after closing %0d banks, R moved to %0d, bound %0d",
-        order_events[first].cycle, closed, act_high + 2, deadline));
+        "REFAB in cycle %0d after closing %0d banks, R %0d, bound %0d",
+        order_events[first].cycle, closed, order_request(31, act_high), deadline));
   check(rfm_seen[0] == rfm_before, $sformatf(
         "%0d RFM after the REFAB took bank 31 below RFM_THRESH", rfm_seen[0] - rfm_before));
-  check(order_stretch(31, order_events[first].cycle, record) && record.first == act_high + 1
-        && record.start == act_high + 2 && !record.exempt,
-        "the slot monitor has no judged stretch of bank 31 moved to the cycle after the urgency");
+  check(order_stretch(31, order_events[first].cycle, record)
+        && record.first == order_request(31, act_high) && record.start == record.first && !record.exempt,
+        "the slot monitor has no judged stretch of bank 31 from the first use of its row");
   $display("urgent trial: ACT of bank 31 in cycle %0d, %0d banks closed, REFAB in cycle %0d (bound %0d)",
            act_high, closed, order_events[first].cycle, deadline);
 endtask
@@ -2541,7 +2570,7 @@ task automatic kept_refsb_trial(int unsigned thresh, int unsigned interval, ref 
   third = (second < 0) ? -1 : order_next_rfm(order_events[second].cycle);
   if (first < 0 || second < 0 || third < 0 || order_events[first].cmd != CMD_REFSB
       || order_events[first].ba != 0 || !(act_low > act_high && act_low < order_events[first].cycle)
-      || !kept_name(3, act_high + 1, name)) begin
+      || !kept_name(3, order_request(31, act_high), name)) begin
     $display("refsb trial: ACT of bank 8 in cycle %0d, of bank 31 in %0d, of bank 14 in %0d, first REF or RFM %s %0d in cycle %0d, not the case",
              act_zero, act_high, act_low, first < 0 ? "none" : order_events[first].cmd.name(),
              first < 0 ? -1 : order_events[first].ba, first < 0 ? -1 : order_events[first].cycle);
@@ -2572,14 +2601,14 @@ task automatic kept_refsb_trial(int unsigned thresh, int unsigned interval, ref 
     check(order_events[third].cycle <= deadline, $sformatf(
           "RFMSB 2 in cycle %0d, bank 14 again from %0d, bound %0d", order_events[third].cycle, r_low, deadline));
   $display("refsb trial: ACT of bank 8 in cycle %0d, index 3 named in %0d, bank 14 at RFM_THRESH from %0d, urgent REFSB 0 in %0d, both again from %0d, RFMSB 3 in %0d, RFMSB 2 in %0d (bound %0d), name ended in %0d",
-           act_zero, name.since, act_low + 1, order_events[first].cycle, x, order_events[second].cycle,
+           act_zero, name.since, order_request(14, act_low), order_events[first].cycle, x, order_events[second].cycle,
            order_events[third].cycle, deadline, name.ended);
 
   // The monitor kept the name across the REFsb and judged bank 14's stretch from X
   check(name.ended == order_events[second].cycle, $sformatf(
         "the slot monitor ended the name of index 3 in cycle %0d, not at RFMSB 3 in cycle %0d",
         name.ended, order_events[second].cycle));
-  check(order_stretch(14, order_events[first].cycle, record) && record.first == act_low + 1,
+  check(order_stretch(14, order_events[first].cycle, record) && record.first == order_request(14, act_low),
         "the slot monitor has no stretch of bank 14 from its threshold ended by the urgent REFSB 0");
   if (order_next_maint(order_events[first].cycle) == second) begin
     check(order_stretch(14, order_events[second].cycle, record) && record.first == x && !record.exempt,
@@ -2699,7 +2728,7 @@ task automatic kept_pd_trial(int unsigned thresh, int unsigned delay, ref int un
   first = order_next_maint(act_high);
   second = (first < 0) ? -1 : order_next_maint(order_events[first].cycle);
   if (pde < 0 || pdx < 0 || first < 0 || second < 0 || !(act_low > act_high)
-      || order_events[first].cycle < pdx || !kept_name(3, act_high + 1, name)) begin
+      || order_events[first].cycle < pdx || !kept_name(3, order_request(31, act_high), name)) begin
     $display("pd trial: ACT of bank 31 in cycle %0d, of bank 5 in %0d, STATUS.IDLE read set in %0d, POWER read nonzero in %0d, PDE in %0d, PDX in %0d, first REF or RFM %s %0d in %0d, then %s %0d in %0d, not the case",
              act_high, act_low, idle_from, asleep_from, pde, pdx,
              first < 0 ? "none" : order_events[first].cmd.name(), first < 0 ? -1 : order_events[first].ba,
@@ -2731,7 +2760,7 @@ task automatic kept_pd_trial(int unsigned thresh, int unsigned delay, ref int un
   check(order_events[second].cycle <= deadline, $sformatf(
         "RFMSB 1 in cycle %0d, bank 5 again from %0d, bound %0d", order_events[second].cycle, r_low, deadline));
   $display("pd trial: index 3 named in %0d, bank 5 at RFM_THRESH from %0d, STATUS.IDLE read set in %0d, PDE in %0d, PDX in %0d, both again from %0d, RFMSB 3 in %0d, RFMSB 1 in %0d (bound %0d), name ended in %0d",
-           name.since, act_low + 1, idle_from, pde, pdx, x, order_events[first].cycle,
+           name.since, order_request(5, act_low), idle_from, pde, pdx, x, order_events[first].cycle,
            order_events[second].cycle, deadline, name.ended);
 
   // The monitor kept the name across the power-down and judged bank 5's stretch from X

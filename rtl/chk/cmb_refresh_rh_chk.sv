@@ -29,6 +29,7 @@ module cmb_refresh_rh_chk
     input logic         [        BaW-1:0]               round_next,
     input logic         [   NumBanks-1:0][RhCountW-1:0] count_q,
     input logic         [   NumBanks-1:0]               act_hit,
+    input logic         [   NumBanks-1:0]               rfm_reach,
     input logic         [   NumBanks-1:0]               rfm_want,
     input logic                                         maint_valid,
     input logic                                         settling,
@@ -294,17 +295,24 @@ module cmb_refresh_rh_chk
   assert property (@(posedge clk) disable iff (!rst_n) !clamp_q |=> !clamp_q);
 
   // Refresh before RFM
+  // A bank at the threshold makes an owed refresh urgent at once, while its RFM
+  // waits for the first RD or WR of the row that its crossing ACT opened.
+  logic [(1<<BaW)-1:0] idx_reach;
   logic [(1<<BaW)-1:0] idx_want;
 
   always_comb begin
-    idx_want = '0;
-    for (int b = 0; b < NumBanks; b++) if (rfm_want[b]) idx_want[b%(1<<BaW)] = 1'b1;
+    idx_reach = '0;
+    idx_want  = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (rfm_reach[b]) idx_reach[b%(1<<BaW)] = 1'b1;
+      if (rfm_want[b]) idx_want[b%(1<<BaW)] = 1'b1;
+    end
   end
 
   a_ref_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       (debt_q > 0 && !maint_valid && !init_ref_hold && !self_refresh_q &&
-       (ref_sched_req.same_bank ? idx_want[ref_sched_req.ba] : (idx_want != '0))) |->
+       (ref_sched_req.same_bank ? idx_reach[ref_sched_req.ba] : (idx_reach != '0))) |->
       ref_sched_req.urgent);
   a_rfm_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -335,7 +343,7 @@ module cmb_refresh_rh_chk
   logic           name_q;
   logic [BaW-1:0] name_ba_q;
 
-  assign name_held = name_q && (debt_q > 0) && idx_want[name_ba_q] &&
+  assign name_held = name_q && (debt_q > 0) && idx_reach[name_ba_q] &&
       (!ref_sched_req.same_bank || (round_next == name_ba_q));
   assign name_now = (ref_sched_req.rfm_pending && ref_sched_req.rfm_same_bank) ||
       (name_q && !name_held);
@@ -365,10 +373,11 @@ module cmb_refresh_rh_chk
       (ref_sched_req.rfm_ba == name_ba_q));
 
   // RFM service bound
-  // A bank waits from the first cycle in which its flag asks for an RFM with no
-  // decrement outstanding, which is the cycle after its ACT is on the slots. A
-  // command placed here is on the slots one cycle later, so a wait that has
-  // reached its limit here can no longer be met.
+  // A bank waits from the first cycle in which it wants an RFM with no
+  // decrement outstanding, which is the cycle after its ACT is on the slots, or
+  // after the first RD or WR of the row that its crossing ACT opened. A command
+  // placed here is on the slots one cycle later, so a wait that has reached its
+  // limit here can no longer be met.
   localparam int unsigned WaitW = 12;
 
   typedef logic [WaitW-1:0] wait_t;
@@ -563,6 +572,7 @@ bind cmb_refresh_rh cmb_refresh_rh_chk u_refresh_rh_chk (
     .round_next      (round_next),
     .count_q         (count_q),
     .act_hit         (act_hit),
+    .rfm_reach       (rfm_reach),
     .rfm_want        (rfm_want),
     .maint_valid     (maint_valid),
     .settling        (settling),

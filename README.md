@@ -601,24 +601,6 @@ Misses against the requirements and the unit lines.
 
 Row hammer.
 
-- `random_rfm` fails on the seeds that draw `RFM_DEC` = 1 with a `REF_DEC`
-  of 0 or 1 for one of its phases, at the watchdog or the sweep's time limit
-  (edge seeds 2, 3, 4, 18 and 19, server seeds 2, 3 and 4, two-channel seeds
-  4, 5, 6, 7, 10 and 11). The time-outs left empty logs, so for them the
-  cause is taken from the seed's draw. With `RFM_DEC` = 1 the ACT that takes a
-  bank to `RFM_THRESH` can never be used. Its RD or WR needs tRCD (6 cycles)
-  but the RFM request stops hits from R + 3, so the bank is closed unused,
-  the RFM takes the count back to `RFM_THRESH` - 1, and the next ACT starts
-  the same round again. In the trace of edge seed 2 (RFMSB, `RFM_THRESH` 8,
-  `RFM_DEC` 1, `REF_DEC` 1) subchannel 0 repeats ACT to bank groups 2 and 3,
-  bank 0, both PREs with no RD or WR, and RFMSB 0 every 65 cycles from cycle
-  30,039 until the REFAB of cycle 30,364 gives one round of reads. The bank
-  then gains one useful ACT per refresh, and none at all with `REF_DEC` = 0.
-  The specification allows any nonzero `RFM_DEC` and gives no progress bound
-  here, so this is reported, not judged. The test keeps drawing `RFM_DEC` 1
-  to 4. On seeds where `REF_DEC` is 2 the run passes but slowly (server seed
-  1 ran 209,957 cycles in 130 processor-seconds, against 18 to 37 for the
-  server seeds that passed without drawing an `RFM_DEC` of 1).
 - `random_rfm` fails the slot monitor's RFMSB name check in same-bank refresh
   mode on edge seeds 5 and 10, server seeds 10, 18 and 19 and two-channel
   seeds 17 and 18, always
