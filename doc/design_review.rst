@@ -592,8 +592,8 @@ kept RFMSB index, which worked its cases through the refresh manager and the
 scheduler's first stage cycle by cycle. Rows 18 to 21 are fixed, and row 20
 leaves the power-down case on the edge build and the list-run case open. Row 22
 came from aligning the top-level slot monitor with the RFM bound, and row 23
-from the release's CI run. Row 24 was found at the top-level ports and
-registers after the release.
+from the release's CI run. Rows 24 and 25 were found at the top-level ports
+and registers after the release.
 
 .. list-table::
    :header-rows: 1
@@ -956,6 +956,19 @@ registers after the release.
        costs at most one unused ACT per refresh.
      - ``top:rh_rfm_dec_one`` on every build, ``top:random_rfm`` on the
        seeds that draw ``RFM_DEC`` 1
+   * - 25
+     - ``a_rfm_wait`` on the two-channel build with RFMSB, ``RFM_THRESH`` 13
+       and ``RFM_DEC`` 10. After RFMSB 2 in cycle M, bank 22 (index 2) and
+       banks 3 and 23 (index 3) are still at the threshold, the request names
+       index 2, and RFMSB 2 must wait tRFC_sb after M. The bound of bank 3
+       took t_M as tREFSBRD, because M's index is not its own, so neither the
+       controller nor any design that follows the naming rule could meet it.
+     - low
+     - t_M is tRFC_sb also after a REFSB or RFMSB of an index that the RFMSB
+       request names during the stretch. The checker and the slot monitor
+       keep the indices named during each bank's wait. The controller is
+       unchanged.
+     - ``a_rfm_wait`` and the slot monitor's RFM bound in every top-level run
 
 Review of the readiness look-ahead
 ----------------------------------

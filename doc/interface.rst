@@ -571,8 +571,9 @@ T_RFM       ceil(max(tRAS, tRTP, CWL + 8 + tWR) / 8) + ceil(tRP / 8) + N + 8
 M           The last cycle before R with a REF or RFM on the slots.
 t_M         The least time from that command to the bank's RFM in the DIMM
             model's timing table: tRFC_ab after REFAB or RFMAB, tRFC_sb after
-            REFSB or RFMSB of an index that the RFM covers, and tREFSBRD after
-            one of another index.
+            REFSB or RFMSB of an index that the RFM covers or that the RFMSB
+            request names at any time in the stretch, and tREFSBRD after one
+            of another index.
 ==========  =====================================================================
 
 With the reference timing set T_RFM is 17 + 6 + 32 + 8 = 63 cycles for RFMAB

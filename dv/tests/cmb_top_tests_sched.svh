@@ -88,6 +88,10 @@ bit          rfm_from_restart[NumSc][NumBanks];
 // not request its RFM until the row has had one or is closed.
 bit          rfm_fresh[NumSc][NumBanks];
 
+// Indices the RFMSB request named while the stretch of a bank ran. A REFSB or RFMSB of one of
+// them holds the RFM for tRFC_sb.
+bit [3:0]    rfm_named_in[NumSc][NumBanks];
+
 // The index the RFMSB request names. It counts as requested from the cycle it was named until
 // one of the events under Activation counters ends the name, and it outlives the stretches.
 // A name given while the debt may have differed from the model's by one is not sure, because
@@ -372,7 +376,7 @@ class cmb_slot_monitor;
     for (int i = 0; i < 4; i++)
       if (rfm_last_index[s][i]) begin
         int unsigned needed;
-        needed = (!rh_rfm_same_bank || i == b % 4) ? cfg.tim[14] : cfg.tim[19];
+        needed = (!rh_rfm_same_bank || i == b % 4 || rfm_named_in[s][b][i]) ? cfg.tim[14] : cfg.tim[19];
         if (needed > gap) gap = needed;
       end
     if (rfm_last_maint[s] + (gap + 7) / 8 + 4 > deadline) deadline = rfm_last_maint[s] + (gap + 7) / 8 + 4;
@@ -422,6 +426,7 @@ class cmb_slot_monitor;
 
   static function void rfm_bound_open(int s, int b, longint first);
     rfm_first[s][b] = first;
+    rfm_named_in[s][b] = '0;
     rfm_start[s][b] = (rfm_urgent_plain[s] && !rfm_urgent_prev[s]) ? first + 1 : first;
     rfm_banks[s][b] = rfm_cover_banks(s, b);
     rfm_deadline[s][b] = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
@@ -534,6 +539,14 @@ class cmb_slot_monitor;
       rfm_requested[s][rfm_name[s]] = rfm_name_since[s];
     for (int b = 0; b < NumBanks; b++) rfm_bound_bank(s, b);
     rfm_bound_name(s);
+    if (rfm_name[s] >= 0)
+      for (int b = 0; b < NumBanks; b++)
+        if (rfm_start[s][b] >= 0 && !rfm_named_in[s][b][rfm_name[s]]) begin
+          longint deadline;
+          rfm_named_in[s][b][rfm_name[s]] = 1'b1;
+          deadline = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
+          if (deadline > rfm_deadline[s][b]) rfm_deadline[s][b] = deadline;
+        end
     if (maint_now[s]) begin
       rfm_last_maint[s] = cycle;
       rfm_last_all[s] = maint_all[s];
@@ -2804,6 +2817,75 @@ task automatic test_rh_rfm_kept_pd();
   rfm_ended_on = 1'b0;
 endtask
 
+// Two indices wait while the lower one needs several RFMSB in a row. Counts gathered with the
+// thresholds off leave bank 22 (index 2) at 15 and bank 3 (index 3) at 13. RFM_THRESH 13 with
+// RFM_DEC 1 then names index 2 three times, each RFMSB 2 tRFC_sb after the one before, while
+// bank 3 starts a new stretch after every decrement walk. Its bound counts t_M as tRFC_sb,
+// because the request names index 2, the index of M. The slot monitor judges the bound, and
+// the case is reached when an RFMSB 2 comes later than a t_M of tREFSBRD would allow.
+task automatic test_rh_rfm_named_gap();
+  localparam int unsigned RfmThresh = 13;
+  int unsigned reached;
+  int unsigned rfmsb_low;
+  int unsigned rfmsb_high;
+  bit high_seen;
+  longint prev_maint;
+  mirror_row_hammer_reset();
+  cfg.ref_enable = 1'b0;
+  bring_up();
+  program_page(0, 8);
+  for (int b = 0; b < NumBanks; b++) order_reads[b] = 0;
+  for (int n = 0; n < 8; n++) begin
+    send(n % NumPorts, line_write(n % NumPorts, order_line(22, n), 8'(n)));
+    send(n % NumPorts, line_write(n % NumPorts, order_line(3, n), 8'(n)));
+    drain();
+  end
+  order_hammer_to(22, RfmThresh + 2);
+  order_hammer_to(3, RfmThresh);
+  rfm_ended_on = 1'b1;
+  order_watch_on = 1'b1;
+  program_row_hammer(RfmThresh, 0, 0, 1, 1'b1);
+  wait_cycles(800);
+
+  // RFMSB 2 until bank 22 is below the threshold, then RFMSB 3
+  rfmsb_low = 0;
+  rfmsb_high = 0;
+  high_seen = 1'b0;
+  foreach (order_events[i]) begin
+    if (order_events[i].cmd != CMD_RFMSB) continue;
+    if (order_events[i].ba == 2) begin
+      rfmsb_low++;
+      check(!high_seen, $sformatf("RFMSB 2 in cycle %0d after RFMSB 3", order_events[i].cycle));
+    end else if (order_events[i].ba == 3) begin
+      rfmsb_high++;
+      high_seen = 1'b1;
+    end
+  end
+  check(rfmsb_low == 3 && rfmsb_high == 1, $sformatf("%0d RFMSB 2 and %0d RFMSB 3, expected 3 and 1",
+                                                     rfmsb_low, rfmsb_high));
+
+  // Stretches of bank 3 that an RFMSB 2 ended later than a t_M of tREFSBRD would allow
+  reached = 0;
+  foreach (rfm_ended[i]) begin
+    longint loose;
+    if (rfm_ended[i].sc != 0 || rfm_ended[i].bank != 3 || rfm_ended[i].exempt) continue;
+    prev_maint = -1;
+    foreach (order_events[k])
+      if (order_events[k].cmd != CMD_PRE && order_events[k].cycle < rfm_ended[i].first)
+        prev_maint = order_events[k].cycle;
+    if (prev_maint < 0) continue;
+    loose = rfm_ended[i].start + order_t_rfm(8);
+    if (prev_maint + (cfg.tim[19] + 7) / 8 + 4 > loose) loose = prev_maint + (cfg.tim[19] + 7) / 8 + 4;
+    $display("bank 3 stretch from %0d, previous REF or RFM in %0d, served in %0d, bound %0d, %0d with tREFSBRD",
+             rfm_ended[i].first, prev_maint, rfm_ended[i].served, rfm_ended[i].deadline, loose);
+    if (rfm_ended[i].served > loose) reached++;
+  end
+  check(reached > 0, "scenario not reached: no RFMSB 2 beyond the bound that tREFSBRD would give");
+  check(u_dimm0.violations_of("RH_BLOCK") == 0, "ACT to a bank at BLOCK_THRESH");
+  order_watch_on = 1'b0;
+  rfm_ended_on = 1'b0;
+endtask
+
 // An urgent refresh meets ACTs to the banks it covers in the same cycle: every expiry is urgent
 // (POSTPONE 1) while random misses keep ACTs coming to every bank. The DIMM model flags an ACT
 // or CAS inside the refresh's banks.
@@ -3107,6 +3189,7 @@ endtask
 `CMB_SCHED_TEST("rh_rfm_order", test_rh_rfm_order())
 `CMB_SCHED_TEST("rh_rfm_kept_refsb", test_rh_rfm_kept_refsb())
 `CMB_SCHED_TEST("rh_rfm_kept_pd", test_rh_rfm_kept_pd())
+`CMB_SCHED_TEST("rh_rfm_named_gap", test_rh_rfm_named_gap())
 `CMB_SCHED_TEST("ref_act_same_cycle", test_ref_act_same_cycle())
 `CMB_SCHED_TEST("arb_qos", test_arb_qos())
 `CMB_SCHED_TEST("arb_aging", test_arb_aging())

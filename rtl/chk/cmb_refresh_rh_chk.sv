@@ -481,13 +481,15 @@ module cmb_refresh_rh_chk
     wait_t close_banks;
     wait_t wait_q;
     logic [(1<<BaW)-1:0] ahead_q;
+    logic [(1<<BaW)-1:0] named_q;
     logic urgent_seen_q;
     logic urgent_all_q;
 
     assign waiting = rfm_want[b] && !settling && !self_refresh_q;
     assign close_banks = (!rh_rfm_same_bank || urgent_all_q) ? wait_t'(32) :
                          urgent_seen_q ? wait_t'(16) : wait_t'(8);
-    assign covers_last = !rh_rfm_same_bank || last_all_q || (last_ba_q == Index);
+    assign covers_last = !rh_rfm_same_bank || last_all_q || (last_ba_q == Index) ||
+        named_q[last_ba_q];
     assign covers_now = maint_now_all || (maint_now_ba == Index);
     assign gap_limit = tck_cycles(
         last_all_q ? wait_t'(tim_rfc_ab) : covers_last ? wait_t'(tim_rfc_sb) : wait_t'(tim_refsbrd)
@@ -497,6 +499,14 @@ module cmb_refresh_rh_chk
       if (!rst_n) wait_q <= '0;
       else if (!waiting || urgent_rise || init_ref_hold) wait_q <= '0;
       else if (wait_q != '1) wait_q <= wait_q + wait_t'(1);
+    end
+
+    // Indices the RFMSB request named during the wait. The RFMSB of a named
+    // index may come first, and it waits tRFC_sb after a command of its index.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) named_q <= '0;
+      else if (!waiting || init_ref_hold) named_q <= '0;
+      else if (name_q) named_q[name_ba_q] <= 1'b1;
     end
 
     // Indices whose request is older than this bank's wait, or as old and
