@@ -1778,6 +1778,79 @@ task automatic test_rh_rfm_hammer();
   check(rfm_seen[0] == rfm_before, "RFM sent with RFM_THRESH 0");
 endtask
 
+// A decrement of one under RFM_DEC with none from refresh: the ACT that takes the bank to
+// RFM_THRESH raises the request, and every later read of the bank needs the ACT after the RFM.
+// The specification bounds the RFM but not the read, so each read gets a fixed watchdog of
+// 2,000 cycles, far above a row cycle, an RFM and a refresh together. The DIMM model judges the
+// timings and the slot monitor the RFM bound.
+localparam int unsigned DecOneReads = 48;
+localparam int unsigned DecOneReadLimit = 2000;
+
+task automatic dec_one_phase(string what, int unsigned bg, int unsigned ba, bit rfm_same_bank,
+                             ref bit hung);
+  int unsigned bank;
+  int unsigned acts_before;
+  int unsigned rfms_before;
+  int unsigned judged_before;
+  int unsigned acts;
+  int unsigned rfms;
+  int unsigned done;
+  longint slowest;
+  cmb_cmd_e rfm_cmd;
+  bank = bank_of(bg, ba);
+  rfm_cmd = rfm_same_bank ? CMD_RFMSB : CMD_RFMAB;
+  program_row_hammer(8, 0, 0, 1, rfm_same_bank);
+  acts_before = dimm_total_acts(0, bank);
+  rfms_before = dimm_command_count(0, rfm_cmd);
+  judged_before = rfm_bound_judged;
+  slowest = 0;
+  done = 0;
+
+  for (int i = 0; i < int'(DecOneReads); i++) begin
+    cmb_axi_burst b;
+    longint sent;
+    b = line_read(0, cfg.line_of(0, bg, ba, 17'h1C0 + i % 2, i % row_lines()), 8'h5);
+    sent = cycle;
+    send(0, b);
+    while (b.r_seen < b.beats && cycle - sent < DecOneReadLimit) @(posedge clk);
+    if (cycle - sent > slowest) slowest = cycle - sent;
+    if (b.r_seen < b.beats) begin
+      check(1'b0, $sformatf("%s: read %0d of bg%0d ba%0d not returned %0d cycles after its AR was queued, bank count %0d in the DIMM model",
+                            what, i, bg, ba, DecOneReadLimit, u_dimm0.act_count(bank)));
+      // The read cannot be taken back, so end the run soon rather than at the drain's limit
+      hung = 1'b1;
+      cycle_budget = cycle + 5000;
+      break;
+    end
+    done++;
+  end
+
+  acts = dimm_total_acts(0, bank) - acts_before;
+  rfms = dimm_command_count(0, rfm_cmd) - rfms_before;
+  $display("%s: %0d of %0d reads returned, slowest %0d cycles, %0d ACT, %0d %s, highest count %0d, %0d RFM requests judged",
+           what, done, DecOneReads, slowest, acts, rfms, rfm_same_bank ? "RFMSB" : "RFMAB",
+           dimm_max_act_count(0, bank), rfm_bound_judged - judged_before);
+  if (hung) return;
+  check(acts >= DecOneReads, $sformatf("scenario not reached: %0d ACT for %0d reads", acts, DecOneReads));
+  check(rfms >= 10, $sformatf("scenario not reached: only %0d RFM", rfms));
+  check(rfm_bound_judged > judged_before, "scenario not reached: no RFM request judged against its bound");
+endtask
+
+task automatic test_rh_rfm_dec_one();
+  bit hung;
+  mirror_row_hammer_reset();
+  cfg.set_reference_refresh();
+  bring_up();
+  hung = 1'b0;
+  dec_one_phase("RFMAB, all-bank refresh", 2, 1, 1'b0, hung);
+  if (!hung) dec_one_phase("RFMSB, all-bank refresh", 5, 2, 1'b1, hung);
+  if (!hung) begin
+    program_refresh_mode(1'b1, 650, 2, 2);
+    dec_one_phase("RFMSB, same-bank refresh", 3, 3, 1'b1, hung);
+  end
+  if (!hung) dec_one_phase("RFMAB, same-bank refresh", 6, 0, 1'b0, hung);
+endtask
+
 // Same-bank refresh must lower the activation counts like an all-bank one. The watcher judges
 // every RFM on subchannel 0 by the DIMM model's own counts, taken before the slot is applied.
 int unsigned rfm_below_model = 0;
@@ -3266,6 +3339,7 @@ endtask
 `CMB_SCHED_TEST("ref_same_bank", test_ref_same_bank())
 `CMB_SCHED_TEST("rh_rfm_block", test_rh_rfm_block())
 `CMB_SCHED_TEST("rh_rfm_hammer", test_rh_rfm_hammer())
+`CMB_SCHED_TEST("rh_rfm_dec_one", test_rh_rfm_dec_one())
 `CMB_SCHED_TEST("rh_refsb_decrement", test_rh_refsb_decrement())
 `CMB_SCHED_TEST("ref_rh_corner", test_ref_rh_corner())
 `CMB_SCHED_TEST("rh_rfm_order", test_rh_rfm_order())
