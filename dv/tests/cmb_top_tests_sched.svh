@@ -1811,8 +1811,9 @@ task automatic test_rh_rfm_hammer();
   check(rfm_seen[0] == rfm_before, "RFM sent with RFM_THRESH 0");
 endtask
 
-// A decrement of one under RFM_DEC with none from refresh: the ACT that takes the bank to
-// RFM_THRESH raises the request, and every later read of the bank needs the ACT after the RFM.
+// A decrement of one under RFM_DEC with none from refresh: the first RD of the row that the ACT
+// taking the bank to RFM_THRESH opened raises the request, and every later read of the bank
+// needs the ACT after the RFM.
 // The specification bounds the RFM but not the read, so each read gets a fixed watchdog of
 // 2,000 cycles, far above a row cycle, an RFM and a refresh together. The DIMM model judges the
 // timings and the slot monitor the RFM bound.

@@ -118,10 +118,10 @@ not fail `make test`. At the end `.ci/run` prints the time of each part.
 
 By default `make test-top` runs the whole list of every build. With
 `TB_DUAL_SPLIT=1` it runs only 22 tests on the two-channel build, and `make
-test-dual-rest` runs the other 53 outside CI. `make coverage` then takes the
+test-dual-rest` runs the other 54 outside CI. `make coverage` then takes the
 two-channel build's figure from the 22 runs, and its streaming, random-read
 and latency figures come from `make test-dual-rest`. CI keeps the default,
-whose `make -n test-top` gives all 193 runs. Neither `make coverage` nor `.ci/run` has been run with
+whose `make -n test-top` gives all 196 runs. Neither `make coverage` nor `.ci/run` has been run with
 `TB_DUAL_SPLIT=1`, so whether the 22 runs reach the two-channel build's
 coverage figures and cover points is not known.
 
@@ -129,7 +129,7 @@ coverage figures and cover points is not known.
 |---|---|---|
 | its sixteen own tests (`TB_TESTS_DUAL_OWN`) | `make test-top` | `make test-top` |
 | the six random tests of `make test-seeds` (`TB_TESTS_RANDOM`) | `make test-top` | `make test-top` |
-| the other 53, `perf_stream`, `perf_random`, `perf_latency` and `watermark_qos` among them | `make test-top` | `make test-dual-rest` |
+| the other 54, `perf_stream`, `perf_random`, `perf_latency` and `watermark_qos` among them | `make test-top` | `make test-dual-rest` |
 
 Two of the two-channel build's own tests drive requests that meet where no
 other test does. `read_after_b` fills the write queue of one subchannel behind
@@ -206,7 +206,10 @@ lines back. `rh_rfm_dec_one` sets `RFM_THRESH` 8 with `RFM_DEC` 1 and
 `REF_DEC` 0, and reads two rows of one bank in turn, one read at a time, 48
 reads in each of four settings (RFMAB and RFMSB under all-bank refresh, then
 both under same-bank refresh). The specification bounds the RFM but not the
-read, so each read must return within a fixed 2,000 cycles.
+read, so each read must return within a fixed 2,000 cycles. `rh_rfm_named_gap`
+leaves bank 22 two above `RFM_THRESH` 13 and bank 3 at it, with `RFM_DEC` 1,
+so three RFMSB 2 in a row pass bank 3's stretches, and the slot monitor
+judges those stretches with the t_M of the named index.
 
 The top-level testbench is built at `-O1` (`TB_OPT`), and every generated C++
 file is compiled on its own (`--output-groups 0`). Each test runs in an
