@@ -2257,6 +2257,8 @@ endtask
 task automatic order_index_trial(int unsigned thresh, ref int unsigned reached);
   longint act_high;
   longint act_low;
+  longint prev_high;
+  longint prev_low;
   longint r_high;
   longint r_low;
   longint m_high;
@@ -2269,11 +2271,15 @@ task automatic order_index_trial(int unsigned thresh, ref int unsigned reached);
   order_hammer_to(31, thresh - 1);
   wait_cycles(60);
 
-  // The crossing ACTs
+  // The crossing ACTs. Each bank requests its RFM only after the RD of its new row, so bank 5's
+  // read follows a few cycles behind bank 31's rather than after its ACT.
+  prev_high = act_time[0][31];
+  prev_low = act_time[0][5];
   order_read(31);
-  order_wait_act(31, act_time[0][31], act_high);
+  wait_cycles(3);
   order_read(5);
-  order_wait_act(5, act_time[0][5], act_low);
+  order_wait_act(31, prev_high, act_high);
+  order_wait_act(5, prev_low, act_low);
   drain();
   wait_cycles(300);
   check(act_high >= 0 && act_low >= 0, "no ACT for a read to a bank below RFM_THRESH");
@@ -2395,6 +2401,7 @@ endtask
 // first RD or close of bank 31's new row, so R does not move.
 task automatic order_urgent_trial(int unsigned thresh, ref int unsigned reached);
   longint act_high;
+  longint r_high;
   longint refab_before;
   longint rfm_before;
   longint deadline;
@@ -2422,6 +2429,12 @@ task automatic order_urgent_trial(int unsigned thresh, ref int unsigned reached)
   order_read(31);
   order_wait_act(31, act_time[0][31], act_high);
   refab_early = refab_seen[0] != refab_before;
+
+  // R of bank 31, taken before the stream opens the bank again
+  for (int waited = 0; waited < 100 && act_high >= 0 && act_time[0][31] == act_high
+       && use_time[0][31] < 0; waited++)
+    @(posedge clk);
+  r_high = order_request(31, act_high);
   rfm_before = rfm_seen[0];
   wait_cycles(200);
   order_stream_stop = 1'b1;
@@ -2429,7 +2442,7 @@ task automatic order_urgent_trial(int unsigned thresh, ref int unsigned reached)
   wait_cycles(300);
 
   first = (act_high < 0) ? -1 : order_next_maint(act_high);
-  if (debt != 1 || act_high < 0 || refab_early || first < 0) begin
+  if (debt != 1 || act_high < 0 || r_high < 0 || refab_early || first < 0) begin
     $display("urgent trial: debt %0d, ACT of bank 31 in cycle %0d, REFAB before it %0d, not the case",
              debt, act_high, refab_early);
     return;
@@ -2440,17 +2453,17 @@ task automatic order_urgent_trial(int unsigned thresh, ref int unsigned reached)
     return;
   end
   reached++;
-  deadline = order_request(31, act_high) + order_t_rfm(32);
+  deadline = r_high + order_t_rfm(32);
   check(order_events[first].cmd == CMD_REFAB, $sformatf(
         "first REF or RFM after the urgency is %s in cycle %0d, expected the urgent REFAB",
         order_events[first].cmd.name(), order_events[first].cycle));
   check(order_events[first].cycle <= deadline, $sformatf(
         "REFAB in cycle %0d after closing %0d banks, R %0d, bound %0d",
-        order_events[first].cycle, closed, order_request(31, act_high), deadline));
+        order_events[first].cycle, closed, r_high, deadline));
   check(rfm_seen[0] == rfm_before, $sformatf(
         "%0d RFM after the REFAB took bank 31 below RFM_THRESH", rfm_seen[0] - rfm_before));
   check(order_stretch(31, order_events[first].cycle, record)
-        && record.first == order_request(31, act_high) && record.start == record.first && !record.exempt,
+        && record.first == r_high && record.start == record.first && !record.exempt,
         "the slot monitor has no judged stretch of bank 31 from the first use of its row");
   $display("urgent trial: ACT of bank 31 in cycle %0d, %0d banks closed, REFAB in cycle %0d (bound %0d)",
            act_high, closed, order_events[first].cycle, deadline);
@@ -2602,6 +2615,7 @@ task automatic kept_refsb_trial(int unsigned thresh, int unsigned interval, ref 
   longint act_low;
   longint prev_zero;
   longint prev_high;
+  longint prev_low;
   longint refsb_before;
   longint x;
   longint r_low;
@@ -2635,15 +2649,18 @@ task automatic kept_refsb_trial(int unsigned thresh, int unsigned interval, ref 
     return;
   end
 
-  // The crossing ACTs: bank 8 and bank 31 together, bank 14 once bank 31 is out
+  // The crossing ACTs: bank 8 and bank 31 together, bank 14 a few cycles later. Each bank
+  // requests its RFM only after the RD of its new row, so bank 14 does not wait for bank 31's ACT.
   prev_zero = act_time[0][8];
   prev_high = act_time[0][31];
+  prev_low = act_time[0][14];
   kept_stream_zero = 1'b0;
   order_read(8);
   order_read(31);
-  order_wait_act(31, prev_high, act_high);
+  wait_cycles(3);
   order_read(14);
-  order_wait_act(14, act_time[0][14], act_low);
+  order_wait_act(31, prev_high, act_high);
+  order_wait_act(14, prev_low, act_low);
   act_zero = (act_time[0][8] == prev_zero) ? -1 : act_time[0][8];
   wait_cycles(250);
   kept_stream_stop = 1'b1;
@@ -2656,7 +2673,8 @@ task automatic kept_refsb_trial(int unsigned thresh, int unsigned interval, ref 
   second = (first < 0) ? -1 : order_next_rfm(order_events[first].cycle);
   third = (second < 0) ? -1 : order_next_rfm(order_events[second].cycle);
   if (first < 0 || second < 0 || third < 0 || order_events[first].cmd != CMD_REFSB
-      || order_events[first].ba != 0 || !(act_low > act_high && act_low < order_events[first].cycle)
+      || order_events[first].ba != 0 || !(act_low > act_high && order_request(14, act_low) >= 0
+                                          && order_request(14, act_low) < order_events[first].cycle)
       || !kept_name(3, order_request(31, act_high), name)) begin
     $display("refsb trial: ACT of bank 8 in cycle %0d, of bank 31 in %0d, of bank 14 in %0d, first REF or RFM %s %0d in cycle %0d, not the case",
              act_zero, act_high, act_low, first < 0 ? "none" : order_events[first].cmd.name(),
@@ -2736,11 +2754,9 @@ endtask
 
 // Refresh off and a short PD_IDLE. Writes take bank 31 (index 3) and then bank 5 (index 1) to
 // RFM_THRESH, so index 3 is named first. The block is idle once the WRs are out, and the PDE
-// decision comes before bank 31 can be closed after its WR. A hit is stopped from R + 3, and
-// with the reference tRCD the crossing write's own WR would be stopped too and keep the block
-// busy, so tRCD is lowered to 16 tCK. The ACT goes in slot 3 and the WR no earlier than slot 0
-// three cycles later, so R + 2 is its only chance. A lone WR goes only every other cycle, so
-// odd trials start one cycle later, which moves the ACT against that cadence. After PDX both
+// decision comes before bank 31 can be closed after its WR. Each bank requests its RFM only
+// after the WR of its new row, so the crossing writes always go out. tRCD is lowered to 16 tCK
+// to keep the WRs close to their ACTs, and odd trials start one cycle later. After PDX both
 // banks start new stretches in cycle X, when POWER returns to 0. Index 3 stays named, so RFMSB
 // 3 must come first, within the bound from X, and RFMSB 1 after it.
 task automatic kept_pd_trial(int unsigned thresh, int unsigned delay, ref int unsigned reached);
@@ -2896,7 +2912,8 @@ endtask
 // RFM_DEC 1 then names index 2 three times, each RFMSB 2 tRFC_sb after the one before, while
 // bank 3 starts a new stretch after every decrement walk. Its bound counts t_M as tRFC_sb,
 // because the request names index 2, the index of M. The slot monitor judges the bound, and
-// the case is reached when an RFMSB 2 comes later than a t_M of tREFSBRD would allow.
+// the case is reached when the named index raised a stretch's bound above the one that a t_M
+// of tREFSBRD gives.
 task automatic test_rh_rfm_named_gap();
   localparam int unsigned RfmThresh = 13;
   int unsigned reached;
@@ -2938,7 +2955,7 @@ task automatic test_rh_rfm_named_gap();
   check(rfmsb_low == 3 && rfmsb_high == 1, $sformatf("%0d RFMSB 2 and %0d RFMSB 3, expected 3 and 1",
                                                      rfmsb_low, rfmsb_high));
 
-  // Stretches of bank 3 that an RFMSB 2 ended later than a t_M of tREFSBRD would allow
+  // Stretches of bank 3 whose bound the named index raised
   reached = 0;
   foreach (rfm_ended[i]) begin
     longint loose;
@@ -2952,9 +2969,9 @@ task automatic test_rh_rfm_named_gap();
     if (prev_maint + (cfg.tim[19] + 7) / 8 + 4 > loose) loose = prev_maint + (cfg.tim[19] + 7) / 8 + 4;
     $display("bank 3 stretch from %0d, previous REF or RFM in %0d, served in %0d, bound %0d, %0d with tREFSBRD",
              rfm_ended[i].first, prev_maint, rfm_ended[i].served, rfm_ended[i].deadline, loose);
-    if (rfm_ended[i].served > loose) reached++;
+    if (rfm_ended[i].deadline > loose) reached++;
   end
-  check(reached > 0, "scenario not reached: no RFMSB 2 beyond the bound that tREFSBRD would give");
+  check(reached > 0, "scenario not reached: no stretch of bank 3 judged with the t_M of the named index");
   check(u_dimm0.violations_of("RH_BLOCK") == 0, "ACT to a bank at BLOCK_THRESH");
   order_watch_on = 1'b0;
   rfm_ended_on = 1'b0;

@@ -666,14 +666,6 @@ Row hammer.
   judged at the slots at all: the first after a list run until `STATUS` shows
   `LIST_DONE`, those around an abandoned self-refresh entry, and those running
   when a threshold is written (row 22).
-- `rh_rfm_kept_pd` reaches its case only when the crossing write to bank 31
-  gets its WR in R + 2, three cycles after the ACT and the last cycle before
-  the hit stop. In the command traces a lone WR goes out only every other
-  cycle, and on the edge build the ACT always fell so that R + 2 missed that
-  cadence. The WR then waited for RFMSB 3 and the block first read idle about
-  74 cycles after the ACT. The specification bounds neither, so this is no
-  fault, and the trials now alternate their start by one cycle. What sets the
-  phase of the cadence was not traced.
 - The RFM service bound is proven for 28 cycles only, against a contract of
   the refresh manager and four banks (`sched_rfm`). k-induction would need the
   timing and scheduler helper invariants and a bound on every stretch that can
