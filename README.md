@@ -309,6 +309,7 @@ failed). The release's own figures, where they differ, follow in parentheses.
 | Mutants over the lines of the two-channel work (m41 to m52: 4 register rows, and 8 top-level rows on the two-channel build that run outside CI), on the RTL of commit fd56d71 | 11 killed (m45 once the register test checked the timing fields), m49 proven equivalent by eqy; the 8 two-channel rows took 3,592 s one after another | `scripts/mutants.py run <row>` row by row, as `make mutants-unit UNIT=dual` and `UNIT=regs` do |
 | Random top-level tests on 20 seeds, three builds (outside CI), on commit 8eddded: `random_mix`, `random_hot`, `backpressure`, `reset_traffic` and `perf_mix`, testbench without coverage at `-O1` | 300 passed, 0 failed (100 on each build), in 22.5 minutes and 3,735 processor-seconds: the edge build alone in 203 s at a load of 12.8, then the server and two-channel builds together in 1,144 s at a load of 6.4, after a 38-minute build of the three testbenches at a load of 17.8 (release 1.0: 200 passed on two builds) | `make tb-build TB_COVERAGE= TB_JOBS=2 -j3`, then `make test-seeds TB_COVERAGE= -j3` with `TB_BUILDS=edge` and `TB_BUILDS="server dual"` |
 | `random_rfm` on 20 seeds, three builds (outside CI), testbench without coverage at `-O1` | 38 passed, 22 failed: edge 13 passed, server 14, two-channel 11. Of the failures, 14 are the `RFM_DEC` = 1 seeds, 7 the name check at a refresh interval's end and 1 the RFM bound (Known issues, Row hammer). Passing runs took 7 to 44 processor-seconds on the edge build, 18 to 106 on the server build and 29 to 255 on the two-channel build | `make test-seeds TB_COVERAGE= SEED_TESTS=random_rfm SEED_COUNT=20` with `TB_BUILDS=edge`, `server` and `dual` |
+| `random_rfm` on 20 seeds, edge build (outside CI), testbench without coverage at `-O1`, after the mend of the `RFM_DEC` = 1 livelock | 14 passed, 6 failed. Seeds 2 and 3, which draw `RFM_DEC` 1, now pass. Seeds 4, 5, 10 and 19 fail the RFMSB name check one to three cycles after the monitor's name, seeds 6 and 17 a `ROW_HAMMER1` write inside a decrement walk (Known issues, Row hammer). Runs took 24 to 91 s on a machine at a load of about 40 | each seed run as `make test-seeds` runs it, from the binary of `make tb-build TB_COVERAGE= TB_BUILDS=edge` |
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
 same-bank refresh at the fine-granularity interval (650 cycles), patrol scrub
@@ -651,7 +652,13 @@ Row hammer.
   command its own change and says a register takes effect in the cycle after
   its write, which favours the monitor, but it does not say which decrement a
   walk already under way uses, and `STATUS.IDLE` does not show an owed walk,
-  so firmware cannot wait one out. The specification must settle this (a walk
+  so firmware cannot wait one out. Edge seeds 6 and 17 of a later sweep
+  (after the mend of the `RFM_DEC` = 1 livelock) fail the same way: a
+  `ROW_HAMMER1` write in cycle 11,362 falls in the walk of the REFAB of cycle
+  11,346 (seed 6, `REF_DEC` 1 to 0, an RFMAB the monitor finds unneeded), and
+  one in cycle 12,123 in the walk of the REFSB 0 of cycle 12,121 (seed 17,
+  `REF_DEC` 0 to 2, RFM bound failures on bank group 4, bank 0 of
+  subchannel 1). The specification must settle this (a walk
   keeps the decrement of its command, the new value applies to the steps still
   owed, or the row-hammer fields may not be written while a walk is owed)
   before either the controller or the monitor is changed.
