@@ -52,9 +52,10 @@ longint      window_wr[NumSc];
 bit          wr_log_on = 1'b0;
 longint      wr_log[NumSc][$];
 
-// Last ACT per bank, with its row
+// Last ACT per bank, with its row, and the first RD, WR or close of that row (-1 until then)
 longint      act_time[NumSc][NumBanks];
 int unsigned act_row [NumSc][NumBanks];
+longint      use_time[NumSc][NumBanks];
 
 // RFM service bound: stretches from a request cycle R of a bank to the next REF or RFM. An
 // urgent refresh moves R, while the index counts as requested from the first cycle of its
@@ -82,6 +83,14 @@ int unsigned rfm_name_checked = 0;
 int unsigned rfm_bound_restarted = 0;
 longint      rfm_bound_worst = 0;
 bit          rfm_from_restart[NumSc][NumBanks];
+
+// A row opened by the ACT that took its bank to RFM_THRESH, with no RD or WR yet. The bank does
+// not request its RFM until the row has had one or is closed.
+bit          rfm_fresh[NumSc][NumBanks];
+
+// Indices the RFMSB request named while the stretch of a bank ran. A REFSB or RFMSB of one of
+// them holds the RFM for tRFC_sb.
+bit [3:0]    rfm_named_in[NumSc][NumBanks];
 
 // The index the RFMSB request names. It counts as requested from the cycle it was named until
 // one of the events under Activation counters ends the name, and it outlives the stretches.
@@ -203,6 +212,7 @@ class cmb_slot_monitor;
     for (int b = 0; b < NumBanks; b++) begin
       rfm_cond_prev[s][b] = 1'b0;
       rfm_start[s][b] = -1;
+      rfm_fresh[s][b] = 1'b0;
     end
     rfm_name[s] = -1;
     rfm_name_sure[s] = 1'b0;
@@ -276,7 +286,8 @@ class cmb_slot_monitor;
       rfm_index_at_thresh[s][i] = 1'b0;
     end
     for (int b = 0; b < NumBanks; b++) begin
-      rfm_cond_pre[s][b] = rh_rfm_thresh != 0 && slot_count[s][b] >= rh_rfm_thresh && rfm_walk_owed[s] == 0;
+      rfm_cond_pre[s][b] = rh_rfm_thresh != 0 && slot_count[s][b] >= rh_rfm_thresh && rfm_walk_owed[s] == 0
+          && !rfm_fresh[s][b];
       if (rh_rfm_thresh != 0 && slot_count[s][b] >= rh_rfm_thresh) rfm_index_at_thresh[s][b%4] = 1'b1;
     end
     debt = rfm_debt_ahead(s);
@@ -365,7 +376,7 @@ class cmb_slot_monitor;
     for (int i = 0; i < 4; i++)
       if (rfm_last_index[s][i]) begin
         int unsigned needed;
-        needed = (!rh_rfm_same_bank || i == b % 4) ? cfg.tim[14] : cfg.tim[19];
+        needed = (!rh_rfm_same_bank || i == b % 4 || rfm_named_in[s][b][i]) ? cfg.tim[14] : cfg.tim[19];
         if (needed > gap) gap = needed;
       end
     if (rfm_last_maint[s] + (gap + 7) / 8 + 4 > deadline) deadline = rfm_last_maint[s] + (gap + 7) / 8 + 4;
@@ -415,6 +426,7 @@ class cmb_slot_monitor;
 
   static function void rfm_bound_open(int s, int b, longint first);
     rfm_first[s][b] = first;
+    rfm_named_in[s][b] = '0;
     rfm_start[s][b] = (rfm_urgent_plain[s] && !rfm_urgent_prev[s]) ? first + 1 : first;
     rfm_banks[s][b] = rfm_cover_banks(s, b);
     rfm_deadline[s][b] = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
@@ -527,6 +539,14 @@ class cmb_slot_monitor;
       rfm_requested[s][rfm_name[s]] = rfm_name_since[s];
     for (int b = 0; b < NumBanks; b++) rfm_bound_bank(s, b);
     rfm_bound_name(s);
+    if (rfm_name[s] >= 0)
+      for (int b = 0; b < NumBanks; b++)
+        if (rfm_start[s][b] >= 0 && !rfm_named_in[s][b][rfm_name[s]]) begin
+          longint deadline;
+          rfm_named_in[s][b][rfm_name[s]] = 1'b1;
+          deadline = rfm_bound_deadline(s, b, rfm_start[s][b], rfm_banks[s][b]);
+          if (deadline > rfm_deadline[s][b]) rfm_deadline[s][b] = deadline;
+        end
     if (maint_now[s]) begin
       rfm_last_maint[s] = cycle;
       rfm_last_all[s] = maint_all[s];
@@ -564,13 +584,25 @@ class cmb_slot_monitor;
           && bank % 4 != refsb_index[s])
         beside_refsb[s]++;
       rfm_bound_command(s, slot);
+      if (slot.cmd inside {CMD_RD, CMD_WR, CMD_PRE}) begin
+        rfm_fresh[s][bank] = 1'b0;
+        if (use_time[s][bank] < 0) use_time[s][bank] = cycle;
+      end
+      if (slot.cmd inside {CMD_PREA, CMD_PRESB})
+        for (int b = 0; b < NumBanks; b++)
+          if (slot.cmd == CMD_PREA || b % 4 == int'(slot.ba)) begin
+            rfm_fresh[s][b] = 1'b0;
+            if (use_time[s][b] < 0) use_time[s][b] = cycle;
+          end
       case (slot.cmd)
         CMD_ACT: begin
           act_now = 1'b1;
+          rfm_fresh[s][bank] = rh_rfm_thresh != 0 && slot_count[s][bank] + 1 == rh_rfm_thresh;
           if (slot_count[s][bank] < 511) slot_count[s][bank]++;
           if (slot_count[s][bank] > slot_count_max[s][bank]) slot_count_max[s][bank] = slot_count[s][bank];
           act_time[s][bank] = cycle;
           act_row[s][bank] = 32'(slot.addr);
+          use_time[s][bank] = -1;
           if (rh_rfm_thresh != 0 && slot_count[s][bank] == rh_rfm_thresh && debt > 0
               && covers(!ref_same_bank_mode, 32'(refsb_next[s]), bank))
             owed_refresh_met_rfm++;
@@ -636,6 +668,7 @@ initial begin
       slot_count_max[s][b] = 0;
       act_time[s][b] = -1;
       act_row[s][b] = 0;
+      use_time[s][b] = -1;
     end
     refsb_next[s] = 0;
     refab_seen[s] = 0;
@@ -1778,6 +1811,80 @@ task automatic test_rh_rfm_hammer();
   check(rfm_seen[0] == rfm_before, "RFM sent with RFM_THRESH 0");
 endtask
 
+// A decrement of one under RFM_DEC with none from refresh: the first RD of the row that the ACT
+// taking the bank to RFM_THRESH opened raises the request, and every later read of the bank
+// needs the ACT after the RFM.
+// The specification bounds the RFM but not the read, so each read gets a fixed watchdog of
+// 2,000 cycles, far above a row cycle, an RFM and a refresh together. The DIMM model judges the
+// timings and the slot monitor the RFM bound.
+localparam int unsigned DecOneReads = 48;
+localparam int unsigned DecOneReadLimit = 2000;
+
+task automatic dec_one_phase(string what, int unsigned bg, int unsigned ba, bit rfm_same_bank,
+                             ref bit hung);
+  int unsigned bank;
+  int unsigned acts_before;
+  int unsigned rfms_before;
+  int unsigned judged_before;
+  int unsigned acts;
+  int unsigned rfms;
+  int unsigned done;
+  longint slowest;
+  cmb_cmd_e rfm_cmd;
+  bank = bank_of(bg, ba);
+  rfm_cmd = rfm_same_bank ? CMD_RFMSB : CMD_RFMAB;
+  program_row_hammer(8, 0, 0, 1, rfm_same_bank);
+  acts_before = dimm_total_acts(0, bank);
+  rfms_before = dimm_command_count(0, rfm_cmd);
+  judged_before = rfm_bound_judged;
+  slowest = 0;
+  done = 0;
+
+  for (int i = 0; i < int'(DecOneReads); i++) begin
+    cmb_axi_burst b;
+    longint sent;
+    b = line_read(0, cfg.line_of(0, bg, ba, 17'h1C0 + i % 2, i % row_lines()), 8'h5);
+    sent = cycle;
+    send(0, b);
+    while (b.r_seen < b.beats && cycle - sent < DecOneReadLimit) @(posedge clk);
+    if (cycle - sent > slowest) slowest = cycle - sent;
+    if (b.r_seen < b.beats) begin
+      check(1'b0, $sformatf("%s: read %0d of bg%0d ba%0d not returned %0d cycles after its AR was queued, bank count %0d in the DIMM model",
+                            what, i, bg, ba, DecOneReadLimit, u_dimm0.act_count(bank)));
+      // The read cannot be taken back, so end the run soon rather than at the drain's limit
+      hung = 1'b1;
+      cycle_budget = cycle + 5000;
+      break;
+    end
+    done++;
+  end
+
+  acts = dimm_total_acts(0, bank) - acts_before;
+  rfms = dimm_command_count(0, rfm_cmd) - rfms_before;
+  $display("%s: %0d of %0d reads returned, slowest %0d cycles, %0d ACT, %0d %s, highest count %0d, %0d RFM requests judged",
+           what, done, DecOneReads, slowest, acts, rfms, rfm_same_bank ? "RFMSB" : "RFMAB",
+           dimm_max_act_count(0, bank), rfm_bound_judged - judged_before);
+  if (hung) return;
+  check(acts >= DecOneReads, $sformatf("scenario not reached: %0d ACT for %0d reads", acts, DecOneReads));
+  check(rfms >= 10, $sformatf("scenario not reached: only %0d RFM", rfms));
+  check(rfm_bound_judged > judged_before, "scenario not reached: no RFM request judged against its bound");
+endtask
+
+task automatic test_rh_rfm_dec_one();
+  bit hung;
+  mirror_row_hammer_reset();
+  cfg.set_reference_refresh();
+  bring_up();
+  hung = 1'b0;
+  dec_one_phase("RFMAB, all-bank refresh", 2, 1, 1'b0, hung);
+  if (!hung) dec_one_phase("RFMSB, all-bank refresh", 5, 2, 1'b1, hung);
+  if (!hung) begin
+    program_refresh_mode(1'b1, 650, 2, 2);
+    dec_one_phase("RFMSB, same-bank refresh", 3, 3, 1'b1, hung);
+  end
+  if (!hung) dec_one_phase("RFMAB, same-bank refresh", 6, 0, 1'b0, hung);
+endtask
+
 // Same-bank refresh must lower the activation counts like an all-bank one. The watcher judges
 // every RFM on subchannel 0 by the DIMM model's own counts, taken before the slot is applied.
 int unsigned rfm_below_model = 0;
@@ -2120,6 +2227,13 @@ task automatic order_wait_act(int unsigned bank, longint previous, output longin
   seen = (act_time[0][bank] == previous) ? -1 : act_time[0][bank];
 endtask
 
+// R of a bank on subchannel 0 whose ACT in the given cycle took it to RFM_THRESH: the cycle after
+// the first RD, WR or close of the row that ACT opened, or -1 if none came
+function longint order_request(int unsigned bank, longint act);
+  if (act < 0 || act_time[0][bank] != act || use_time[0][bank] < 0) return -1;
+  return use_time[0][bank] + 1;
+endfunction
+
 // Serial reads until the DIMM model's count of the bank is the target. A count above it waits
 // for the RFM it has requested.
 task automatic order_hammer_to(int unsigned bank, int unsigned target);
@@ -2143,6 +2257,8 @@ endtask
 task automatic order_index_trial(int unsigned thresh, ref int unsigned reached);
   longint act_high;
   longint act_low;
+  longint prev_high;
+  longint prev_low;
   longint r_high;
   longint r_low;
   longint m_high;
@@ -2155,33 +2271,39 @@ task automatic order_index_trial(int unsigned thresh, ref int unsigned reached);
   order_hammer_to(31, thresh - 1);
   wait_cycles(60);
 
-  // The crossing ACTs
+  // The crossing ACTs. Each bank requests its RFM only after the RD of its new row, so bank 5's
+  // read follows a few cycles behind bank 31's rather than after its ACT.
+  prev_high = act_time[0][31];
+  prev_low = act_time[0][5];
   order_read(31);
-  order_wait_act(31, act_time[0][31], act_high);
+  wait_cycles(3);
   order_read(5);
-  order_wait_act(5, act_time[0][5], act_low);
+  order_wait_act(31, prev_high, act_high);
+  order_wait_act(5, prev_low, act_low);
   drain();
   wait_cycles(300);
   check(act_high >= 0 && act_low >= 0, "no ACT for a read to a bank below RFM_THRESH");
   if (act_high < 0 || act_low < 0) return;
 
-  r_high = act_high + 1;
+  r_high = order_request(31, act_high);
+  r_low = order_request(5, act_low);
   first = order_next_maint(act_high);
   check(first >= 0, "no REF or RFM after bank 31 reached RFM_THRESH");
   if (first < 0) return;
   m_high = order_events[first].cycle;
-  if (!(act_low > act_high && act_low + 1 < m_high)) begin
-    $display("order trial: ACT of bank 31 in cycle %0d, of bank 5 in cycle %0d, first REF or RFM in cycle %0d, not the case",
-             act_high, act_low, m_high);
+  if (!(r_high >= 0 && r_low > r_high && r_low < m_high)) begin
+    $display("order trial: ACT of bank 31 in cycle %0d, of bank 5 in cycle %0d, R3 %0d, R1 %0d, first REF or RFM in cycle %0d, not the case",
+             act_high, act_low, r_high, r_low, m_high);
     return;
   end
   reached++;
-  r_low = act_low + 1;
   deadline = r_high + order_t_rfm(8);
   check(order_events[first].cmd == CMD_RFMSB && order_events[first].ba == 3, $sformatf(
         "first REF or RFM after R3 = %0d and R1 = %0d is %s %0d in cycle %0d, expected RFMSB 3",
         r_high, r_low, order_events[first].cmd.name(), order_events[first].ba, m_high));
   check(m_high <= deadline, $sformatf("first RFMSB in cycle %0d, R3 %0d, bound %0d", m_high, r_high, deadline));
+  check(order_stretch(5, m_high, record) && record.first == r_low && !record.exempt,
+        "the slot monitor has no judged stretch of bank 5 from R1 passed by RFMSB 3");
 
   // Bank 5 starts again once the 8 steps of the first RFMSB are done
   r_low = order_walk_end(m_high, 8);
@@ -2197,15 +2319,13 @@ task automatic order_index_trial(int unsigned thresh, ref int unsigned reached);
   check(m_low <= deadline, $sformatf("second RFMSB in cycle %0d, bank 5 again from %0d, bound %0d",
                                      m_low, r_low, deadline));
   $display("order trial: R3 %0d, R1 %0d, %s %0d in cycle %0d (bound %0d), bank 5 again from %0d, %s %0d in cycle %0d (bound %0d)",
-           r_high, act_low + 1, order_events[first].cmd.name(), order_events[first].ba, m_high,
+           r_high, order_request(5, act_low), order_events[first].cmd.name(), order_events[first].ba, m_high,
            r_high + order_t_rfm(8), r_low, order_events[second].cmd.name(), order_events[second].ba,
            m_low, deadline);
 
   // The slot monitor found the same stretches and judged them
   check(order_stretch(31, m_high, record) && record.first == r_high && !record.exempt,
         "the slot monitor has no judged stretch of bank 31 from R3 ended by RFMSB 3");
-  check(order_stretch(5, m_high, record) && record.first == act_low + 1 && !record.exempt,
-        "the slot monitor has no judged stretch of bank 5 from R1 passed by RFMSB 3");
   check(order_stretch(5, m_low, record) && record.first == r_low && !record.exempt,
         "the slot monitor has no judged stretch of bank 5 after the decrement of RFMSB 3");
 endtask
@@ -2240,7 +2360,8 @@ task automatic order_list_trial(int unsigned thresh, ref int unsigned reached);
   check(first >= 0, "no REF or RFM after bank 31 reached RFM_THRESH");
   if (first < 0) return;
   if (rfm_bound_restarted == restarted
-      || !order_stretch(31, order_events[first].cycle, record) || record.first <= act_high + 1) begin
+      || !order_stretch(31, order_events[first].cycle, record)
+      || record.first <= order_request(31, act_high)) begin
     $display("list trial: ACT of bank 31 in cycle %0d, %s %0d in cycle %0d, list done by %0d, not the case",
              act_high, order_events[first].cmd.name(), order_events[first].ba,
              order_events[first].cycle, list_end);
@@ -2276,9 +2397,11 @@ endtask
 
 // One refresh owed below its limit, every bank open, then the ACT that takes bank 31 to
 // RFM_THRESH makes the REFAB urgent at once. The REFAB goes first, closes every bank and must
-// be on the slots by R + T_RFM with N = 32, where R has moved to the cycle after the urgency.
+// be on the slots by R + T_RFM with N = 32. The urgency comes before R, the cycle after the
+// first RD or close of bank 31's new row, so R does not move.
 task automatic order_urgent_trial(int unsigned thresh, ref int unsigned reached);
   longint act_high;
+  longint r_high;
   longint refab_before;
   longint rfm_before;
   longint deadline;
@@ -2306,6 +2429,12 @@ task automatic order_urgent_trial(int unsigned thresh, ref int unsigned reached)
   order_read(31);
   order_wait_act(31, act_time[0][31], act_high);
   refab_early = refab_seen[0] != refab_before;
+
+  // R of bank 31, taken before the stream opens the bank again
+  for (int waited = 0; waited < 100 && act_high >= 0 && act_time[0][31] == act_high
+       && use_time[0][31] < 0; waited++)
+    @(posedge clk);
+  r_high = order_request(31, act_high);
   rfm_before = rfm_seen[0];
   wait_cycles(200);
   order_stream_stop = 1'b1;
@@ -2313,7 +2442,7 @@ task automatic order_urgent_trial(int unsigned thresh, ref int unsigned reached)
   wait_cycles(300);
 
   first = (act_high < 0) ? -1 : order_next_maint(act_high);
-  if (debt != 1 || act_high < 0 || refab_early || first < 0) begin
+  if (debt != 1 || act_high < 0 || r_high < 0 || refab_early || first < 0) begin
     $display("urgent trial: debt %0d, ACT of bank 31 in cycle %0d, REFAB before it %0d, not the case",
              debt, act_high, refab_early);
     return;
@@ -2324,18 +2453,18 @@ task automatic order_urgent_trial(int unsigned thresh, ref int unsigned reached)
     return;
   end
   reached++;
-  deadline = act_high + 2 + order_t_rfm(32);
+  deadline = r_high + order_t_rfm(32);
   check(order_events[first].cmd == CMD_REFAB, $sformatf(
         "first REF or RFM after the urgency is %s in cycle %0d, expected the urgent REFAB",
         order_events[first].cmd.name(), order_events[first].cycle));
   check(order_events[first].cycle <= deadline, $sformatf(
-        "REFAB in cycle %0d after closing %0d banks, R moved to %0d, bound %0d",
-        order_events[first].cycle, closed, act_high + 2, deadline));
+        "REFAB in cycle %0d after closing %0d banks, R %0d, bound %0d",
+        order_events[first].cycle, closed, r_high, deadline));
   check(rfm_seen[0] == rfm_before, $sformatf(
         "%0d RFM after the REFAB took bank 31 below RFM_THRESH", rfm_seen[0] - rfm_before));
-  check(order_stretch(31, order_events[first].cycle, record) && record.first == act_high + 1
-        && record.start == act_high + 2 && !record.exempt,
-        "the slot monitor has no judged stretch of bank 31 moved to the cycle after the urgency");
+  check(order_stretch(31, order_events[first].cycle, record)
+        && record.first == r_high && record.start == record.first && !record.exempt,
+        "the slot monitor has no judged stretch of bank 31 from the first use of its row");
   $display("urgent trial: ACT of bank 31 in cycle %0d, %0d banks closed, REFAB in cycle %0d (bound %0d)",
            act_high, closed, order_events[first].cycle, deadline);
 endtask
@@ -2486,6 +2615,7 @@ task automatic kept_refsb_trial(int unsigned thresh, int unsigned interval, ref 
   longint act_low;
   longint prev_zero;
   longint prev_high;
+  longint prev_low;
   longint refsb_before;
   longint x;
   longint r_low;
@@ -2519,15 +2649,18 @@ task automatic kept_refsb_trial(int unsigned thresh, int unsigned interval, ref 
     return;
   end
 
-  // The crossing ACTs: bank 8 and bank 31 together, bank 14 once bank 31 is out
+  // The crossing ACTs: bank 8 and bank 31 together, bank 14 a few cycles later. Each bank
+  // requests its RFM only after the RD of its new row, so bank 14 does not wait for bank 31's ACT.
   prev_zero = act_time[0][8];
   prev_high = act_time[0][31];
+  prev_low = act_time[0][14];
   kept_stream_zero = 1'b0;
   order_read(8);
   order_read(31);
-  order_wait_act(31, prev_high, act_high);
+  wait_cycles(3);
   order_read(14);
-  order_wait_act(14, act_time[0][14], act_low);
+  order_wait_act(31, prev_high, act_high);
+  order_wait_act(14, prev_low, act_low);
   act_zero = (act_time[0][8] == prev_zero) ? -1 : act_time[0][8];
   wait_cycles(250);
   kept_stream_stop = 1'b1;
@@ -2540,8 +2673,9 @@ task automatic kept_refsb_trial(int unsigned thresh, int unsigned interval, ref 
   second = (first < 0) ? -1 : order_next_rfm(order_events[first].cycle);
   third = (second < 0) ? -1 : order_next_rfm(order_events[second].cycle);
   if (first < 0 || second < 0 || third < 0 || order_events[first].cmd != CMD_REFSB
-      || order_events[first].ba != 0 || !(act_low > act_high && act_low < order_events[first].cycle)
-      || !kept_name(3, act_high + 1, name)) begin
+      || order_events[first].ba != 0 || !(act_low > act_high && order_request(14, act_low) >= 0
+                                          && order_request(14, act_low) < order_events[first].cycle)
+      || !kept_name(3, order_request(31, act_high), name)) begin
     $display("refsb trial: ACT of bank 8 in cycle %0d, of bank 31 in %0d, of bank 14 in %0d, first REF or RFM %s %0d in cycle %0d, not the case",
              act_zero, act_high, act_low, first < 0 ? "none" : order_events[first].cmd.name(),
              first < 0 ? -1 : order_events[first].ba, first < 0 ? -1 : order_events[first].cycle);
@@ -2572,14 +2706,14 @@ task automatic kept_refsb_trial(int unsigned thresh, int unsigned interval, ref 
     check(order_events[third].cycle <= deadline, $sformatf(
           "RFMSB 2 in cycle %0d, bank 14 again from %0d, bound %0d", order_events[third].cycle, r_low, deadline));
   $display("refsb trial: ACT of bank 8 in cycle %0d, index 3 named in %0d, bank 14 at RFM_THRESH from %0d, urgent REFSB 0 in %0d, both again from %0d, RFMSB 3 in %0d, RFMSB 2 in %0d (bound %0d), name ended in %0d",
-           act_zero, name.since, act_low + 1, order_events[first].cycle, x, order_events[second].cycle,
+           act_zero, name.since, order_request(14, act_low), order_events[first].cycle, x, order_events[second].cycle,
            order_events[third].cycle, deadline, name.ended);
 
   // The monitor kept the name across the REFsb and judged bank 14's stretch from X
   check(name.ended == order_events[second].cycle, $sformatf(
         "the slot monitor ended the name of index 3 in cycle %0d, not at RFMSB 3 in cycle %0d",
         name.ended, order_events[second].cycle));
-  check(order_stretch(14, order_events[first].cycle, record) && record.first == act_low + 1,
+  check(order_stretch(14, order_events[first].cycle, record) && record.first == order_request(14, act_low),
         "the slot monitor has no stretch of bank 14 from its threshold ended by the urgent REFSB 0");
   if (order_next_maint(order_events[first].cycle) == second) begin
     check(order_stretch(14, order_events[second].cycle, record) && record.first == x && !record.exempt,
@@ -2620,11 +2754,9 @@ endtask
 
 // Refresh off and a short PD_IDLE. Writes take bank 31 (index 3) and then bank 5 (index 1) to
 // RFM_THRESH, so index 3 is named first. The block is idle once the WRs are out, and the PDE
-// decision comes before bank 31 can be closed after its WR. A hit is stopped from R + 3, and
-// with the reference tRCD the crossing write's own WR would be stopped too and keep the block
-// busy, so tRCD is lowered to 16 tCK. The ACT goes in slot 3 and the WR no earlier than slot 0
-// three cycles later, so R + 2 is its only chance. A lone WR goes only every other cycle, so
-// odd trials start one cycle later, which moves the ACT against that cadence. After PDX both
+// decision comes before bank 31 can be closed after its WR. Each bank requests its RFM only
+// after the WR of its new row, so the crossing writes always go out. tRCD is lowered to 16 tCK
+// to keep the WRs close to their ACTs, and odd trials start one cycle later. After PDX both
 // banks start new stretches in cycle X, when POWER returns to 0. Index 3 stays named, so RFMSB
 // 3 must come first, within the bound from X, and RFMSB 1 after it.
 task automatic kept_pd_trial(int unsigned thresh, int unsigned delay, ref int unsigned reached);
@@ -2699,7 +2831,7 @@ task automatic kept_pd_trial(int unsigned thresh, int unsigned delay, ref int un
   first = order_next_maint(act_high);
   second = (first < 0) ? -1 : order_next_maint(order_events[first].cycle);
   if (pde < 0 || pdx < 0 || first < 0 || second < 0 || !(act_low > act_high)
-      || order_events[first].cycle < pdx || !kept_name(3, act_high + 1, name)) begin
+      || order_events[first].cycle < pdx || !kept_name(3, order_request(31, act_high), name)) begin
     $display("pd trial: ACT of bank 31 in cycle %0d, of bank 5 in %0d, STATUS.IDLE read set in %0d, POWER read nonzero in %0d, PDE in %0d, PDX in %0d, first REF or RFM %s %0d in %0d, then %s %0d in %0d, not the case",
              act_high, act_low, idle_from, asleep_from, pde, pdx,
              first < 0 ? "none" : order_events[first].cmd.name(), first < 0 ? -1 : order_events[first].ba,
@@ -2731,7 +2863,7 @@ task automatic kept_pd_trial(int unsigned thresh, int unsigned delay, ref int un
   check(order_events[second].cycle <= deadline, $sformatf(
         "RFMSB 1 in cycle %0d, bank 5 again from %0d, bound %0d", order_events[second].cycle, r_low, deadline));
   $display("pd trial: index 3 named in %0d, bank 5 at RFM_THRESH from %0d, STATUS.IDLE read set in %0d, PDE in %0d, PDX in %0d, both again from %0d, RFMSB 3 in %0d, RFMSB 1 in %0d (bound %0d), name ended in %0d",
-           name.since, act_low + 1, idle_from, pde, pdx, x, order_events[first].cycle,
+           name.since, order_request(5, act_low), idle_from, pde, pdx, x, order_events[first].cycle,
            order_events[second].cycle, deadline, name.ended);
 
   // The monitor kept the name across the power-down and judged bank 5's stretch from X
@@ -2771,6 +2903,76 @@ task automatic test_rh_rfm_kept_pd();
   check(u_dimm0.violations_of("RH_BLOCK") == 0, "ACT to a bank at BLOCK_THRESH");
   power_timers(0, 0);
   kept_watch_on = 1'b0;
+  order_watch_on = 1'b0;
+  rfm_ended_on = 1'b0;
+endtask
+
+// Two indices wait while the lower one needs several RFMSB in a row. Counts gathered with the
+// thresholds off leave bank 22 (index 2) at 15 and bank 3 (index 3) at 13. RFM_THRESH 13 with
+// RFM_DEC 1 then names index 2 three times, each RFMSB 2 tRFC_sb after the one before, while
+// bank 3 starts a new stretch after every decrement walk. Its bound counts t_M as tRFC_sb,
+// because the request names index 2, the index of M. The slot monitor judges the bound, and
+// the case is reached when the named index raised a stretch's bound above the one that a t_M
+// of tREFSBRD gives.
+task automatic test_rh_rfm_named_gap();
+  localparam int unsigned RfmThresh = 13;
+  int unsigned reached;
+  int unsigned rfmsb_low;
+  int unsigned rfmsb_high;
+  bit high_seen;
+  longint prev_maint;
+  mirror_row_hammer_reset();
+  cfg.ref_enable = 1'b0;
+  bring_up();
+  program_page(0, 8);
+  for (int b = 0; b < NumBanks; b++) order_reads[b] = 0;
+  for (int n = 0; n < 8; n++) begin
+    send(n % NumPorts, line_write(n % NumPorts, order_line(22, n), 8'(n)));
+    send(n % NumPorts, line_write(n % NumPorts, order_line(3, n), 8'(n)));
+    drain();
+  end
+  order_hammer_to(22, RfmThresh + 2);
+  order_hammer_to(3, RfmThresh);
+  rfm_ended_on = 1'b1;
+  order_watch_on = 1'b1;
+  program_row_hammer(RfmThresh, 0, 0, 1, 1'b1);
+  wait_cycles(800);
+
+  // RFMSB 2 until bank 22 is below the threshold, then RFMSB 3
+  rfmsb_low = 0;
+  rfmsb_high = 0;
+  high_seen = 1'b0;
+  foreach (order_events[i]) begin
+    if (order_events[i].cmd != CMD_RFMSB) continue;
+    if (order_events[i].ba == 2) begin
+      rfmsb_low++;
+      check(!high_seen, $sformatf("RFMSB 2 in cycle %0d after RFMSB 3", order_events[i].cycle));
+    end else if (order_events[i].ba == 3) begin
+      rfmsb_high++;
+      high_seen = 1'b1;
+    end
+  end
+  check(rfmsb_low == 3 && rfmsb_high == 1, $sformatf("%0d RFMSB 2 and %0d RFMSB 3, expected 3 and 1",
+                                                     rfmsb_low, rfmsb_high));
+
+  // Stretches of bank 3 whose bound the named index raised
+  reached = 0;
+  foreach (rfm_ended[i]) begin
+    longint loose;
+    if (rfm_ended[i].sc != 0 || rfm_ended[i].bank != 3 || rfm_ended[i].exempt) continue;
+    prev_maint = -1;
+    foreach (order_events[k])
+      if (order_events[k].cmd != CMD_PRE && order_events[k].cycle < rfm_ended[i].first)
+        prev_maint = order_events[k].cycle;
+    if (prev_maint < 0) continue;
+    loose = rfm_ended[i].start + order_t_rfm(8);
+    if (prev_maint + (cfg.tim[19] + 7) / 8 + 4 > loose) loose = prev_maint + (cfg.tim[19] + 7) / 8 + 4;
+    $display("bank 3 stretch from %0d, previous REF or RFM in %0d, served in %0d, bound %0d, %0d with tREFSBRD",
+             rfm_ended[i].first, prev_maint, rfm_ended[i].served, rfm_ended[i].deadline, loose);
+    if (rfm_ended[i].deadline > loose) reached++;
+  end
+  check(reached > 0, "scenario not reached: no stretch of bank 3 judged with the t_M of the named index");
+  check(u_dimm0.violations_of("RH_BLOCK") == 0, "ACT to a bank at BLOCK_THRESH");
   order_watch_on = 1'b0;
   rfm_ended_on = 1'b0;
 endtask
@@ -3020,6 +3222,199 @@ task automatic test_arb_cap();
   check(again[0] * 10 >= free_run[0] * 8, "port 0 did not recover with caps off");
 endtask
 
+// Port 0 writes four bytes of one line at a time at QoS 0 while the other ports keep both queues
+// of subchannel 0 full at QoS 0, and the scrubber walks the lines of both subchannels. A
+// partial write and a scrub need a free read entry and a free write entry together, which the
+// load takes as soon as they free, so only aging brings them in.
+localparam int unsigned AgedLimit = 64;
+localparam int unsigned AgedScrubInterval = 20;
+localparam int unsigned AgedCycles = 6000;
+localparam int unsigned AgedOpen = 40;
+localparam int unsigned AgedReadFree = 8;  // read data back to its entry freed, allowance
+
+// Cycles of read data on subchannel 0; each line of it frees a read entry
+bit     aged_rdata_on = 1'b0;
+longint aged_rdata[$];
+
+always begin
+  @(negedge clk);
+  #0.05;
+  if (aged_rdata_on && phy_rddata_valid[0] === 1'b1) aged_rdata.push_back(cycle);
+end
+
+// An aged head that may go in 2 x NumPorts + 1 consecutive cycles is granted in one of them, and
+// it may go once a read and a write entry are free, so we take it as granted by the time
+// subchannel 0 has freed 2 x NumPorts + 1 entries of each kind after it aged. -1 if the run
+// ended first.
+function longint aged_grant_by(longint aged);
+  longint read_by;
+  longint write_by;
+  int unsigned n;
+  read_by = -1;
+  write_by = -1;
+  n = 0;
+  foreach (aged_rdata[j])
+  if (aged_rdata[j] + AgedReadFree >= aged) begin
+    n++;
+    if (n == 2 * NumPorts + 1) begin
+      read_by = aged_rdata[j] + AgedReadFree;
+      break;
+    end
+  end
+  n = 0;
+  foreach (wr_log[0][j])
+  if (wr_log[0][j] >= aged) begin
+    n++;
+    if (n == 2 * NumPorts + 1) begin
+      write_by = wr_log[0][j];
+      break;
+    end
+  end
+  if (read_by < 0 || write_by < 0) return -1;
+  return (read_by > write_by) ? read_by : write_by;
+endfunction
+
+// Fewest lines the scrubber must have been granted by cycle last. Each request is presented
+// INTERVAL cycles after the previous grant. On an idle subchannel it is the only candidate and
+// goes in the cycle after, and on subchannel 0 it is aged AGE_LIMIT cycles after it is presented.
+// The first request is allowed the 30 cycles of a traffic enable beyond its INTERVAL.
+function int unsigned aged_scrub_due(longint start, longint last);
+  longint presented;
+  longint granted;
+  int unsigned lines;
+  presented = start + 30 + AgedScrubInterval;
+  lines = 0;
+  while (1) begin
+    cmb_dram_addr_t a;
+    a = cfg.map_line(lines);
+    if (a.sc == 0) granted = aged_grant_by(presented + AgedLimit);
+    else granted = presented + 1;
+    if (granted < 0 || granted > last) break;
+    lines++;
+    presented = granted + AgedScrubInterval;
+  end
+  return lines;
+endfunction
+
+// A single-line burst of the load to rows 0 to 3 of a random bank of subchannel 0
+function cmb_axi_burst aged_load_burst(int p, bit write);
+  cmb_axi_burst b;
+  longint unsigned line;
+  line = cfg.line_of(0, test_rng.range(NumBg - 1), test_rng.range(3), test_rng.range(3),
+                     test_rng.range(row_lines() - 1));
+  b = write ? line_write(p, line, 8'(test_rng.range(7))) : line_read(p, line, 8'(test_rng.range(7)));
+  b.qos = 4'h0;
+  b.lock = 1'b0;
+  return b;
+endfunction
+
+function bit aged_burst_done(cmb_axi_burst b);
+  return b.write ? b.b_time >= 0 : b.r_seen >= b.beats;
+endfunction
+
+// Ports 1 and up keep AgedOpen bursts open each, port 0 one partial write at a time
+task automatic aged_partial_run(ref cmb_axi_burst partial[$], output int unsigned load_done);
+  cmb_axi_burst load[MaxPorts][$];
+  cmb_axi_burst current;
+  bit next_write[MaxPorts];
+  foreach (next_write[p]) next_write[p] = (p % 2 == 1);
+  load_done = 0;
+  current = null;
+  for (int c = 0; c < int'(AgedCycles); c++) begin
+    for (int p = 1; p < int'(NumPorts); p++) begin
+      for (int k = load[p].size() - 1; k >= 0; k--)
+      if (aged_burst_done(load[p][k])) begin
+        load[p].delete(k);
+        load_done++;
+      end
+      while (load[p].size() < AgedOpen) begin
+        load[p].push_back(aged_load_burst(p, next_write[p]));
+        send(p, load[p][$]);
+        next_write[p] = !next_write[p];
+      end
+    end
+    if (current == null || current.b_time >= 0) begin
+      int unsigned n;
+      n = partial.size();
+      current = master[0].make(1'b1, (cfg.line_of(0, 1, 1, 9, n % row_lines()) << 6) + 4 * (n % 16),
+                               1, 2, BURST_INCR, 8'h1);
+      current.compute();
+      master[0].fill_data(current, 0);
+      current.qos = 4'h0;
+      current.lock = 1'b0;
+      partial.push_back(current);
+      send(0, current);
+    end
+    @(posedge clk);
+  end
+endtask
+
+task automatic test_arb_aged_partial();
+  cmb_axi_burst partial[$];
+  int unsigned caps[MaxPorts];
+  int unsigned load_done;
+  int unsigned scrub_addr;
+  int unsigned scrub_due;
+  int unsigned judged;
+  longint start;
+  longint read_at;
+  longint worst;
+  longint worst_limit;
+  cycle_budget = 100_000;
+  cfg.capacity = 64'd1 << 20;
+  sb.mem.capacity = cfg.capacity;
+  cfg.ref_enable = 1'b0;
+  bring_up();
+  foreach (caps[p]) caps[p] = 0;
+  program_arbiter(AgedLimit, 0, caps);
+  aged_rdata.delete();
+  wr_log[0].delete();
+  aged_rdata_on = 1'b1;
+  wr_log_on = 1'b1;
+  apb.write(RegScrubCtrl, (AgedScrubInterval << 16) | 1);
+  start = cycle;
+
+  aged_partial_run(partial, load_done);
+  read_at = cycle;
+  apb.read(RegScrubAddr, scrub_addr);
+  drain();
+  aged_rdata_on = 1'b0;
+  wr_log_on = 1'b0;
+  apb.write(RegScrubCtrl, AgedScrubInterval << 16);
+
+  // AW to B: 8 cycles to the head of the FIFO, AGE_LIMIT to age, the grant by the
+  // (2 x NumPorts + 1)th free entry of each kind, then 8 cycles to the B handshake
+  worst = 0;
+  worst_limit = 0;
+  judged = 0;
+  foreach (partial[i]) begin
+    longint granted;
+    longint limit;
+    if (partial[i].b_time - partial[i].addr_time > worst) worst = partial[i].b_time - partial[i].addr_time;
+    granted = aged_grant_by(partial[i].addr_time + AgeToHead + AgedLimit);
+    if (granted < 0) continue;
+    limit = granted + AgeGrantToB;
+    judged++;
+    if (limit - partial[i].addr_time > worst_limit) worst_limit = limit - partial[i].addr_time;
+    check(partial[i].b_time <= limit, $sformatf(
+          "partial write %0d: AW at %0d, B at %0d (%0d cycles), bound %0d (%0d cycles)", i,
+          partial[i].addr_time, partial[i].b_time, partial[i].b_time - partial[i].addr_time,
+          limit, limit - partial[i].addr_time));
+  end
+  scrub_due = aged_scrub_due(start, read_at);
+  $display("arb_aged_partial: %0d partial writes, worst AW to B %0d cycles, %0d judged, largest bound %0d cycles, %0d load bursts done",
+           partial.size(), worst, judged, worst_limit, load_done);
+  $display("arb_aged_partial: SCRUB_ADDR %0d after %0d cycles, at least %0d due", scrub_addr,
+           read_at - start, scrub_due);
+  check(judged >= 2, $sformatf("scenario not reached: %0d partial writes judged", judged));
+  check(scrub_addr >= scrub_due, $sformatf("scrubber at line %0d after %0d cycles, at least %0d due",
+                                           scrub_addr, read_at - start, scrub_due));
+
+  // Read back of the partial lines
+  foreach (partial[i]) send(0, line_read(0, partial[i].addr >> 6, 8'h2));
+  drain();
+endtask
+
 // Same-ID reads split across subchannels, with the arbiter and a reordering scheduler between
 // them: bursts of one ID whose lines alternate subchannels, on rows kept busy on one side
 task automatic test_same_id_split();
@@ -3073,13 +3468,16 @@ endtask
 `CMB_SCHED_TEST("ref_same_bank", test_ref_same_bank())
 `CMB_SCHED_TEST("rh_rfm_block", test_rh_rfm_block())
 `CMB_SCHED_TEST("rh_rfm_hammer", test_rh_rfm_hammer())
+`CMB_SCHED_TEST("rh_rfm_dec_one", test_rh_rfm_dec_one())
 `CMB_SCHED_TEST("rh_refsb_decrement", test_rh_refsb_decrement())
 `CMB_SCHED_TEST("ref_rh_corner", test_ref_rh_corner())
 `CMB_SCHED_TEST("rh_rfm_order", test_rh_rfm_order())
 `CMB_SCHED_TEST("rh_rfm_kept_refsb", test_rh_rfm_kept_refsb())
 `CMB_SCHED_TEST("rh_rfm_kept_pd", test_rh_rfm_kept_pd())
+`CMB_SCHED_TEST("rh_rfm_named_gap", test_rh_rfm_named_gap())
 `CMB_SCHED_TEST("ref_act_same_cycle", test_ref_act_same_cycle())
 `CMB_SCHED_TEST("arb_qos", test_arb_qos())
 `CMB_SCHED_TEST("arb_aging", test_arb_aging())
+`CMB_SCHED_TEST("arb_aged_partial", test_arb_aged_partial())
 `CMB_SCHED_TEST("arb_cap", test_arb_cap())
 `CMB_SCHED_TEST("same_id_split", test_same_id_split())

@@ -119,10 +119,10 @@ not fail `make test`. At the end `.ci/run` prints the time of each part.
 
 By default `make test-top` runs the whole list of every build. With
 `TB_DUAL_SPLIT=1` it runs only 22 tests on the two-channel build, and `make
-test-dual-rest` runs the other 51 outside CI. `make coverage` then takes the
+test-dual-rest` runs the other 54 outside CI. `make coverage` then takes the
 two-channel build's figure from the 22 runs, and its streaming, random-read
 and latency figures come from `make test-dual-rest`. CI keeps the default,
-whose `make -n test-top` gives all 187 runs. Neither `make coverage` nor `.ci/run` has been run with
+whose `make -n test-top` gives all 196 runs. Neither `make coverage` nor `.ci/run` has been run with
 `TB_DUAL_SPLIT=1`, so whether the 22 runs reach the two-channel build's
 coverage figures and cover points is not known.
 
@@ -130,7 +130,7 @@ coverage figures and cover points is not known.
 |---|---|---|
 | its sixteen own tests (`TB_TESTS_DUAL_OWN`) | `make test-top` | `make test-top` |
 | the six random tests of `make test-seeds` (`TB_TESTS_RANDOM`) | `make test-top` | `make test-top` |
-| the other 51, `perf_stream`, `perf_random`, `perf_latency` and `watermark_qos` among them | `make test-top` | `make test-dual-rest` |
+| the other 54, `perf_stream`, `perf_random`, `perf_latency` and `watermark_qos` among them | `make test-top` | `make test-dual-rest` |
 
 Two of the two-channel build's own tests drive requests that meet where no
 other test does. `read_after_b` fills the write queue of one subchannel behind
@@ -193,6 +193,24 @@ fails with "scenario not reached" unless every subchannel showed at least 10
 RFMs of the phase's form on its slots, at least 5 of them followed by an ACT
 to a bank they covered, and the slot monitor judged at least one stretch
 (and, in the RFMSB phase, checked at least one RFMSB against its name).
+
+Two directed tests hold a request that competes with a full subchannel.
+In `arb_aged_partial` every port but port 0 keeps 40 single-line reads and
+writes open to rows 0 to 3 of subchannel 0 at QoS 0, with `AGE_LIMIT` 64,
+while port 0 sends one 4-byte write at a time and the scrubber walks
+`CAPACITY` 2^20 at `INTERVAL` 20 for 6,000 cycles. A partial write and a scrub
+each need a free read entry and a free write entry, so the test takes the
+aging bound as a grant by the time subchannel 0 has freed 2 x `NumPorts` + 1
+entries of each kind after the head aged. It judges each partial write's AW
+to B and the `SCRUB_ADDR` reached against that bound, and reads the partial
+lines back. `rh_rfm_dec_one` sets `RFM_THRESH` 8 with `RFM_DEC` 1 and
+`REF_DEC` 0, and reads two rows of one bank in turn, one read at a time, 48
+reads in each of four settings (RFMAB and RFMSB under all-bank refresh, then
+both under same-bank refresh). The specification bounds the RFM but not the
+read, so each read must return within a fixed 2,000 cycles. `rh_rfm_named_gap`
+leaves bank 22 two above `RFM_THRESH` 13 and bank 3 at it, with `RFM_DEC` 1,
+so three RFMSB 2 in a row pass bank 3's stretches, and the slot monitor
+judges those stretches with the t_M of the named index.
 
 The top-level testbench is built at `-O1` (`TB_OPT`), and every generated C++
 file is compiled on its own (`--output-groups 0`). Each test runs in an
@@ -293,6 +311,7 @@ failed). The release's own figures, where they differ, follow in parentheses.
 | Mutants over the lines of the two-channel work (m41 to m52: 4 register rows, and 8 top-level rows on the two-channel build that run outside CI), on the RTL of commit fd56d71 | 11 killed (m45 once the register test checked the timing fields), m49 proven equivalent by eqy; the 8 two-channel rows took 3,592 s one after another | `scripts/mutants.py run <row>` row by row, as `make mutants-unit UNIT=dual` and `UNIT=regs` do |
 | Random top-level tests on 20 seeds, three builds (outside CI), on commit 8eddded: `random_mix`, `random_hot`, `backpressure`, `reset_traffic` and `perf_mix`, testbench without coverage at `-O1` | 300 passed, 0 failed (100 on each build), in 22.5 minutes and 3,735 processor-seconds: the edge build alone in 203 s at a load of 12.8, then the server and two-channel builds together in 1,144 s at a load of 6.4, after a 38-minute build of the three testbenches at a load of 17.8 (release 1.0: 200 passed on two builds) | `make tb-build TB_COVERAGE= TB_JOBS=2 -j3`, then `make test-seeds TB_COVERAGE= -j3` with `TB_BUILDS=edge` and `TB_BUILDS="server dual"` |
 | `random_rfm` on 20 seeds, three builds (outside CI), testbench without coverage at `-O1` | 38 passed, 22 failed: edge 13 passed, server 14, two-channel 11. Of the failures, 14 are the `RFM_DEC` = 1 seeds, 7 the name check at a refresh interval's end and 1 the RFM bound (Known issues, Row hammer). Passing runs took 7 to 44 processor-seconds on the edge build, 18 to 106 on the server build and 29 to 255 on the two-channel build | `make test-seeds TB_COVERAGE= SEED_TESTS=random_rfm SEED_COUNT=20` with `TB_BUILDS=edge`, `server` and `dual` |
+| `random_rfm` on 20 seeds, edge build (outside CI), testbench without coverage at `-O1`, after the mend of the `RFM_DEC` = 1 livelock | 14 passed, 6 failed. Seeds 2 and 3, which draw `RFM_DEC` 1, now pass. Seeds 4, 5, 10 and 19 fail the RFMSB name check one to three cycles after the monitor's name, seeds 6 and 17 a `ROW_HAMMER1` write inside a decrement walk (Known issues, Row hammer). Runs took 24 to 91 s on a machine at a load of about 40 | each seed run as `make test-seeds` runs it, from the binary of `make tb-build TB_COVERAGE= TB_BUILDS=edge` |
 
 Performance, over 50,000 cycles after warm-up, with the reference timing set,
 same-bank refresh at the fine-granularity interval (650 cycles), patrol scrub
@@ -603,24 +622,6 @@ Misses against the requirements and the unit lines.
 
 Row hammer.
 
-- `random_rfm` fails on the seeds that draw `RFM_DEC` = 1 with a `REF_DEC`
-  of 0 or 1 for one of its phases, at the watchdog or the sweep's time limit
-  (edge seeds 2, 3, 4, 18 and 19, server seeds 2, 3 and 4, two-channel seeds
-  4, 5, 6, 7, 10 and 11). The time-outs left empty logs, so for them the
-  cause is taken from the seed's draw. With `RFM_DEC` = 1 the ACT that takes a
-  bank to `RFM_THRESH` can never be used. Its RD or WR needs tRCD (6 cycles)
-  but the RFM request stops hits from R + 3, so the bank is closed unused,
-  the RFM takes the count back to `RFM_THRESH` - 1, and the next ACT starts
-  the same round again. In the trace of edge seed 2 (RFMSB, `RFM_THRESH` 8,
-  `RFM_DEC` 1, `REF_DEC` 1) subchannel 0 repeats ACT to bank groups 2 and 3,
-  bank 0, both PREs with no RD or WR, and RFMSB 0 every 65 cycles from cycle
-  30,039 until the REFAB of cycle 30,364 gives one round of reads. The bank
-  then gains one useful ACT per refresh, and none at all with `REF_DEC` = 0.
-  The specification allows any nonzero `RFM_DEC` and gives no progress bound
-  here, so this is reported, not judged. The test keeps drawing `RFM_DEC` 1
-  to 4. On seeds where `REF_DEC` is 2 the run passes but slowly (server seed
-  1 ran 209,957 cycles in 130 processor-seconds, against 18 to 37 for the
-  server seeds that passed without drawing an `RFM_DEC` of 1).
 - `random_rfm` fails the slot monitor's RFMSB name check in same-bank refresh
   mode on edge seeds 5 and 10, server seeds 10, 18 and 19 and two-channel
   seeds 17 and 18, always
@@ -640,13 +641,17 @@ Row hammer.
   rebuilt.
 - `random_rfm` on two-channel seed 13 (all-bank refresh, RFMSB phase,
   `RFM_THRESH` 14, `REF_DEC` 1, `RFM_DEC` 3) fails the RFM service bound 20
-  times on subchannel 1, bank group 7, bank 3. The test writes `ROW_HAMMER1`
-  (`REF_DEC` 0 to 1) while a REFAB's decrement walk still owes that bank's
-  step. The slot monitor gives the step the `REF_DEC` in force when the REFAB
-  was on the slots, while the specification (Activation counters) and the
-  controller use the value in force in the step's own cycle, so the monitor's
-  count reaches `RFM_THRESH` one ACT early. The monitor has not yet been
-  changed.
+  times on subchannel 1, bank group 7, bank 3, and edge seeds 6 and 17 fail
+  the same way. Each test writes `ROW_HAMMER1` while a REFAB's or REFSB's
+  decrement walk still owes steps (seed 13: `REF_DEC` 0 to 1 in cycle 19,135
+  during the walk of the REFAB of cycle 19,112; edge seed 6: 1 to 0 in cycle
+  11,362 during the REFAB walk of cycle 11,346; edge seed 17: 0 to 2 in cycle
+  12,123 during the REFSB 0 walk of cycle 12,121). The slot monitor gives the
+  steps the `REF_DEC` in force when the command was on the slots, while the
+  specification (Activation counters) and the controller use the value in
+  force in each step's own cycle, so the monitor's counts and the
+  controller's differ by one decrement from then on. The monitor has not yet
+  been changed.
 - The slot monitor follows the RFMSB name as the specification gives it.
   `rh_rfm_kept_refsb` and `rh_rfm_kept_pd` keep a name across an urgent REFSB
   of another index and across a power-down, each with a lower index waiting,
@@ -658,14 +663,6 @@ Row hammer.
   judged at the slots at all: the first after a list run until `STATUS` shows
   `LIST_DONE`, those around an abandoned self-refresh entry, and those running
   when a threshold is written (row 22).
-- `rh_rfm_kept_pd` reaches its case only when the crossing write to bank 31
-  gets its WR in R + 2, three cycles after the ACT and the last cycle before
-  the hit stop. In the command traces a lone WR goes out only every other
-  cycle, and on the edge build the ACT always fell so that R + 2 missed that
-  cadence. The WR then waited for RFMSB 3 and the block first read idle about
-  74 cycles after the ACT. The specification bounds neither, so this is no
-  fault, and the trials now alternate their start by one cycle. What sets the
-  phase of the cadence was not traced.
 - The RFM service bound is proven for 28 cycles only, against a contract of
   the refresh manager and four banks (`sched_rfm`). k-induction would need the
   timing and scheduler helper invariants and a bound on every stretch that can
