@@ -485,10 +485,19 @@ The next ACT therefore goes to the miss, which is older than every late entry.
 The late marks of a bank are cleared when it is activated. An urgent refresh or
 a pending RFM stops hits to its banks at once.
 
-The page timer of a bank counts in eighths of ``PAGE_TIMEOUT`` off one shared
-prescaler, so an idle open bank with no ready hit closes between seven eighths
-and all of the timeout after its last command. We chose that over a 16-bit
-counter per bank to save about 2,000 cells.
+The page timer of a bank is a 5-bit count of ticks of one shared prescaler,
+which avoids a 16-bit counter per bank. The timer is loaded with a count k at
+every CAS or ACT to the bank and while a ready hit waits on it, and the
+prescaler ticks every p cycles, a power of two. Both are chosen from the
+register. With v the timeout (8 or more) and q = v / 8, p is the largest power
+of two with 2p no greater than q + 2, and k = ((v - q - 5) >> log2(p)) + 2.
+The count runs out (k - 1)p + 1 to kp cycles after the last command reaches
+the slots, depending on where the first tick falls, and the PRE takes three
+more cycles through the pipeline. For a timeout of 64, p is 4 and k is 14, so
+the PRE comes 56 to 59 cycles after the last command. This choice keeps the
+PRE between seven eighths and all of the timeout for every value up to
+65,535, with k at most 29. Both values are computed in two register stages
+and never on the path from the timers to the pick.
 
 Batching
 ~~~~~~~~

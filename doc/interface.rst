@@ -510,16 +510,27 @@ A bank requests an RFM                   A REF or RFM is on the slots by cycle
                                          as defined below. It covers the bank
                                          unless it is one named below.
 ``act_block`` of a bank                  No ACT to the bank while it is asserted.
-Open bank with no queued hit             Closed between 7/8 and all of
-                                         ``PAGE_TIMEOUT`` cycles after its last
-                                         command. 0 means never, and 1 to 7
-                                         act as 8.
+Open bank with no queued hit             Its PRE is on the slots between 7/8 and
+                                         all of ``PAGE_TIMEOUT`` cycles after its
+                                         last ACT, RD or WR. 0 means never, and
+                                         1 to 7 act as 8.
 Close-page mode                          A RD or WR carries auto-precharge when no
                                          other ready request hits its row.
 Open-page mode                           A RD or WR carries auto-precharge when no
                                          other ready request hits its row and a
                                          ready miss waits on its bank.
 =======================================  ============================================
+
+The page timeout is counted between the cycles of the two commands on
+``phy_slot``. With ``PAGE_TIMEOUT`` 64, for example, a read to a closed bank
+whose RD is on the slots in cycle 1000 leaves its PRE in a cycle from 1056 to
+1064. The PRE can come later only while one of these holds it back: the
+bank's own timing (tRAS, tRTP or write recovery), the command list or a power
+state holding the scheduler, or the PREs of other banks, of a refresh or of an
+RFM, because the scheduler picks one PRE per cycle. A write that changes
+``PAGE_TIMEOUT`` in APB access cycle w applies in full to banks whose last ACT,
+RD or WR is in cycle w + 4 or later. A bank whose last command came earlier is
+closed no later than the new ``PAGE_TIMEOUT`` after cycle w + 4.
 
 The batching bound means that while both directions have ready work, each turn
 gives reads at least a starvation cap's worth of CAS commands against at most

@@ -44,8 +44,10 @@ module cmb_sched_elig
     output logic      [NumBanks-1:0] elig_maint_banks_s2
 );
 
-  localparam int unsigned IdleW = 4;
-  localparam logic [IdleW-1:0] IdleLimit = IdleW'(8);
+  // A page timer counts at most 29 prescaler ticks for any timeout
+  localparam int unsigned IdleW = 5;
+  localparam int unsigned PrescaleW = PageTimeoutW - 4;
+  localparam int unsigned ShiftW = $clog2(PrescaleW + 1);
 
   typedef logic [NumBanks-1:0] bank_vec_t;
 
@@ -201,11 +203,23 @@ module cmb_sched_elig
   bank_vec_t                    timeout;
   bank_vec_t                    cas_placed;
   bank_vec_t                    act_placed;
-  logic      [        CapW-1:0] hit_count_q  [NumBanks];
-  logic      [       IdleW-1:0] idle_q       [NumBanks];
-  logic      [PageTimeoutW-1:0] tick_count_q;
-  logic      [PageTimeoutW-1:0] tick_period;
-  logic                         tick;
+  logic      [        CapW-1:0] hit_count_q    [NumBanks];
+  logic      [       IdleW-1:0] idle_q         [NumBanks];
+  logic      [PageTimeoutW-1:0] page_value;
+  logic      [PageTimeoutW-4:0] page_eighth;
+  logic      [PageTimeoutW-1:0] idle_base;
+  logic      [      ShiftW-1:0] tick_shift;
+  logic      [PageTimeoutW-1:0] page_value_q;
+  logic      [PageTimeoutW-1:0] idle_base_q;
+  logic      [      ShiftW-1:0] tick_shift_q;
+  logic                         page_enable_s1;
+  logic                         page_change_s1;
+  logic      [       IdleW-1:0] idle_limit_q;
+  logic      [   PrescaleW-1:0] tick_mask_q;
+  logic                         page_enable_q;
+  logic                         page_restart_q;
+  logic      [   PrescaleW-1:0] prescale_q;
+  logic                         tick_q;
 
   assign miss_wait = miss_any & open;
 
@@ -235,24 +249,80 @@ module cmb_sched_elig
     end
   end
 
-  // The idle time of a bank is kept in eighths of the page timeout, so one
-  // prescaler serves every bank and a bank closes between 7/8 and all of it.
-  assign tick_period = (cfg.page_timeout >> 3) == '0 ? PageTimeoutW'(1) : cfg.page_timeout >> 3;
-  assign tick = tick_count_q + 1'b1 >= tick_period;
+  // A bank's page timer is loaded with k and counts down one per tick of a
+  // shared prescaler of p = 2^s cycles. Its PRE then reaches phy_slot (k-1)p + 4
+  // to kp + 3 cycles after its last command, three of them in this pipeline.
+  // With v the timeout (at least 8) and q = v/8, we take the largest p with
+  // 2p <= q + 2 and k = ((v - q - 5) >> s) + 2, which keeps that span within
+  // v - q and v for every v. Both are computed over two stages from the
+  // register. A new value reloads every timer, so none runs out on a stale
+  // count.
+  assign page_value = cfg.page_timeout[PageTimeoutW-1:3] == '0 ? PageTimeoutW'(8) :
+                      cfg.page_timeout;
+  assign page_eighth = page_value[PageTimeoutW-1:3];
+  assign idle_base = page_value - PageTimeoutW'(page_eighth) - PageTimeoutW'(5);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tick_count_q <= '0;
-    else if (tick) tick_count_q <= '0;
-    else tick_count_q <= tick_count_q + 1'b1;
+  always_comb begin
+    logic [PageTimeoutW-3:0] eighth_plus;
+    eighth_plus = (PageTimeoutW - 2)'(page_eighth) + (PageTimeoutW - 2)'(2);
+    tick_shift  = '0;
+    for (int i = 2; i < PageTimeoutW - 2; i++) begin
+      if (eighth_plus[i]) tick_shift = ShiftW'(i - 1);
+    end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_value_q   <= '0;
+      idle_base_q    <= '0;
+      tick_shift_q   <= '0;
+      page_enable_s1 <= 1'b0;
+      page_change_s1 <= 1'b0;
+    end else begin
+      page_value_q   <= cfg.page_timeout;
+      idle_base_q    <= idle_base;
+      tick_shift_q   <= tick_shift;
+      page_enable_s1 <= cfg.page_timeout != '0;
+      page_change_s1 <= cfg.page_timeout != page_value_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_limit_q   <= '0;
+      tick_mask_q    <= '0;
+      page_enable_q  <= 1'b0;
+      page_restart_q <= 1'b0;
+    end else begin
+      idle_limit_q   <= IdleW'(idle_base_q >> tick_shift_q) + IdleW'(2);
+      tick_mask_q    <= ~({PrescaleW{1'b1}} << tick_shift_q);
+      page_enable_q  <= page_enable_s1;
+      page_restart_q <= page_change_s1;
+    end
+  end
+
+  // Prescaler
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prescale_q <= '0;
+      tick_q     <= 1'b0;
+    end else begin
+      prescale_q <= prescale_q + 1'b1;
+      tick_q     <= &(prescale_q | ~tick_mask_q);
+    end
+  end
+
+  // Page timers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int b = 0; b < NumBanks; b++) idle_q[b] <= '0;
     end else begin
       for (int b = 0; b < NumBanks; b++) begin
-        if (!open[b] || hit_any[b] || cas_placed[b] || act_placed[b]) idle_q[b] <= '0;
-        else if (tick && idle_q[b] != IdleLimit) idle_q[b] <= idle_q[b] + 1'b1;
+        if (page_restart_q || !open[b] || hit_any[b] || cas_placed[b] || act_placed[b]) begin
+          idle_q[b] <= idle_limit_q;
+        end else if (tick_q && idle_q[b] != '0) begin
+          idle_q[b] <= idle_q[b] - 1'b1;
+        end
       end
     end
   end
@@ -260,7 +330,7 @@ module cmb_sched_elig
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       capped[b]  = miss_wait[b] && hit_count_q[b] >= cfg.hit_cap;
-      timeout[b] = cfg.page_timeout != '0 && idle_q[b] == IdleLimit;
+      timeout[b] = page_enable_q && !page_restart_q && idle_q[b] == '0;
     end
   end
 
