@@ -46,17 +46,27 @@ module cmb_datapath_chk
   // Free-running parity, equal to the top's cycle_parity because both leave
   // the same synchronized reset
   logic                parity_q;
-  logic [ History-1:0] wr_issue_hist_q;
+  logic [ History-1:0] wr_due_q;
+  logic [ History-1:0] wr_due_new;
   logic [NumPorts-1:0] fetch_valid;
   logic                wr_dly_legal;
 
+  // Write words still due, bit i in i cycles. Each WR is set at the WR_DLY in
+  // force when it was placed, so a later write of PHY_DLY does not move it.
+  always_comb begin
+    wr_due_new = '0;
+    if (sched_dp_wr_issue.valid && wr_dly_legal) begin
+      wr_due_new[5'(cfg.wr_dly[Channel])] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      parity_q        <= 1'b0;
-      wr_issue_hist_q <= '0;
+      parity_q <= 1'b0;
+      wr_due_q <= '0;
     end else begin
-      parity_q        <= ~parity_q;
-      wr_issue_hist_q <= {wr_issue_hist_q[History-2:0], sched_dp_wr_issue.valid};
+      parity_q <= ~parity_q;
+      wr_due_q <= (wr_due_q >> 1) | (wr_due_new >> 1);
     end
   end
 
@@ -76,10 +86,12 @@ module cmb_datapath_chk
       cfg.traffic_enable |->
       (cfg.rd_lat[Channel] >= DelayW'(1)) && (cfg.rd_lat[Channel] <= DelayW'(31)));
 
-  // Write word exactly wr_dly cycles after its WR
+  // Write word exactly WR_DLY cycles after its WR, and no two words due at once
   a_wr_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_dly_legal |-> (phy_wrdata_valid == wr_issue_hist_q[5'(cfg.wr_dly[Channel]-DelayW'(1))]));
+      wr_dly_legal |-> phy_wrdata_valid == wr_due_q[0]);
+  a_wr_due_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_due_q & wr_due_new) == '0);
 
   // Fetch: one port at a time, and only on the parity the scheduler promised.
   // The rule runs inside each channel, so it uses the local subchannel, and
