@@ -41,8 +41,10 @@ module cmb_init_power_chk
     input logic                             pwr_cmd_go,
     input logic                             sr_close_go,
     input logic                             pd_enter_go,
+    input logic                             pd_entering,
     input logic                             in_power_down,
     input logic                             pd_exit_go,
+    input logic                             sr_entering,
     input logic                             sr_exit_go,
     input logic             [PowerTimW-1:0] pd_min_tck,
     input logic             [PowerTimW-1:0] sr_min_tck
@@ -142,12 +144,40 @@ module cmb_init_power_chk
     else if (dwell_q != '1) dwell_q <= dwell_q + 1'b1;
   end
 
+  // Least times in force for the entry. A PDE or SRE placed in cycle x is on
+  // phy_slot in x + 1, so it keeps the value of writes up to cycle x - 2, which
+  // the register shows in x - 1. Subchannels that place it apart must each see
+  // their own value kept.
+  logic [PowerTimW-1:0] pd_min_q;
+  logic [PowerTimW-1:0] sr_min_q;
+  logic [PowerTimW-1:0] pd_entry_min_q;
+  logic [PowerTimW-1:0] sr_entry_min_q;
+  logic                 entry_placed;
+
+  assign entry_placed = |sched_init_cmd_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pd_min_q       <= '0;
+      sr_min_q       <= '0;
+      pd_entry_min_q <= '0;
+      sr_entry_min_q <= '0;
+    end else begin
+      pd_min_q <= pd_min_tck;
+      sr_min_q <= sr_min_tck;
+      if (!pd_entering && !in_power_down) pd_entry_min_q <= '0;
+      else if (pd_entering && entry_placed && pd_min_q > pd_entry_min_q) pd_entry_min_q <= pd_min_q;
+      if (!sr_entering && !in_self_refresh) sr_entry_min_q <= '0;
+      else if (sr_entering && entry_placed && sr_min_q > sr_entry_min_q) sr_entry_min_q <= sr_min_q;
+    end
+  end
+
   a_pd_dwell :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pd_exit_go |-> ({dwell_q, 3'b000} >= (PowerTimW + 1)'(pd_min_tck)));
+      pd_exit_go |-> ({dwell_q, 3'b000} >= (PowerTimW + 1)'(pd_entry_min_q)));
   a_sr_dwell :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sr_exit_go |-> ({dwell_q, 3'b000} >= (PowerTimW + 1)'(sr_min_tck)));
+      sr_exit_go |-> ({dwell_q, 3'b000} >= (PowerTimW + 1)'(sr_entry_min_q)));
 
   for (genvar s = 0; s < NumSc; s++) begin : g_sc
     // A list command reaches exactly the subchannels its mask names. The
@@ -221,8 +251,10 @@ bind cmb_init_power cmb_init_power_chk #(
     .pwr_cmd_go          (pwr_cmd_start),
     .sr_close_go         ((pwr_state_q == PwrActive) && (pwr_state_d == PwrSrClose)),
     .pd_enter_go         ((pwr_state_q == PwrActive) && (pwr_state_d == PwrPdEnter)),
+    .pd_entering         (pwr_state_q == PwrPdEnter),
     .in_power_down       (pwr_state_q == PwrPowerDown),
     .pd_exit_go          ((pwr_state_q == PwrPowerDown) && (pwr_state_d == PwrPdExit)),
+    .sr_entering         (pwr_state_q == PwrSrEnter),
     .sr_exit_go          ((pwr_state_q == PwrSelfRefresh) && (pwr_state_d == PwrSrExit)),
     .pd_min_tck          (cfg.pd_min_tck),
     .sr_min_tck          (cfg.sr_min_tck)
