@@ -277,6 +277,7 @@ module cmb_sched_chk
   logic [CapW+1:0] wr_run_q;
   logic [CapW+1:0] rd_protected_q;
   logic            protect_live_q;
+  logic            protect_prev_q;
   logic            wr_picked;
 
   always_comb begin
@@ -295,15 +296,18 @@ module cmb_sched_chk
       wr_run_q       <= '0;
       rd_protected_q <= '0;
       protect_live_q <= 1'b0;
+      protect_prev_q <= 1'b0;
     end else begin
-      rd_ready_q <= rd_ready_now;
+      rd_ready_q     <= rd_ready_now;
+      protect_prev_q <= read_protect_q;
 
       // WRs placed in a row while reads stayed ready
       if (rd_placed || !rd_ready_q) wr_run_q <= '0;
       else if (wr_placed && wr_run_q != '1) wr_run_q <= wr_run_q + 1'b1;
 
-      // RDs placed since a write batch ended at its cap
-      if (read_protect_q && !protect_live_q) begin
+      // RDs placed since a write batch ended at its cap. The protection flag
+      // stays set through the whole read batch, so only its rise opens a window.
+      if (read_protect_q && !protect_prev_q) begin
         protect_live_q <= 1'b1;
         rd_protected_q <= '0;
       end else if (protect_live_q && (wr_picked || !rd_ready_q)) begin
