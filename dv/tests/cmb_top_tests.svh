@@ -1228,6 +1228,7 @@ endtask
 `include "cmb_top_tests_probe.svh"
 `include "cmb_top_tests_reset_first.svh"
 `include "cmb_top_tests_rfm.svh"
+`include "cmb_top_tests_bounds.svh"
 
 // ---------------------------------------------------------------------------
 // Dispatch

@@ -1,0 +1,256 @@
+// Top-level tests of the page timeout and of PHY delay changes
+
+// ---------------------------------------------------------------------------
+// Slot watch
+// ---------------------------------------------------------------------------
+
+// Page timeout: the RD to one bank and the command that closes it
+bit          ptw_on = 1'b0;
+int unsigned ptw_sc;
+int unsigned ptw_bank;
+longint      ptw_rd;
+bit          ptw_rd_ap;
+longint      ptw_close;
+int          ptw_close_cmd;
+int unsigned ptw_extra;
+
+// Write words against the WR_DLY in force when each WR was placed, per subchannel
+bit          pdc_on = 1'b0;
+int unsigned pdc_wr_dly[2];
+longint      pdc_due[NumSc][$];
+longint      pdc_wr_at[NumSc][$];
+longint      pdc_last_wr[NumSc];
+int unsigned pdc_words[NumSc];
+int unsigned pdc_errors = 0;
+
+class cmb_bounds_watch;
+
+  static function void page_step(longint now);
+    for (int k = 0; k < SlotsPerCycle; k++) begin
+      cmb_slot_t slot;
+      bit covered;
+      slot = phy_slot[ptw_sc][k];
+      if (slot.valid !== 1'b1) continue;
+      covered = 32'({slot.bg, slot.ba}) == ptw_bank;
+      if (slot.cmd inside {CMD_PREA, CMD_REFAB, CMD_RFMAB, CMD_SRE, CMD_PDE}) covered = 1'b1;
+      if (slot.cmd inside {CMD_PRESB, CMD_REFSB, CMD_RFMSB}) covered = 32'(slot.ba) == ptw_bank % 4;
+      if (!covered || ptw_close >= 0) continue;
+      if (slot.cmd inside {CMD_RD, CMD_WR}) begin
+        if (ptw_rd < 0) begin
+          ptw_rd = now;
+          ptw_rd_ap = slot.ap;
+        end else ptw_extra++;
+      end else if (slot.cmd != CMD_ACT && ptw_rd >= 0) begin
+        ptw_close = now;
+        ptw_close_cmd = int'(slot.cmd);
+      end
+    end
+  endfunction
+
+  static function void pdc_error(string msg);
+    pdc_errors++;
+    test_errors++;
+    if (pdc_errors <= 10) $display("[%0t] WRITE WORD CHECK FAILED: %s", $time, msg);
+  endfunction
+
+  static function void write_step(longint now);
+    for (int s = 0; s < NumSc; s++) begin
+      for (int k = 0; k < SlotsPerCycle; k++) begin
+        cmb_slot_t slot;
+        slot = phy_slot[s][k];
+        if (slot.valid !== 1'b1 || slot.cmd != CMD_WR) continue;
+        pdc_due[s].push_back(now + longint'(pdc_wr_dly[s/2]));
+        pdc_wr_at[s].push_back(now);
+        pdc_last_wr[s] = now;
+      end
+      while (pdc_due[s].size() > 0 && pdc_due[s][0] < now) begin
+        pdc_error($sformatf("sc%0d no write word in cycle %0d for the WR of cycle %0d", s,
+                            pdc_due[s][0], pdc_wr_at[s][0]));
+        void'(pdc_due[s].pop_front());
+        void'(pdc_wr_at[s].pop_front());
+      end
+      if (phy_wrdata_valid[s] === 1'b1) begin
+        if (pdc_due[s].size() > 0 && pdc_due[s][0] == now) begin
+          void'(pdc_due[s].pop_front());
+          void'(pdc_wr_at[s].pop_front());
+          pdc_words[s]++;
+        end else
+          pdc_error($sformatf("sc%0d write word in cycle %0d, next WR word due in cycle %0d", s,
+                              now, pdc_due[s].size() > 0 ? pdc_due[s][0] : -1));
+      end
+    end
+  endfunction
+
+endclass
+
+always begin
+  @(negedge clk);
+  #0.07;
+  if (ptw_on && rst_n) cmb_bounds_watch::page_step(cycle);
+  if (pdc_on && rst_n) cmb_bounds_watch::write_step(cycle);
+end
+
+// ---------------------------------------------------------------------------
+// Page timeout
+// ---------------------------------------------------------------------------
+
+// PAGE_TIMEOUT values probed, with the edges of the window. 1 and 7 act as 8.
+localparam int unsigned PtwValues = 12;
+localparam int unsigned PtwValue[PtwValues] = '{8, 15, 64, 1, 7, 9, 16, 17, 31, 100, 127, 65535};
+
+// One single-line read to a closed bank, then nothing. The bank must be closed between 7/8 and
+// all of the timeout after the RD, its last command.
+task automatic ptw_probe(int unsigned index, output int measured);
+  int unsigned timeout;
+  int unsigned acting;
+  int unsigned least;
+  int unsigned bg;
+  int unsigned ba;
+  longint unsigned line;
+  longint limit;
+  timeout = PtwValue[index];
+  acting = (timeout < 8) ? 8 : timeout;
+  least = (7 * acting + 7) / 8;
+  bg = index % 8;
+  ba = (index / 8 + index) % 4;
+  ptw_sc = index % NumSc;
+  ptw_bank = bank_of(bg, ba);
+  ptw_rd = -1;
+  ptw_rd_ap = 1'b0;
+  ptw_close = -1;
+  ptw_close_cmd = -1;
+  ptw_extra = 0;
+  program_page(timeout, 8);
+  line = cfg.line_of(ptw_sc, bg, ba, 17'h100 + index, index % row_lines());
+  ptw_on = 1'b1;
+  send(0, line_read(0, line, 8'(index)));
+  drain();
+  limit = cycle + acting + 200;
+  while (ptw_close < 0 && cycle < limit) @(posedge clk);
+  ptw_on = 1'b0;
+  measured = (ptw_rd >= 0 && ptw_close >= 0) ? int'(ptw_close - ptw_rd) : -1;
+  $display("page timeout %0d (acts as %0d): sc%0d bg%0d ba%0d RD in cycle %0d, auto-precharge %0d, closed by command %0d in cycle %0d, %0d cycles after the RD, expected %0d to %0d",
+           timeout, acting, ptw_sc, bg, ba, ptw_rd, ptw_rd_ap, ptw_close_cmd, ptw_close, measured,
+           least, acting);
+  check(ptw_rd >= 0, $sformatf("PAGE_TIMEOUT %0d: no RD of the read on the slots", timeout));
+  check(!ptw_rd_ap, $sformatf("PAGE_TIMEOUT %0d: the lone read's RD carried auto-precharge", timeout));
+  check(ptw_extra == 0, $sformatf("PAGE_TIMEOUT %0d: %0d more CAS to the bank", timeout, ptw_extra));
+  check(ptw_close_cmd < 0 || ptw_close_cmd == int'(CMD_PRE), $sformatf(
+        "PAGE_TIMEOUT %0d: the bank was closed by command %0d, not by a PRE", timeout,
+        ptw_close_cmd));
+  check(measured >= int'(least) && measured <= int'(acting), $sformatf(
+        "PAGE_TIMEOUT %0d: PRE %0d cycles after the RD, expected %0d to %0d", timeout, measured,
+        least, acting));
+endtask
+
+// Refresh, scrub and power-down stay off, so only the timeout can close the bank
+task automatic test_page_timeout_window();
+  int measured[PtwValues];
+  string summary;
+  bring_up();
+  summary = "";
+  for (int i = 0; i < int'(PtwValues); i++) begin
+    ptw_probe(i, measured[i]);
+    summary = {summary, $sformatf(" %0d:%0d", PtwValue[i], measured[i])};
+  end
+  program_page(64, 8);
+  $display("page timeout, value:cycles from RD to PRE%s", summary);
+endtask
+
+// ---------------------------------------------------------------------------
+// PHY delays changed right after the block went idle
+// ---------------------------------------------------------------------------
+
+localparam int unsigned PdcRounds = 4;
+localparam int unsigned PdcRdLat[PdcRounds] = '{24, 8, 24, 31};
+localparam int unsigned PdcWrDly[PdcRounds] = '{20, 6, 20, 3};
+localparam int unsigned PdcLines = 40;
+localparam longint unsigned PdcBase = 64'h2_0000;
+
+function automatic longint unsigned pdc_line(int unsigned round, int unsigned i);
+  return PdcBase + 64'h100 * round + i;
+endfunction
+
+function automatic bit pdc_ports_quiet();
+  for (int p = 0; p < int'(NumPorts); p++)
+    if (master[p].aw_q.size() != 0 || master[p].w_q.size() != 0 || master[p].aw_cur != null
+        || master[p].ar_q.size() != 0 || master[p].ar_cur != null)
+      return 1'b0;
+  return 1'b1;
+endfunction
+
+// Reads of the lines written in the round before and writes of new lines, from every port at
+// once. The reads go first, so the block goes idle shortly after its last WR. Traffic is turned
+// off once every request has been accepted, and the new delays are written at the first STATUS
+// read that shows IDLE.
+task automatic pdc_round(int unsigned round, output bit near);
+  int unsigned old_wr_dly;
+  longint changed;
+  longint since_wr;
+  for (int i = 0; i < int'(PdcLines); i++) begin
+    send(i % NumPorts, line_read(i % NumPorts, pdc_line(round, i), 8'(i % 4)));
+    send(i % NumPorts, line_write(i % NumPorts, pdc_line(round + 1, i), 8'(i % 4)));
+  end
+  while (!pdc_ports_quiet()) @(posedge clk);
+  apb.write(RegCtrl, 0);
+  apb.wait_idle();
+  old_wr_dly = cfg.wr_dly;
+  cfg.rd_lat = PdcRdLat[round];
+  cfg.wr_dly = PdcWrDly[round];
+  cfg.rd_lat1 = PdcRdLat[round];
+  cfg.wr_dly1 = PdcWrDly[round];
+  apb.write(RegPhyDly, cfg.rd_lat | (cfg.wr_dly << 8));
+  changed = apb.access_cycle;
+  if (Channels > 1) apb.write(RegPhyDly1, cfg.rd_lat1 | (cfg.wr_dly1 << 8));
+  dimm_phy_delays();
+  pdc_wr_dly = '{cfg.wr_dly, cfg.wr_dly1};
+  since_wr = -1;
+  for (int s = 0; s < NumSc; s++)
+    if (pdc_last_wr[s] >= 0 && (since_wr < 0 || changed - pdc_last_wr[s] < since_wr))
+      since_wr = changed - pdc_last_wr[s];
+  near = since_wr >= 0 && since_wr < longint'((old_wr_dly > cfg.wr_dly) ? old_wr_dly : cfg.wr_dly);
+  $display("phy delay round %0d: WR_DLY %0d to %0d and RD_LAT to %0d written in cycle %0d, %0d cycles after the last WR",
+           round, old_wr_dly, cfg.wr_dly, cfg.rd_lat, changed, since_wr);
+  apb.read_expect(RegPhyDly, cfg.rd_lat | (cfg.wr_dly << 8), 32'h3F3F);
+  apb.write(RegCtrl, 1);
+  drain();
+endtask
+
+task automatic test_phy_delay_change();
+  bit round_near;
+  int unsigned near;
+  int unsigned words;
+  cfg.set_reference_refresh();
+  bring_up();
+  foreach (pdc_last_wr[s]) pdc_last_wr[s] = -1;
+  pdc_wr_dly = '{cfg.wr_dly, cfg.wr_dly1};
+  pdc_on = 1'b1;
+  backpressure(0, 100);
+  for (int i = 0; i < int'(PdcLines); i++) send(i % NumPorts, line_write(i % NumPorts, pdc_line(0, i), 8'(i % 4)));
+  drain();
+  near = 0;
+  for (int round = 0; round < int'(PdcRounds); round++) begin
+    pdc_round(round, round_near);
+    if (round_near) near++;
+  end
+  for (int i = 0; i < int'(PdcLines); i++)
+    send(i % NumPorts, line_read(i % NumPorts, pdc_line(PdcRounds, i), 8'(i % 4)));
+  drain();
+  wait_cycles(40);
+  pdc_on = 1'b0;
+  words = 0;
+  foreach (pdc_words[s]) words += pdc_words[s];
+  $display("phy delay change: %0d write words checked, %0d of %0d changes within the longer WR_DLY of a WR",
+           words, near, PdcRounds);
+  check(near > 0, "scenario not reached: no delay change within the longer WR_DLY of a WR");
+  check(words >= (PdcRounds + 1) * PdcLines, $sformatf("only %0d write words seen", words));
+endtask
+
+// ---------------------------------------------------------------------------
+// Dispatch of this file's tests
+// ---------------------------------------------------------------------------
+
+`define CMB_BOUNDS_TEST(name, run) `CMB_TOP_TEST(name, cycle_budget = 200_000; run)
+
+`CMB_BOUNDS_TEST("page_timeout_window", test_page_timeout_window())
+`CMB_BOUNDS_TEST("phy_delay_change", test_phy_delay_change())
