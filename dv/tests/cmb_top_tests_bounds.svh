@@ -1,4 +1,4 @@
-// Top-level tests of the page timeout and of PHY delay changes
+// Top-level tests of the page timeout and of PHY delay and power dwell changes
 
 // ---------------------------------------------------------------------------
 // Slot watch
@@ -247,6 +247,130 @@ task automatic test_phy_delay_change();
 endtask
 
 // ---------------------------------------------------------------------------
+// Power dwell changed in the power state
+// ---------------------------------------------------------------------------
+
+localparam int unsigned SdcOldTck = 2;
+localparam int unsigned SdcNewTck = 240;
+localparam longint unsigned SdcBase = 64'h3_8000;
+
+// Last entry command of the power state in force, over every subchannel, or -1
+function automatic longint sdc_last_entry(int unsigned code);
+  longint last;
+  last = -1;
+  for (int s = 0; s < NumSc; s++) if (pwr_last[s][code] > last) last = pwr_last[s][code];
+  return last;
+endfunction
+
+// Wake by one read, then judge each exit against the last entry and the dwell it must keep.
+// The exit must come within 8 cycles of the AR handshake or ceil(t / 8) + 8 cycles of the
+// entry, whichever is later, and no earlier than t tCK after the entry, so at least ceil(t / 8)
+// cycles after it.
+function automatic string sdc_phase_name(int unsigned phase);
+  case (phase)
+    0: return "self-refresh under the old CSSR";
+    1: return "self-refresh under the new CSSR";
+    2: return "power-down under the old PD";
+    default: return "power-down under the new PD";
+  endcase
+endfunction
+
+// Strings stay out of the arguments of tasks that wait, as in the APB driver
+task automatic sdc_wake(int unsigned phase, longint entry, int unsigned dwell_tck);
+  cmb_axi_burst b;
+  string what;
+  longint bound;
+  int unsigned count;
+  count = (dwell_tck + 7) / 8;
+  b = line_read(0, SdcBase + phase, 8'h40);
+  send(0, b);
+  drain();
+  what = sdc_phase_name(phase);
+  bound = b.addr_time + 8;
+  if (entry + count + 8 > bound) bound = entry + count + 8;
+  for (int s = 0; s < NumSc; s++) begin
+    longint exit_time;
+    bit asleep;
+    asleep = pwr_asleep_at(s, b.addr_time, exit_time);
+    $display("%s: sc%0d entry in cycle %0d, AR handshake in cycle %0d, exit in cycle %0d, dwell %0d tCK, bound %0d",
+             what, s, entry, b.addr_time, exit_time, dwell_tck, bound);
+    check(asleep && exit_time >= 0, $sformatf("%s: sc%0d not woken by the read of cycle %0d", what,
+                                              s, b.addr_time));
+    if (!asleep || exit_time < 0) continue;
+    check(exit_time <= bound, $sformatf(
+          "%s: sc%0d exit in cycle %0d, entry in %0d, AR handshake in %0d, dwell %0d tCK, bound %0d",
+          what, s, exit_time, entry, b.addr_time, dwell_tck, bound));
+    check(exit_time - entry >= longint'(count), $sformatf(
+          "%s: sc%0d exit in cycle %0d, %0d cycles after the entry, dwell %0d tCK", what, s,
+          exit_time, exit_time - entry, dwell_tck));
+  end
+endtask
+
+// Self-refresh entered under CSSR 2, CSSR written as 240 in self-refresh, a read that wakes the
+// block before 240 tCK have passed, then one more entry that must keep 240 tCK
+task automatic sdc_self_refresh();
+  longint entry;
+  apb.write(RegCtrl, 0);
+  apb.wait_idle();
+  apb.write(RegPowerCmd, SrEnter);
+  while (!all_asleep()) @(posedge clk);
+  entry = sdc_last_entry(CMD_SRE);
+  apb.write(RegPowerTim, SdcOldTck | (SdcNewTck << 16));
+  $display("self-refresh: SRE in cycle %0d, CSSR %0d written in access cycle %0d", entry,
+           SdcNewTck, apb.access_cycle);
+  apb.write(RegCtrl, 1);
+  sdc_wake(0, entry, SdcOldTck);
+  wait_power(PowerActive);
+
+  // The new value times the next entry
+  dimm_param("tCSSR", SdcNewTck);
+  apb.write(RegPowerCmd, SrEnter);
+  while (!all_asleep()) @(posedge clk);
+  sdc_wake(1, sdc_last_entry(CMD_SRE), SdcNewTck);
+  wait_power(PowerActive);
+endtask
+
+// The same for power-down, which the idle timer enters with traffic enabled. Traffic is turned
+// off in power-down for the write, which does not wake the block.
+task automatic sdc_power_down();
+  longint entry;
+  program_page(16, 8);
+  power_timers(64, 0);
+  send(0, line_read(0, SdcBase + 5, 8'h41));
+  drain();
+  while (!all_asleep()) @(posedge clk);
+  entry = sdc_last_entry(CMD_PDE);
+  apb.write(RegCtrl, 0);
+  apb.write(RegPowerTim, SdcNewTck | (SdcNewTck << 16));
+  $display("power-down: PDE in cycle %0d, PD %0d written in access cycle %0d", entry, SdcNewTck,
+           apb.access_cycle);
+  apb.write(RegCtrl, 1);
+  sdc_wake(2, entry, SdcOldTck);
+
+  dimm_param("tPD", SdcNewTck);
+  while (!all_asleep()) @(posedge clk);
+  sdc_wake(3, sdc_last_entry(CMD_PDE), SdcNewTck);
+  power_timers(0, 0);
+endtask
+
+// Refresh stays off, so only the read wakes the block
+task automatic test_sr_dwell_change();
+  bring_up();
+  apb.write(RegCtrl, 0);
+  apb.wait_idle();
+  apb.write(RegPowerTim, SdcOldTck | (SdcOldTck << 16));
+  dimm_param("tPD", SdcOldTck);
+  dimm_param("tCSSR", SdcOldTck);
+  apb.write(RegCtrl, 1);
+  for (int i = 0; i < 8; i++) send(i % NumPorts, line_write(i % NumPorts, SdcBase + i, 8'(i)));
+  drain();
+  sdc_self_refresh();
+  sdc_power_down();
+  for (int i = 0; i < 8; i++) send(i % NumPorts, line_read(i % NumPorts, SdcBase + i, 8'(i)));
+  drain();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatch of this file's tests
 // ---------------------------------------------------------------------------
 
@@ -254,3 +378,4 @@ endtask
 
 `CMB_BOUNDS_TEST("page_timeout_window", test_page_timeout_window())
 `CMB_BOUNDS_TEST("phy_delay_change", test_phy_delay_change())
+`CMB_BOUNDS_TEST("sr_dwell_change", test_sr_dwell_change())
