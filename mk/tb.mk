@@ -10,7 +10,7 @@ TB_TESTS  := smoke regs random_mix random_hot random_rfm backpressure watermark_
              power_idle power_sr_debt power_sr_command reset_in_power_down reset_in_self_refresh \
              reset_sr_exit scrub chipkill_line irq sb_selfcheck model_cases \
              reset_first_cycle reset_por_alone page_timeout_window phy_delay_change \
-             sr_dwell_change
+             sr_dwell_change read_batch_cap_one
 TB_TESTS_server := $(TB_TESTS)
 TB_TESTS_edge   := $(TB_TESTS)
 # The two-channel build runs every test above that applies to it, and its own tests

@@ -1,4 +1,5 @@
-// Top-level tests of the page timeout and of PHY delay and power dwell changes
+// Top-level tests of the page timeout, of PHY delay and power dwell changes, and of read batches
+// under a starvation cap of one
 
 // ---------------------------------------------------------------------------
 // Slot watch
@@ -371,6 +372,109 @@ task automatic test_sr_dwell_change();
 endtask
 
 // ---------------------------------------------------------------------------
+// Read batches under a starvation cap of one
+// ---------------------------------------------------------------------------
+
+// Read batches after a capped write batch that ended at a WR after a cycle with no ready read
+int unsigned rbc_turns[NumSc];
+bit          rbc_open_prev[NumSc];
+bit          rbc_on = 1'b0;
+
+always begin
+  @(negedge clk);
+  #0.08;
+  if (rbc_on && rst_n)
+    for (int s = 0; s < NumSc; s++) begin
+      if (rbc_open_prev[s] && !batch_rd_open[s] && batch_rd_gap[s]) rbc_turns[s]++;
+      rbc_open_prev[s] = batch_rd_open[s];
+    end
+end
+
+// A random line of the test's region, a hot one about a third of the time, so reads often
+// meet writes to their line
+localparam longint unsigned RbcBase = 64'h6_0000;
+
+function automatic longint unsigned rbc_line();
+  if (test_rng.range(99) < 30) return RbcBase + 37 * test_rng.range(15);
+  return RbcBase + test_rng.range(16'h3FFF);
+endfunction
+
+cmb_axi_burst rbc_reads[MaxPorts][$];
+
+function automatic int unsigned rbc_open_reads(int p);
+  for (int i = rbc_reads[p].size() - 1; i >= 0; i--)
+    if (rbc_reads[p][i].r_seen >= rbc_reads[p][i].beats) rbc_reads[p].delete(i);
+  return rbc_reads[p].size();
+endfunction
+
+// Random reads and writes of one or two lines from every port in close-page mode with
+// STARVE_CAP 1, WQ_HIGH 4 and WQ_LOW 2, so write batches end at the cap again and again.
+// The ready-read estimate of the watermark test takes a read as queued ReadyGrace cycles after
+// its AR handshake, so each port keeps at most three read bursts open, which leaves room in
+// the read queue, and reads with one ID. Writes are whole lines, so no merge read takes a
+// read entry.
+task automatic test_read_batch_cap_one();
+  localparam int unsigned StarveCap = 1;
+  localparam int unsigned WqHigh = 4;
+  localparam int unsigned WqLow = 2;
+  int unsigned turns;
+  cfg.set_reference_refresh();
+  bring_up();
+  apb.write(RegSched, WqHigh | (WqLow << 8) | (StarveCap << 16));
+  apb.write(RegPage, 64 | (8 << 16) | (1 << 24));
+  ready_reset();
+  ready_cap = StarveCap;
+  ready_wq_low = WqLow;
+  foreach (rbc_turns[s]) begin
+    rbc_turns[s] = 0;
+    rbc_open_prev[s] = 1'b0;
+  end
+  ready_on = 1'b1;
+  rbc_on = 1'b1;
+  for (int c = 0; c < 8000; c++) begin
+    for (int p = 0; p < int'(NumPorts); p++) begin
+      if (master[p].ar_q.size() == 0 && rbc_open_reads(p) < 3) begin
+        cmb_axi_burst b;
+        b = line_read(p, rbc_line(), 8'h0, 1 + test_rng.range(1));
+        send(p, b);
+        ready_add_read(b);
+        rbc_reads[p].push_back(b);
+      end
+      if (master[p].aw_q.size() < 2 && test_rng.range(99) < 50) begin
+        cmb_axi_burst b;
+        b = master[p].make(1'b1, rbc_line() << 6, 2 + 2 * test_rng.range(1), 5, BURST_INCR, 8'(p));
+        b.compute();
+        master[p].fill_data(b, 0);
+        send(p, b);
+        ready_writes_new.push_back(b);
+      end
+    end
+    @(posedge clk);
+  end
+  ready_on = 1'b0;
+  rbc_on = 1'b0;
+  drain();
+  turns = 0;
+  for (int s = 0; s < NumSc; s++) begin
+    turns += rbc_turns[s];
+    $display("sc%0d: %0d write batches ended at the cap (%0d more not judged), read batches after them: %0d with at least %0d RD, %0d ended at a WR after a cycle with no ready read; longest WR run with a read ready %0d",
+             s, batch_capped[s], batch_level_skipped[s], batch_held[s], StarveCap, rbc_turns[s],
+             ready_run_max[s]);
+  end
+  check(turns > 0, "scenario not reached: no read batch after a capped write batch turned to writes after a cycle with no ready read");
+  for (int s = 0; s < NumSc; s++) begin
+    check(batch_held[s] + batch_broken[s] > 0, $sformatf(
+          "scenario not reached: sc%0d judged no read batch after a write batch ended at its cap", s));
+    check(batch_broken[s] == 0, $sformatf(
+          "sc%0d ended %0d read batches after a capped write batch with fewer than %0d RD while a read stayed ready",
+          s, batch_broken[s], StarveCap));
+    check(ready_run_max[s] <= StarveCap + 2, $sformatf(
+          "sc%0d placed %0d WR in a row while a read stayed ready, STARVE_CAP %0d", s,
+          ready_run_max[s], StarveCap));
+  end
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatch of this file's tests
 // ---------------------------------------------------------------------------
 
@@ -379,3 +483,4 @@ endtask
 `CMB_BOUNDS_TEST("page_timeout_window", test_page_timeout_window())
 `CMB_BOUNDS_TEST("phy_delay_change", test_phy_delay_change())
 `CMB_BOUNDS_TEST("sr_dwell_change", test_sr_dwell_change())
+`CMB_BOUNDS_TEST("read_batch_cap_one", test_read_batch_cap_one())

@@ -168,6 +168,23 @@ reset channel's subchannels while its pin is low, and reads and writes sent
 to it from the first cycle after the pin rises must complete with their
 data.
 
+Four tests drive legal inputs under which the bound checkers must stay quiet,
+and check the rule at the ports as well. `page_timeout_window` sends one read
+to a closed bank for each of twelve `PAGE_TIMEOUT` values (1, 7, 8, 9, 15, 16,
+17, 31, 64, 100, 127 and 65,535) with refresh off, and the PRE must follow
+the RD by between 7/8 and all of the value, where 1 to 7 act as 8.
+`phy_delay_change` writes `PHY_DLY` four times, each at the first `STATUS`
+read that shows the block idle after reads and writes from every port, and
+checks every write word against the `WR_DLY` in force when its WR was placed.
+`sr_dwell_change` raises `POWER_TIM` from 2 to 240 tCK in self-refresh and
+again in power-down. The read that wakes the block must get its exit under the
+old value, and the next entry must keep the new one. `read_batch_cap_one`
+runs random traffic in close-page mode with `STARVE_CAP` 1, `WQ_HIGH` 4 and
+`WQ_LOW` 2, and judges the batching rules with the ready-read estimate of
+`sched_watermark_share`. The estimate works from the ports alone, so the test
+also prints how many read batches it judged and how many of them turned to
+writes after a cycle with no ready read.
+
 Every run ends with a statistics line that gives, among the scoreboard's
 counts, the DIMM model's own count of REFab, REFsb, RFMab and RFMsb commands on
 each subchannel. The masters, the APB driver, the address map and the tests
