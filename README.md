@@ -179,11 +179,12 @@ checks every write word against the `WR_DLY` in force when its WR was placed.
 `sr_dwell_change` raises `POWER_TIM` from 2 to 240 tCK in self-refresh and
 again in power-down. The read that wakes the block must get its exit under the
 old value, and the next entry must keep the new one. `read_batch_cap_one`
-runs random traffic in close-page mode with `STARVE_CAP` 1, `WQ_HIGH` 4 and
-`WQ_LOW` 2, and judges the batching rules with the ready-read estimate of
-`sched_watermark_share`. The estimate works from the ports alone, so the test
-also prints how many read batches it judged and how many of them turned to
-writes after a cycle with no ready read.
+runs random bursts in close-page mode with `STARVE_CAP` 1, `WQ_HIGH` 4 and
+`WQ_LOW` 2, then reads at QoS 15 against whole-line writes at QoS 0, and
+judges the read batch after each capped write batch with the ready-read
+estimate of `sched_watermark_share`. The ports do not show when a read enters
+its queue, so the longest WR run with a read counted as ready is printed and
+not judged.
 
 Every run ends with a statistics line that gives, among the scoreboard's
 counts, the DIMM model's own count of REFab, REFsb, RFMab and RFMsb commands on
