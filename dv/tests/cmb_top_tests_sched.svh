@@ -3113,36 +3113,33 @@ always begin
   if (aged_rdata_on && phy_rddata_valid[0] === 1'b1) aged_rdata.push_back(cycle);
 end
 
-// An aged head that may go in 2 x NumPorts + 1 consecutive cycles is granted in one of them, and
-// it may go once a read and a write entry are free, so we take it as granted by the time
-// subchannel 0 has freed 2 x NumPorts + 1 entries of each kind after it aged. -1 if the run
-// ended first.
+// First read entry and first write entry of subchannel 0 freed after cycle t, -1 if none came
+function longint aged_next_read(longint t);
+  foreach (aged_rdata[j]) if (aged_rdata[j] + AgedReadFree > t) return aged_rdata[j] + AgedReadFree;
+  return -1;
+endfunction
+
+function longint aged_next_write(longint t);
+  foreach (wr_log[0][j]) if (wr_log[0][j] > t) return wr_log[0][j];
+  return -1;
+endfunction
+
+// An aged head waits for at most 2 x NumPorts other aged heads, each granted as soon as the
+// queues it needs have room, and then needs a read and a write entry itself. We let each of
+// those 2 x NumPorts + 1 grants wait for a fresh entry of both kinds, plus a cycle to grant.
+// -1 if the run ended first.
 function longint aged_grant_by(longint aged);
-  longint read_by;
-  longint write_by;
-  int unsigned n;
-  read_by = -1;
-  write_by = -1;
-  n = 0;
-  foreach (aged_rdata[j])
-  if (aged_rdata[j] + AgedReadFree >= aged) begin
-    n++;
-    if (n == 2 * NumPorts + 1) begin
-      read_by = aged_rdata[j] + AgedReadFree;
-      break;
-    end
+  longint t;
+  t = aged;
+  for (int k = 0; k < int'(2 * NumPorts + 1); k++) begin
+    longint read_at;
+    longint write_at;
+    read_at = aged_next_read(t);
+    write_at = aged_next_write(t);
+    if (read_at < 0 || write_at < 0) return -1;
+    t = ((read_at > write_at) ? read_at : write_at) + 1;
   end
-  n = 0;
-  foreach (wr_log[0][j])
-  if (wr_log[0][j] >= aged) begin
-    n++;
-    if (n == 2 * NumPorts + 1) begin
-      write_by = wr_log[0][j];
-      break;
-    end
-  end
-  if (read_by < 0 || write_by < 0) return -1;
-  return (read_by > write_by) ? read_by : write_by;
+  return t;
 endfunction
 
 // Fewest lines the scrubber must have been granted by cycle last. Each request is presented
@@ -3253,8 +3250,8 @@ task automatic test_arb_aged_partial();
   wr_log_on = 1'b0;
   apb.write(RegScrubCtrl, AgedScrubInterval << 16);
 
-  // AW to B: 8 cycles to the head of the FIFO, AGE_LIMIT to age, the grant by the
-  // (2 x NumPorts + 1)th free entry of each kind, then 8 cycles to the B handshake
+  // AW to B: 8 cycles to the head of the FIFO, AGE_LIMIT to age, the grant, then 8 cycles to
+  // the B handshake
   worst = 0;
   worst_limit = 0;
   judged = 0;

@@ -198,9 +198,10 @@ In `arb_aged_partial` every port but port 0 keeps 40 single-line reads and
 writes open to rows 0 to 3 of subchannel 0 at QoS 0, with `AGE_LIMIT` 64,
 while port 0 sends one 4-byte write at a time and the scrubber walks
 `CAPACITY` 2^20 at `INTERVAL` 20 for 6,000 cycles. A partial write and a scrub
-each need a free read entry and a free write entry, so the test takes the
-aging bound as a grant by the time subchannel 0 has freed 2 x `NumPorts` + 1
-entries of each kind after the head aged. It judges each partial write's AW
+each need a free read entry and a free write entry. An aged head waits for at
+most 2 x `NumPorts` other aged heads, so the test takes its grant as due after
+2 x `NumPorts` + 1 steps, each of which waits for a fresh read entry and a
+fresh write entry of subchannel 0. It judges each partial write's AW
 to B and the `SCRUB_ADDR` reached against that bound, and reads the partial
 lines back. `rh_rfm_dec_one` sets `RFM_THRESH` 8 with `RFM_DEC` 1 and
 `REF_DEC` 0, and reads two rows of one bank in turn, one read at a time, 48
