@@ -1,8 +1,9 @@
 // Request arbiter of one subchannel. The read and write FIFO heads of every port
-// and the patrol scrubber compete for one queue insertion per cycle. A head that
-// has waited past the age limit beats every other, then the higher QoS wins, and
-// ties go round-robin from the last winner. Capped ports and heads whose queue
-// is full sit out. The winner is mapped and registered toward the queues.
+// and the patrol scrubber compete for one queue insertion per cycle. One aged head
+// at a time has the turn and beats every other, holding back the queues it needs
+// until they have room. Other aged heads come next, then the higher QoS, and ties
+// go round-robin from the last winner. Capped ports and heads whose queue is full
+// sit out. The winner is mapped and registered toward the queues.
 module cmb_port_arb
   import cmb_pkg::*;
 #(
@@ -58,12 +59,14 @@ module cmb_port_arb
   assign rd_space = (sched_arb_rd_free != '0);
   assign wr_space = (sched_arb_wr_free != '0);
 
-  // Heads and the ones that may go
+  // Heads and the queues they need
   // A partial write brings its merge read along, and a scrub is a partial write,
   // so both need a read entry too.
   cmb_port_req_t [NumReq-1:0] req;
   logic          [NumReq-1:0] valid;
-  logic          [NumReq-1:0] eligible;
+  logic          [NumReq-1:0] capped;
+  logic          [NumReq-1:0] needs_rd;
+  logic          [NumReq-1:0] needs_wr;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -71,23 +74,89 @@ module cmb_port_arb
       req[2*p+1] = port_arb_wr_req[p];
       valid[2*p] = port_arb_rd_valid[p];
       valid[2*p+1] = port_arb_wr_valid[p];
-      eligible[2*p] = port_arb_rd_valid[p] && rd_space && !cap_arb_capped[p];
-      eligible[2*p+1] = port_arb_wr_valid[p] && wr_space && !cap_arb_capped[p] &&
-          (!port_arb_wr_req[p].partial || rd_space);
+      capped[2*p] = cap_arb_capped[p];
+      capped[2*p+1] = cap_arb_capped[p];
+      needs_rd[2*p] = 1'b1;
+      needs_rd[2*p+1] = port_arb_wr_req[p].partial;
+      needs_wr[2*p] = 1'b0;
+      needs_wr[2*p+1] = 1'b1;
     end
     req[ScrubReq]      = dp_arb_scrub_req;
     valid[ScrubReq]    = dp_arb_scrub_valid;
-    eligible[ScrubReq] = dp_arb_scrub_valid && wr_space && rd_space;
+    capped[ScrubReq]   = 1'b0;
+    needs_rd[ScrubReq] = 1'b1;
+    needs_wr[ScrubReq] = 1'b1;
+  end
+
+  // Turn
+  // The first aged head after the last one that had the turn holds back every
+  // other head from the queues it needs, so the entries that free there are kept
+  // for it. Otherwise heads that need one entry would take every entry that frees
+  // and a partial write or scrub would never find both. The turn ends when its
+  // head is granted or its port is capped, and then moves on.
+  //
+  // The turn is taken from flops only, so that the late queue space and the cap
+  // stay a few gates from the pick. An aged head was valid and not granted in the
+  // last cycle, and a port head stays until it is granted, so the turn does not
+  // wait for valid. Nor does it wait for the partial bit, which an aged write head
+  // had in the last cycle too. A scrub request withdrawn by the scrubber keeps the
+  // turn for that one cycle.
+  logic [NumPorts-1:0] wr_partial_q;
+  logic [  NumReq-1:0] aged_q;
+  logic [  NumReq-1:0] turn_after_q;
+  logic [  NumReq-1:0] turn_aged_after;
+  logic [  NumReq-1:0] turn;
+  logic [  NumReq-1:0] turn_needs_rd;
+  logic [  NumReq-1:0] after_turn;
+  logic                turn_rd;
+  logic                turn_wr;
+  logic                turn_capped;
+  logic [  NumReq-1:0] held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wr_partial_q <= '0;
+    else begin
+      for (int p = 0; p < NumPorts; p++) wr_partial_q[p] <= port_arb_wr_req[p].partial;
+    end
+  end
+
+  assign turn_aged_after = aged_q & turn_after_q;
+
+  always_comb begin
+    if (turn_aged_after != '0) turn = turn_aged_after & (~turn_aged_after + 1'b1);
+    else turn = aged_q & (~aged_q + 1'b1);
+    for (int p = 0; p < NumPorts; p++) begin
+      turn_needs_rd[2*p]   = 1'b1;
+      turn_needs_rd[2*p+1] = wr_partial_q[p];
+    end
+    turn_needs_rd[ScrubReq] = 1'b1;
+    for (int r = 0; r < NumReq; r++) after_turn[r] = |(turn & ((NumReq'(1) << r) - 1'b1));
+    turn_rd = |(turn & turn_needs_rd);
+    turn_wr = |(turn & needs_wr);
+    turn_capped = |(turn & capped);
+    held        = ~turn & ((needs_rd & {NumReq{turn_rd}}) | (needs_wr & {NumReq{turn_wr}})) &
+        {NumReq{!turn_capped}};
+  end
+
+  // Heads that may go
+  logic [NumReq-1:0] eligible;
+
+  always_comb begin
+    for (int r = 0; r < NumReq; r++) begin
+      eligible[r] = valid[r] && !capped[r] && !held[r] && (!needs_rd[r] || rd_space) &&
+          (!needs_wr[r] || wr_space);
+    end
   end
 
   // Levels
-  // Every aged head shares the top level. The scrubber's own QoS is ignored.
-  logic   [NumReq-1:0] aged_q;
+  // The turn is on top, and every other aged head shares the level below it. The
+  // scrubber's own QoS is ignored.
   level_t [NumReq-1:0] level;
 
   always_comb begin
     for (int r = 0; r < NumReq; r++) begin
-      if (aged_q[r]) level[r] = {1'b1, AxiQosW'(0)};
+      if (turn[r]) level[r] = {1'b1, AxiQosW'(1)};
+      else if (aged_q[r]) level[r] = {1'b1, AxiQosW'(0)};
       else if (r == ScrubReq) level[r] = '0;
       else level[r] = {1'b0, req[r].qos};
     end
@@ -121,6 +190,11 @@ module cmb_port_arb
     else if (grant_valid) begin
       for (int r = 0; r < NumReq; r++) after_last_q[r] <= |(grant & ((NumReq'(1) << r) - 1'b1));
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) turn_after_q <= '0;
+    else if (|(grant & turn) || turn_capped) turn_after_q <= after_turn;
   end
 
   // Waits
