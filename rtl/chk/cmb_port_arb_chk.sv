@@ -37,7 +37,10 @@ module cmb_port_arb_chk
 
   logic          [NumReq-1:0]              ready_all;
   logic          [NumReq-1:0]              valid_all;
-  logic          [NumReq-1:0]              eligible;
+  logic          [NumReq-1:0]              capped_all;
+  logic          [NumReq-1:0]              room;
+  logic          [NumReq-1:0]              uses_rd;
+  logic          [NumReq-1:0]              uses_wr;
   logic          [NumReq-1:0][AxiQosW-1:0] qos_all;
   cmb_port_req_t                           granted_req;
 
@@ -48,20 +51,96 @@ module cmb_port_arb_chk
       ready_all[2*p+1] = arb_port_wr_ready[p];
       valid_all[2*p] = port_arb_rd_valid[p];
       valid_all[2*p+1] = port_arb_wr_valid[p];
+      capped_all[2*p] = cap_arb_capped[p];
+      capped_all[2*p+1] = cap_arb_capped[p];
       qos_all[2*p] = port_arb_rd_req[p].qos;
       qos_all[2*p+1] = port_arb_wr_req[p].qos;
-      eligible[2*p] = port_arb_rd_valid[p] && (sched_arb_rd_free != '0) && !cap_arb_capped[p];
-      eligible[2*p+1] = port_arb_wr_valid[p] && (sched_arb_wr_free != '0) &&
-          !cap_arb_capped[p] && (!port_arb_wr_req[p].partial || (sched_arb_rd_free != '0));
+      uses_rd[2*p] = 1'b1;
+      uses_wr[2*p] = 1'b0;
+      uses_rd[2*p+1] = port_arb_wr_req[p].partial;
+      uses_wr[2*p+1] = 1'b1;
       if (arb_port_rd_ready[p]) granted_req = port_arb_rd_req[p];
       if (arb_port_wr_ready[p]) granted_req = port_arb_wr_req[p];
     end
     ready_all[ScrubReq] = arb_dp_scrub_ready;
     valid_all[ScrubReq] = dp_arb_scrub_valid;
+    capped_all[ScrubReq] = 1'b0;
     qos_all[ScrubReq] = '0;
-    eligible[ScrubReq]  = dp_arb_scrub_valid && (sched_arb_rd_free != '0) &&
-        (sched_arb_wr_free != '0);
+    uses_rd[ScrubReq] = 1'b1;
+    uses_wr[ScrubReq] = 1'b1;
     if (arb_dp_scrub_ready) granted_req = dp_arb_scrub_req;
+    for (int r = 0; r < NumReq; r++) begin
+      room[r] = (!uses_rd[r] || (sched_arb_rd_free != '0)) &&
+          (!uses_wr[r] || (sched_arb_wr_free != '0));
+    end
+  end
+
+  // Reference waits and aged flags
+  // A new age limit applies from the cycle after it reaches the arbiter, as it
+  // does for the arbiter's registered flags, so the turns agree through a change.
+  logic [NumReq-1:0][AgeW:0] wait_q;
+  logic [NumReq-1:0]         aged;
+  logic [  AgeW-1:0]         age_limit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) age_limit_q <= '0;
+    else age_limit_q <= cfg.arb_age_limit;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wait_q <= '0;
+    else begin
+      for (int r = 0; r < NumReq; r++) begin
+        if (!valid_all[r] || ready_all[r]) wait_q[r] <= '0;
+        else if (!wait_q[r][AgeW]) wait_q[r] <= wait_q[r] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NumReq; r++) begin
+      aged[r] = (age_limit_q != '0) && (wait_q[r] >= {1'b0, age_limit_q});
+    end
+  end
+
+  // Reference turn: the first aged head after the last head whose turn ended,
+  // searched in round-robin order. A turn ends when its head is granted or its
+  // port is capped, and a capped head holds nothing back. A scrub request that is
+  // withdrawn while aged keeps the turn for that cycle, as its aged flag does.
+  logic [NumReq-1:0] turn_start_q;
+  logic [NumReq-1:0] turn;
+  logic [NumReq-1:0] held;
+  logic [NumReq-1:0] eligible;
+  logic              turn_capped;
+  logic              turn_ended;
+
+  always_comb begin
+    int unsigned start;
+    turn  = '0;
+    start = 0;
+    for (int r = 0; r < NumReq; r++) if (turn_start_q[r]) start = r;
+    for (int k = NumReq - 1; k >= 0; k--) begin
+      int unsigned r;
+      r = (start + k) % NumReq;
+      if (aged[r]) turn = NumReq'(1) << r;
+    end
+    turn_capped = (turn & capped_all) != '0;
+    held = '0;
+    for (int r = 0; r < NumReq; r++) begin
+      for (int t = 0; t < NumReq; t++) begin
+        if (turn[t] && !capped_all[t] && r != t &&
+            ((uses_rd[r] && uses_rd[t]) || (uses_wr[r] && uses_wr[t])))
+          held[r] = 1'b1;
+      end
+      eligible[r] = valid_all[r] && !capped_all[r] && room[r] && !held[r];
+    end
+    turn_ended = ((ready_all & turn) != '0) || turn_capped;
+  end
+
+  // The search starts at head 0 after reset, and after a turn at the head after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) turn_start_q <= NumReq'(1);
+    else if (turn_ended) turn_start_q <= {turn[NumReq-2:0], turn[NumReq-1]};
   end
 
   // One pop per cycle, only of a head that may go
@@ -134,32 +213,7 @@ module cmb_port_arb_chk
       (arb_sched_ins_req_s2.bg == granted_bg_q) && (arb_sched_ins_req_s2.ba == granted_ba_q) &&
       (arb_sched_ins_req_s2.row == granted_row_q) && (arb_sched_ins_req_s2.col == granted_col_q));
 
-  // Reference waits and aged flags
-  logic [NumReq-1:0][AgeW:0] wait_q;
-  logic [NumReq-1:0]         aged;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) wait_q <= '0;
-    else begin
-      for (int r = 0; r < NumReq; r++) begin
-        if (!valid_all[r] || ready_all[r]) wait_q[r] <= '0;
-        else if (!wait_q[r][AgeW]) wait_q[r] <= wait_q[r] + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int r = 0; r < NumReq; r++) begin
-      aged[r] = (cfg.arb_age_limit != '0) && (wait_q[r] >= {1'b0, cfg.arb_age_limit});
-    end
-  end
-
-  // Priority: aged first, then QoS, among the heads that may go. The age limit
-  // must be stable for the wait flags to agree, so the check skips a change.
-  logic [AgeW-1:0] age_limit_q;
-
-  always_ff @(posedge clk) age_limit_q <= cfg.arb_age_limit;
-
+  // Priority: aged first, then QoS, among the heads that may go
   for (genvar r = 0; r < NumReq; r++) begin : g_req
     a_ready_valid :
     assert property (@(posedge clk) disable iff (!rst_n) ready_all[r] |-> valid_all[r]);
@@ -168,32 +222,39 @@ module cmb_port_arb_chk
       if (j != r) begin : g_pair
         a_aged_first :
         assert property (@(posedge clk) disable iff (!rst_n)
-            (ready_all[r] && eligible[j] && aged[j] && age_limit_q == cfg.arb_age_limit) |->
-            aged[r]);
+            (ready_all[r] && eligible[j] && aged[j]) |-> aged[r]);
         a_qos_order :
         assert property (@(posedge clk) disable iff (!rst_n)
-            (ready_all[r] && eligible[j] && !aged[r] && !aged[j] &&
-             age_limit_q == cfg.arb_age_limit) |-> (qos_all[j] <= qos_all[r]));
+            (ready_all[r] && eligible[j] && !aged[r] && !aged[j]) |->
+            (qos_all[j] <= qos_all[r]));
       end
     end
   end
 
-  // An aged head that stays eligible wins within one round-robin turn
-  logic [NumReq-1:0][$clog2(NumReq+1)-1:0] passed_over_q;
+  // The turn goes to its head as soon as the head has room, and until then no
+  // other head is granted into a queue it needs
+  a_turn_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((turn & room & valid_all & ~capped_all) != '0) |-> (ready_all == turn));
+  a_turn_unpassed :
+  assert property (@(posedge clk) disable iff (!rst_n) (ready_all & held) == '0);
+
+  // An uncapped aged head has the turn after at most 2 x NumPorts other turns ended
+  logic [NumReq-1:0][$clog2(NumReq+1)-1:0] turns_passed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) passed_over_q <= '0;
+    if (!rst_n) turns_passed_q <= '0;
     else begin
       for (int r = 0; r < NumReq; r++) begin
-        if (eligible[r] && aged[r] && !ready_all[r]) passed_over_q[r] <= passed_over_q[r] + 1'b1;
-        else passed_over_q[r] <= '0;
+        if (!aged[r] || !valid_all[r] || capped_all[r] || ready_all[r]) turns_passed_q[r] <= '0;
+        else if (turn_ended) turns_passed_q[r] <= turns_passed_q[r] + 1'b1;
       end
     end
   end
 
   for (genvar r = 0; r < NumReq; r++) begin : g_bound
-    a_aged_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) passed_over_q[r] < ($clog2(
+    a_turn_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) turns_passed_q[r] < ($clog2(
         NumReq + 1
     ))'(NumReq));
   end
