@@ -133,9 +133,9 @@ per-burst counters.
 Each subchannel's arbiter takes at most one line per cycle from the ports'
 FIFO heads and the scrubber. A partial write and a scrub need a read entry too,
 for their merge read. The pick is a single comparison matrix. Every head gets a
-level, which is the top level when it is aged and its QoS otherwise, and head i
-beats head j when its level is higher, or equal with i ahead of j in the
-round-robin order. The winner is the head that may go and beats every other
+level, which is the top level when it has the turn, the level below when it is
+aged and its QoS otherwise, and head i beats head j when its level is higher,
+or equal with i ahead of j in the round-robin order. The winner is the head that may go and beats every other
 head that may go. The levels come from registered aged flags and the QoS field
 of the FIFO heads, and the round-robin order from a registered mask of the
 heads after the last winner, so the pick is a 5-bit compare and an AND over
@@ -147,6 +147,14 @@ Each head has a wait counter that runs while the head is valid and clears when
 it is granted. Its aged flag is registered from the counter's next value, so
 the flag is exact in the cycle the wait reaches ``AGE_LIMIT`` and costs the
 pick nothing.
+
+The turn is a priority encoder over the aged flags, masked by a registered set
+of the heads after the last turn, and its read and write needs come from a
+registered copy of each write head's partial bit. An aged head was valid and
+not granted in the previous cycle, and a port head stays until it is granted,
+so neither copy can be stale for the head with the turn. The turn therefore
+needs no input from the ports, and the held-back mask adds only a few gates
+between the late queue space and cap flags and the pick.
 
 Bandwidth caps are counted in one place, ``cmb_bw_cap`` at the top, because a
 port's lines go to both subchannels. It counts each port's grants from both

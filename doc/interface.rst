@@ -361,25 +361,46 @@ these hold:
 * its queue has a free entry (a partial write and a scrub also need a free read
   entry, for their merge read),
 * its port is not capped in the current bandwidth window (the scrubber is never
-  capped).
+  capped),
+* it is not held back by the head that has the turn (see below).
 
 Among the candidates that may go, the winner is chosen by these rules, the
 first rule that separates two candidates deciding:
 
-1. A head that has waited at least ``ARB_AGE.AGE_LIMIT`` cycles (an aged head)
+1. The head that has the turn wins over every other head.
+2. A head that has waited at least ``ARB_AGE.AGE_LIMIT`` cycles (an aged head)
    wins over every head that has not. Aged heads do not compare QoS.
-2. A higher QoS wins. A line carries the ``AxQOS`` of its burst. The scrubber
+3. A higher QoS wins. A line carries the ``AxQOS`` of its burst. The scrubber
    has QoS 0, whatever the value its request carries.
-3. Ties are broken round-robin in the order port 0 read, port 0 write, port 1
+4. Ties are broken round-robin in the order port 0 read, port 0 write, port 1
    read, port 1 write and so on, with the scrubber last. The candidate after
    the last winner in that order comes first.
 
 A bandwidth cap therefore beats aging, and aging beats QoS. A head's wait is
 the number of cycles since it reached the head of its FIFO, and it counts
-cycles in which the head could not go because its queue was full or its port
-was capped. ``AGE_LIMIT`` = 0 turns aging off. An aged head that may go in
-2 x ``NumPorts`` + 1 consecutive cycles is granted in one of them, so no port,
-direction or the scrubber starves while aging is on.
+cycles in which the head could not go because its queue was full, its port was
+capped or it was held back. ``AGE_LIMIT`` = 0 turns aging off.
+
+Aged heads take turns, so that a head that needs both queues is not passed for
+good by heads that need one entry each. The turn belongs to the first aged head
+in the order of rule 4, counted from the head after the one whose turn ended
+last (from port 0's read head after reset). While the head with the turn waits
+and its port is not capped, no other head is granted into a queue that it
+needs, so the entries that free there are kept for it. Heads that need only the
+other queue still go. The turn ends when its head is granted, or in a cycle in
+which its port is capped, and passes on at once. A capped port therefore holds
+back no other port. As a result:
+
+* the head with the turn is granted in the first cycle in which its queues have
+  a free entry, unless its port is capped first,
+* an aged head whose port stays uncapped gets the turn after at most
+  2 x ``NumPorts`` other turns have ended,
+
+so no port, direction or the scrubber starves while aging is on. A scrub
+request that the scrubber withdraws while it has the turn (see Patrol scrub)
+still holds the queues back in that cycle. With aging off, a partial write or
+scrub can wait as long as other heads keep one of its queues full, whatever
+their QoS.
 
 As an example, take the server build with ``AGE_LIMIT`` = 64. Port 0's read
 head has QoS 15 and has waited 3 cycles, port 1's write head has QoS 2 and has
@@ -406,14 +427,13 @@ two-channel build). Ports of lower QoS still get the entries that free while no
 higher head waits, because each port has at most 32 reads outstanding.
 
 Aging bounds the wait for a grant, not the time in the queue after it. When
-every waiting head is of one direction, grants happen only in cycles in which
-an aged head of that direction may go, so those cycles need not be consecutive.
-The aged head is then granted in one of the first 2 x ``NumPorts`` + 1 cycles in
-which it may go. Every WR of a subchannel frees one write entry, and B follows
-the insertion of a burst's last line, so a write shows the bound at its port. A
-write line with no line ahead of it in its port and its W beats sent without
-gaps reaches the head of its FIFO within 8 cycles of its AW handshake, and
-while BREADY is high its B handshake comes within 8 cycles of the entry it
+every waiting head is a write and no port is capped, each write entry that
+frees goes to the head with the turn, so an aged write is granted with one of
+the first 2 x ``NumPorts`` + 1 write entries that free after it is aged. Every
+WR of a subchannel frees one write entry, and B follows the insertion of a
+burst's last line, so a write shows the bound at its port. A write line with
+no line ahead of it in its port and its W beats sent without gaps reaches the
+head of its FIFO within 8 cycles of its AW handshake, and while BREADY is high its B handshake comes within 8 cycles of the entry it
 takes being freed. For example, with ``AGE_LIMIT`` = 128, a single-line write
 at QoS 0 behind a write queue that ports at QoS 15 keep full gets its B at most
 8 + 128 cycles after its AW handshake, plus the time until the subchannel has
