@@ -3020,6 +3020,199 @@ task automatic test_arb_cap();
   check(again[0] * 10 >= free_run[0] * 8, "port 0 did not recover with caps off");
 endtask
 
+// Port 0 writes four bytes of one line at a time at QoS 0 while the other ports keep both queues
+// of subchannel 0 full at QoS 0, and the scrubber walks the lines of both subchannels. A
+// partial write and a scrub need a free read entry and a free write entry together, which the
+// load takes as soon as they free, so only aging brings them in.
+localparam int unsigned AgedLimit = 64;
+localparam int unsigned AgedScrubInterval = 20;
+localparam int unsigned AgedCycles = 6000;
+localparam int unsigned AgedOpen = 40;
+localparam int unsigned AgedReadFree = 8;  // read data back to its entry freed, allowance
+
+// Cycles of read data on subchannel 0; each line of it frees a read entry
+bit     aged_rdata_on = 1'b0;
+longint aged_rdata[$];
+
+always begin
+  @(negedge clk);
+  #0.05;
+  if (aged_rdata_on && phy_rddata_valid[0] === 1'b1) aged_rdata.push_back(cycle);
+end
+
+// An aged head that may go in 2 x NumPorts + 1 consecutive cycles is granted in one of them, and
+// it may go once a read and a write entry are free, so we take it as granted by the time
+// subchannel 0 has freed 2 x NumPorts + 1 entries of each kind after it aged. -1 if the run
+// ended first.
+function longint aged_grant_by(longint aged);
+  longint read_by;
+  longint write_by;
+  int unsigned n;
+  read_by = -1;
+  write_by = -1;
+  n = 0;
+  foreach (aged_rdata[j])
+  if (aged_rdata[j] + AgedReadFree >= aged) begin
+    n++;
+    if (n == 2 * NumPorts + 1) begin
+      read_by = aged_rdata[j] + AgedReadFree;
+      break;
+    end
+  end
+  n = 0;
+  foreach (wr_log[0][j])
+  if (wr_log[0][j] >= aged) begin
+    n++;
+    if (n == 2 * NumPorts + 1) begin
+      write_by = wr_log[0][j];
+      break;
+    end
+  end
+  if (read_by < 0 || write_by < 0) return -1;
+  return (read_by > write_by) ? read_by : write_by;
+endfunction
+
+// Fewest lines the scrubber must have been granted by cycle last. Each request is presented
+// INTERVAL cycles after the previous grant. On an idle subchannel it is the only candidate and
+// goes in the cycle after, and on subchannel 0 it is aged AGE_LIMIT cycles after it is presented.
+// The first request is allowed the 30 cycles of a traffic enable beyond its INTERVAL.
+function int unsigned aged_scrub_due(longint start, longint last);
+  longint presented;
+  longint granted;
+  int unsigned lines;
+  presented = start + 30 + AgedScrubInterval;
+  lines = 0;
+  while (1) begin
+    cmb_dram_addr_t a;
+    a = cfg.map_line(lines);
+    if (a.sc == 0) granted = aged_grant_by(presented + AgedLimit);
+    else granted = presented + 1;
+    if (granted < 0 || granted > last) break;
+    lines++;
+    presented = granted + AgedScrubInterval;
+  end
+  return lines;
+endfunction
+
+// A single-line burst of the load to rows 0 to 3 of a random bank of subchannel 0
+function cmb_axi_burst aged_load_burst(int p, bit write);
+  cmb_axi_burst b;
+  longint unsigned line;
+  line = cfg.line_of(0, test_rng.range(NumBg - 1), test_rng.range(3), test_rng.range(3),
+                     test_rng.range(row_lines() - 1));
+  b = write ? line_write(p, line, 8'(test_rng.range(7))) : line_read(p, line, 8'(test_rng.range(7)));
+  b.qos = 4'h0;
+  b.lock = 1'b0;
+  return b;
+endfunction
+
+function bit aged_burst_done(cmb_axi_burst b);
+  return b.write ? b.b_time >= 0 : b.r_seen >= b.beats;
+endfunction
+
+// Ports 1 and up keep AgedOpen bursts open each, port 0 one partial write at a time
+task automatic aged_partial_run(ref cmb_axi_burst partial[$], output int unsigned load_done);
+  cmb_axi_burst load[MaxPorts][$];
+  cmb_axi_burst current;
+  bit next_write[MaxPorts];
+  foreach (next_write[p]) next_write[p] = (p % 2 == 1);
+  load_done = 0;
+  current = null;
+  for (int c = 0; c < int'(AgedCycles); c++) begin
+    for (int p = 1; p < int'(NumPorts); p++) begin
+      for (int k = load[p].size() - 1; k >= 0; k--)
+      if (aged_burst_done(load[p][k])) begin
+        load[p].delete(k);
+        load_done++;
+      end
+      while (load[p].size() < AgedOpen) begin
+        load[p].push_back(aged_load_burst(p, next_write[p]));
+        send(p, load[p][$]);
+        next_write[p] = !next_write[p];
+      end
+    end
+    if (current == null || current.b_time >= 0) begin
+      int unsigned n;
+      n = partial.size();
+      current = master[0].make(1'b1, (cfg.line_of(0, 1, 1, 9, n % row_lines()) << 6) + 4 * (n % 16),
+                               1, 2, BURST_INCR, 8'h1);
+      current.compute();
+      master[0].fill_data(current, 0);
+      current.qos = 4'h0;
+      current.lock = 1'b0;
+      partial.push_back(current);
+      send(0, current);
+    end
+    @(posedge clk);
+  end
+endtask
+
+task automatic test_arb_aged_partial();
+  cmb_axi_burst partial[$];
+  int unsigned caps[MaxPorts];
+  int unsigned load_done;
+  int unsigned scrub_addr;
+  int unsigned scrub_due;
+  int unsigned judged;
+  longint start;
+  longint read_at;
+  longint worst;
+  longint worst_limit;
+  cycle_budget = 100_000;
+  cfg.capacity = 64'd1 << 20;
+  sb.mem.capacity = cfg.capacity;
+  cfg.ref_enable = 1'b0;
+  bring_up();
+  foreach (caps[p]) caps[p] = 0;
+  program_arbiter(AgedLimit, 0, caps);
+  aged_rdata.delete();
+  wr_log[0].delete();
+  aged_rdata_on = 1'b1;
+  wr_log_on = 1'b1;
+  apb.write(RegScrubCtrl, (AgedScrubInterval << 16) | 1);
+  start = cycle;
+
+  aged_partial_run(partial, load_done);
+  read_at = cycle;
+  apb.read(RegScrubAddr, scrub_addr);
+  drain();
+  aged_rdata_on = 1'b0;
+  wr_log_on = 1'b0;
+  apb.write(RegScrubCtrl, AgedScrubInterval << 16);
+
+  // AW to B: 8 cycles to the head of the FIFO, AGE_LIMIT to age, the grant by the
+  // (2 x NumPorts + 1)th free entry of each kind, then 8 cycles to the B handshake
+  worst = 0;
+  worst_limit = 0;
+  judged = 0;
+  foreach (partial[i]) begin
+    longint granted;
+    longint limit;
+    if (partial[i].b_time - partial[i].addr_time > worst) worst = partial[i].b_time - partial[i].addr_time;
+    granted = aged_grant_by(partial[i].addr_time + AgeToHead + AgedLimit);
+    if (granted < 0) continue;
+    limit = granted + AgeGrantToB;
+    judged++;
+    if (limit - partial[i].addr_time > worst_limit) worst_limit = limit - partial[i].addr_time;
+    check(partial[i].b_time <= limit, $sformatf(
+          "partial write %0d: AW at %0d, B at %0d (%0d cycles), bound %0d (%0d cycles)", i,
+          partial[i].addr_time, partial[i].b_time, partial[i].b_time - partial[i].addr_time,
+          limit, limit - partial[i].addr_time));
+  end
+  scrub_due = aged_scrub_due(start, read_at);
+  $display("arb_aged_partial: %0d partial writes, worst AW to B %0d cycles, %0d judged, largest bound %0d cycles, %0d load bursts done",
+           partial.size(), worst, judged, worst_limit, load_done);
+  $display("arb_aged_partial: SCRUB_ADDR %0d after %0d cycles, at least %0d due", scrub_addr,
+           read_at - start, scrub_due);
+  check(judged >= 2, $sformatf("scenario not reached: %0d partial writes judged", judged));
+  check(scrub_addr >= scrub_due, $sformatf("scrubber at line %0d after %0d cycles, at least %0d due",
+                                           scrub_addr, read_at - start, scrub_due));
+
+  // Read back of the partial lines
+  foreach (partial[i]) send(0, line_read(0, partial[i].addr >> 6, 8'h2));
+  drain();
+endtask
+
 // Same-ID reads split across subchannels, with the arbiter and a reordering scheduler between
 // them: bursts of one ID whose lines alternate subchannels, on rows kept busy on one side
 task automatic test_same_id_split();
@@ -3081,5 +3274,6 @@ endtask
 `CMB_SCHED_TEST("ref_act_same_cycle", test_ref_act_same_cycle())
 `CMB_SCHED_TEST("arb_qos", test_arb_qos())
 `CMB_SCHED_TEST("arb_aging", test_arb_aging())
+`CMB_SCHED_TEST("arb_aged_partial", test_arb_aged_partial())
 `CMB_SCHED_TEST("arb_cap", test_arb_cap())
 `CMB_SCHED_TEST("same_id_split", test_same_id_split())

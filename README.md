@@ -118,10 +118,10 @@ not fail `make test`. At the end `.ci/run` prints the time of each part.
 
 By default `make test-top` runs the whole list of every build. With
 `TB_DUAL_SPLIT=1` it runs only 22 tests on the two-channel build, and `make
-test-dual-rest` runs the other 51 outside CI. `make coverage` then takes the
+test-dual-rest` runs the other 52 outside CI. `make coverage` then takes the
 two-channel build's figure from the 22 runs, and its streaming, random-read
 and latency figures come from `make test-dual-rest`. CI keeps the default,
-whose `make -n test-top` gives all 187 runs. Neither `make coverage` nor `.ci/run` has been run with
+whose `make -n test-top` gives all 190 runs. Neither `make coverage` nor `.ci/run` has been run with
 `TB_DUAL_SPLIT=1`, so whether the 22 runs reach the two-channel build's
 coverage figures and cover points is not known.
 
@@ -129,7 +129,7 @@ coverage figures and cover points is not known.
 |---|---|---|
 | its sixteen own tests (`TB_TESTS_DUAL_OWN`) | `make test-top` | `make test-top` |
 | the six random tests of `make test-seeds` (`TB_TESTS_RANDOM`) | `make test-top` | `make test-top` |
-| the other 51, `perf_stream`, `perf_random`, `perf_latency` and `watermark_qos` among them | `make test-top` | `make test-dual-rest` |
+| the other 52, `perf_stream`, `perf_random`, `perf_latency` and `watermark_qos` among them | `make test-top` | `make test-dual-rest` |
 
 Two of the two-channel build's own tests drive requests that meet where no
 other test does. `read_after_b` fills the write queue of one subchannel behind
@@ -192,6 +192,16 @@ fails with "scenario not reached" unless every subchannel showed at least 10
 RFMs of the phase's form on its slots, at least 5 of them followed by an ACT
 to a bank they covered, and the slot monitor judged at least one stretch
 (and, in the RFMSB phase, checked at least one RFMSB against its name).
+
+In `arb_aged_partial` every port but port 0 keeps 40 single-line reads and
+writes open to rows 0 to 3 of subchannel 0 at QoS 0, with `AGE_LIMIT` 64,
+while port 0 sends one 4-byte write at a time and the scrubber walks
+`CAPACITY` 2^20 at `INTERVAL` 20 for 6,000 cycles. A partial write and a scrub
+each need a free read entry and a free write entry, so the test takes the
+aging bound as a grant by the time subchannel 0 has freed 2 x `NumPorts` + 1
+entries of each kind after the head aged. It judges each partial write's AW
+to B and the `SCRUB_ADDR` reached against that bound, and reads the partial
+lines back.
 
 The top-level testbench is built at `-O1` (`TB_OPT`), and every generated C++
 file is compiled on its own (`--output-groups 0`). Each test runs in an
