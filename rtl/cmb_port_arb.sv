@@ -1,9 +1,9 @@
 // Request arbiter of one subchannel. The read and write FIFO heads of every port
 // and the patrol scrubber compete for one queue insertion per cycle. One aged head
-// at a time has the turn and beats every other, holding back the queues it needs
-// until they have room. Other aged heads come next, then the higher QoS, and ties
-// go round-robin from the last winner. Capped ports and heads whose queue is full
-// sit out. The winner is mapped and registered toward the queues.
+// at a time has the turn and beats every other, and keeps an entry of each queue
+// it needs free for itself. Other aged heads come next, then the higher QoS, and
+// ties go round-robin from the last winner. Capped ports and heads whose queue is
+// full sit out. The winner is mapped and registered toward the queues.
 module cmb_port_arb
   import cmb_pkg::*;
 #(
@@ -89,11 +89,11 @@ module cmb_port_arb
   end
 
   // Turn
-  // The first aged head after the last one that had the turn holds back every
-  // other head from the queues it needs, so the entries that free there are kept
-  // for it. Otherwise heads that need one entry would take every entry that frees
-  // and a partial write or scrub would never find both. The turn ends when its
-  // head is granted or its port is capped, and then moves on.
+  // The first aged head after the last one that had the turn keeps one free entry
+  // of each queue it needs for itself. Other heads may take an entry there only
+  // while two are free. Otherwise heads that need one entry would take every
+  // entry as it frees and a partial write or scrub would never find both. The
+  // turn ends when its head is granted or its port is capped, and then moves on.
   //
   // The turn is taken from flops only, so that the late queue space and the cap
   // stay a few gates from the pick. An aged head was valid and not granted in the
@@ -108,10 +108,10 @@ module cmb_port_arb
   logic [  NumReq-1:0] turn;
   logic [  NumReq-1:0] turn_needs_rd;
   logic [  NumReq-1:0] after_turn;
-  logic                turn_rd;
-  logic                turn_wr;
+  logic [NumPorts-1:0] turn_port;
   logic                turn_capped;
-  logic [  NumReq-1:0] held;
+  logic                keep_rd;
+  logic                keep_wr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) wr_partial_q <= '0;
@@ -126,25 +126,32 @@ module cmb_port_arb
     if (turn_aged_after != '0) turn = turn_aged_after & (~turn_aged_after + 1'b1);
     else turn = aged_q & (~aged_q + 1'b1);
     for (int p = 0; p < NumPorts; p++) begin
-      turn_needs_rd[2*p]   = 1'b1;
+      turn_needs_rd[2*p] = 1'b1;
       turn_needs_rd[2*p+1] = wr_partial_q[p];
+      turn_port[p] = turn[2*p] || turn[2*p+1];
     end
     turn_needs_rd[ScrubReq] = 1'b1;
     for (int r = 0; r < NumReq; r++) after_turn[r] = |(turn & ((NumReq'(1) << r) - 1'b1));
-    turn_rd = |(turn & turn_needs_rd);
-    turn_wr = |(turn & needs_wr);
-    turn_capped = |(turn & capped);
-    held        = ~turn & ((needs_rd & {NumReq{turn_rd}}) | (needs_wr & {NumReq{turn_wr}})) &
-        {NumReq{!turn_capped}};
+    turn_capped = |(turn_port & cap_arb_capped);
+    keep_rd     = |(turn & turn_needs_rd) && !turn_capped;
+    keep_wr     = |(turn & needs_wr) && !turn_capped;
   end
 
   // Heads that may go
+  logic rd_spare;
+  logic wr_spare;
   logic [NumReq-1:0] eligible;
+
+  assign rd_spare = (sched_arb_rd_free > (QueueIdxW + 1)'(1));
+  assign wr_spare = (sched_arb_wr_free > (QueueIdxW + 1)'(1));
 
   always_comb begin
     for (int r = 0; r < NumReq; r++) begin
-      eligible[r] = valid[r] && !capped[r] && !held[r] && (!needs_rd[r] || rd_space) &&
-          (!needs_wr[r] || wr_space);
+      logic rd_ok;
+      logic wr_ok;
+      rd_ok = (keep_rd && !turn[r]) ? rd_spare : rd_space;
+      wr_ok = (keep_wr && !turn[r]) ? wr_spare : wr_space;
+      eligible[r] = valid[r] && !capped[r] && (!needs_rd[r] || rd_ok) && (!needs_wr[r] || wr_ok);
     end
   end
 
@@ -155,8 +162,7 @@ module cmb_port_arb
 
   always_comb begin
     for (int r = 0; r < NumReq; r++) begin
-      if (turn[r]) level[r] = {1'b1, AxiQosW'(1)};
-      else if (aged_q[r]) level[r] = {1'b1, AxiQosW'(0)};
+      if (aged_q[r]) level[r] = {1'b1, AxiQosW'(turn[r])};
       else if (r == ScrubReq) level[r] = '0;
       else level[r] = {1'b0, req[r].qos};
     end

@@ -105,14 +105,16 @@ module cmb_port_arb_chk
 
   // Reference turn: the first aged head after the last head whose turn ended,
   // searched in round-robin order. A turn ends when its head is granted or its
-  // port is capped, and a capped head holds nothing back. A scrub request that is
+  // port is capped. While its port is not capped, other heads may enter a queue
+  // it needs only while two entries are free there. A scrub request that is
   // withdrawn while aged keeps the turn for that cycle, as its aged flag does.
   logic [NumReq-1:0] turn_start_q;
   logic [NumReq-1:0] turn;
-  logic [NumReq-1:0] held;
   logic [NumReq-1:0] eligible;
   logic              turn_capped;
   logic              turn_ended;
+  logic              keep_rd;
+  logic              keep_wr;
 
   always_comb begin
     int unsigned start;
@@ -125,14 +127,16 @@ module cmb_port_arb_chk
       if (aged[r]) turn = NumReq'(1) << r;
     end
     turn_capped = (turn & capped_all) != '0;
-    held = '0;
+    keep_rd = ((turn & uses_rd) != '0) && !turn_capped;
+    keep_wr = ((turn & uses_wr) != '0) && !turn_capped;
     for (int r = 0; r < NumReq; r++) begin
-      for (int t = 0; t < NumReq; t++) begin
-        if (turn[t] && !capped_all[t] && r != t &&
-            ((uses_rd[r] && uses_rd[t]) || (uses_wr[r] && uses_wr[t])))
-          held[r] = 1'b1;
-      end
-      eligible[r] = valid_all[r] && !capped_all[r] && room[r] && !held[r];
+      int unsigned rd_need;
+      int unsigned wr_need;
+      rd_need = (keep_rd && !turn[r]) ? 2 : 1;
+      wr_need = (keep_wr && !turn[r]) ? 2 : 1;
+      eligible[r] = valid_all[r] && !capped_all[r] &&
+          (!uses_rd[r] || (int'(sched_arb_rd_free) >= rd_need)) &&
+          (!uses_wr[r] || (int'(sched_arb_wr_free) >= wr_need));
     end
     turn_ended = ((ready_all & turn) != '0) || turn_capped;
   end
@@ -231,13 +235,17 @@ module cmb_port_arb_chk
     end
   end
 
-  // The turn goes to its head as soon as the head has room, and until then no
-  // other head is granted into a queue it needs
+  // The turn goes to its head as soon as the head has room, and no other head
+  // takes the last free entry of a queue it needs
   a_turn_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((turn & room & valid_all & ~capped_all) != '0) |-> (ready_all == turn));
-  a_turn_unpassed :
-  assert property (@(posedge clk) disable iff (!rst_n) (ready_all & held) == '0);
+  a_turn_unpassed_rd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (keep_rd && (ready_all & ~turn & uses_rd) != '0) |-> (sched_arb_rd_free > 1));
+  a_turn_unpassed_wr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (keep_wr && (ready_all & ~turn & uses_wr) != '0) |-> (sched_arb_wr_free > 1));
 
   // An uncapped aged head has the turn after at most 2 x NumPorts other turns ended
   logic [NumReq-1:0][$clog2(NumReq+1)-1:0] turns_passed_q;
