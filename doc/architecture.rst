@@ -153,8 +153,10 @@ of the heads after the last turn, and its read and write needs come from a
 registered copy of each write head's partial bit. An aged head was valid and
 not granted in the previous cycle, and a port head stays until it is granted,
 so neither copy can be stale for the head with the turn. The turn therefore
-needs no input from the ports, and the held-back mask adds only a few gates
-between the late queue space and cap flags and the pick.
+needs no input from the ports. Each head's space check picks between one and
+two free entries by whether the turn keeps an entry of that queue, so the late
+queue space and cap flags pass through only a few more gates on their way to
+the pick.
 
 Bandwidth caps are counted in one place, ``cmb_bw_cap`` at the top, because a
 port's lines go to both subchannels. It counts each port's grants from both

@@ -359,10 +359,10 @@ subchannel, and the patrol scrubber. A candidate may go in a cycle when all of
 these hold:
 
 * its queue has a free entry (a partial write and a scrub also need a free read
-  entry, for their merge read),
+  entry, for their merge read), or two free entries where the head that has
+  the turn keeps one (see below),
 * its port is not capped in the current bandwidth window (the scrubber is never
-  capped),
-* it is not held back by the head that has the turn (see below).
+  capped).
 
 Among the candidates that may go, the winner is chosen by these rules, the
 first rule that separates two candidates deciding:
@@ -378,29 +378,32 @@ first rule that separates two candidates deciding:
 
 A bandwidth cap therefore beats aging, and aging beats QoS. A head's wait is
 the number of cycles since it reached the head of its FIFO, and it counts
-cycles in which the head could not go because its queue was full, its port was
-capped or it was held back. ``AGE_LIMIT`` = 0 turns aging off.
+cycles in which the head could not go for want of queue space or because its
+port was capped. ``AGE_LIMIT`` = 0 turns aging off.
 
 Aged heads take turns, so that a head that needs both queues is not passed for
 good by heads that need one entry each. The turn belongs to the first aged head
 in the order of rule 4, counted from the head after the one whose turn ended
-last (from port 0's read head after reset). While the head with the turn waits
-and its port is not capped, no other head is granted into a queue that it
-needs, so the entries that free there are kept for it. Heads that need only the
-other queue still go. The turn ends when its head is granted, or in a cycle in
-which its port is capped, and passes on at once. A capped port therefore holds
-back no other port. As a result:
+last (from port 0's read head after reset). While its port is not capped, the
+head with the turn keeps one free entry of each queue it needs: another head
+may go into that queue only while it has at least two free entries. The turn
+ends when its head is granted, or in a cycle in which its port is capped, and
+passes on at once. A capped port therefore keeps no entry from other ports. As
+a result:
 
 * the head with the turn is granted in the first cycle in which its queues have
   a free entry, unless its port is capped first,
 * an aged head whose port stays uncapped gets the turn after at most
   2 x ``NumPorts`` other turns have ended,
 
-so no port, direction or the scrubber starves while aging is on. A scrub
-request that the scrubber withdraws while it has the turn (see Patrol scrub)
-still holds the queues back in that cycle. With aging off, a partial write or
-scrub can wait as long as other heads keep one of its queues full, whatever
-their QoS.
+so no port, direction or the scrubber starves while aging is on. For example,
+with port 0's partial write aged and holding the turn, a read entry that frees
+while the write queue is full stays free, and the other ports' reads take only
+the entries that free after it. When a write entry frees too, the partial write
+goes. A scrub request that the scrubber withdraws while it has the turn (see
+Patrol scrub) still keeps its entries in that cycle. With aging off, a partial
+write or scrub can wait as long as other heads keep one of its queues full,
+whatever their QoS.
 
 As an example, take the server build with ``AGE_LIMIT`` = 64. Port 0's read
 head has QoS 15 and has waited 3 cycles, port 1's write head has QoS 2 and has
@@ -427,9 +430,10 @@ two-channel build). Ports of lower QoS still get the entries that free while no
 higher head waits, because each port has at most 32 reads outstanding.
 
 Aging bounds the wait for a grant, not the time in the queue after it. When
-every waiting head is a write and no port is capped, each write entry that
-frees goes to the head with the turn, so an aged write is granted with one of
-the first 2 x ``NumPorts`` + 1 write entries that free after it is aged. Every
+every waiting head is a write, no port is capped and the write queue is full,
+each write entry that frees goes to the head with the turn, so an aged write is
+granted with one of the first 2 x ``NumPorts`` + 1 write entries that free
+after it is aged. Every
 WR of a subchannel frees one write entry, and B follows the insertion of a
 burst's last line, so a write shows the bound at its port. A write line with
 no line ahead of it in its port and its W beats sent without gaps reaches the
