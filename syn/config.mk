@@ -54,6 +54,11 @@ export PRE_FLOORPLAN_TCL = $(CMB_TOP)/syn/unit_floorplan.tcl
 # global routing could not fan out their 1,600 pins, so units keep 8 um beside them.
 export MACRO_PLACE_HALO = 8 2
 
+# Hold repair after clock tree synthesis left 2 to 3 ps of hold and removal at BC on the
+# timing engine and the sequencer, where the routed wires added what placement did not
+# show, so units repair hold with a margin.
+export HOLD_SLACK_MARGIN = 20
+
 # The two-channel data path has 7,400 pins around a die sized for them at 4% cell use.
 # At the common density its cells sat in one small block, and global routing overflowed
 # where the pin nets met it, so the placer spreads them wider.
