@@ -1401,3 +1401,65 @@ holds the lines away from the other subchannels. The 512-bit paths between the
 subchannels and the ports are timed only by the static timing of the whole flat
 netlist, because layout runs unit by unit. The architecture and the
 specification now say both.
+
+Review of the arbiter turn, the RFM request and the page timer
+--------------------------------------------------------------
+
+The aging turn of the port arbiter, the deferred RFM request with its bound,
+and the page timer were reviewed by one reviewer who had no part in them,
+from the requirements, the specification and the design notes of the three
+changes. The reviewer worked the cases below through the rules and ran the
+first on copies of the server build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run
+   * - 1
+     - The traffic of ``top:arb_aged_partial`` with ``CAP_WINDOW`` 4095 and
+       ``CAP_LINES`` 1 for port 0. With fewer lines left than subchannels the
+       rotation caps port 0 on every other cycle of arbiter 0, and the turn
+       ends in each capped cycle, so the entry it keeps goes to another port.
+       A partial write then goes only in an allowed cycle in which both
+       queues already have room, as before the turn: worst AW to B 4,040 to
+       4,072 cycles over four seeds, against 130 with no cap.
+     - high
+     - Not fixed. The turn would have to stay with a port that the rotation
+       alone caps and end only when the port has no lines left in the window.
+       Listed under Known issues.
+     - None yet. ``top:arb_aged_partial`` runs with no cap.
+   * - 2
+     - ``PAGE_TIMEOUT`` 64 and a command list with ACT, ``WAIT`` 200, RD.
+       The page timers load only on the schedulers' own ACT and CAS picks,
+       so the timer runs out while the list holds the scheduler and the
+       close comes a few cycles after the list's RD. With ACT and ``WAIT``
+       300 at the end of a list the close comes about 300 cycles after it.
+     - low
+     - Not fixed. The cause is older than the new timer. Listed under Known
+       issues.
+     - None yet (found by reading).
+   * - 3
+     - The deferred RFM request with one refresh owed. The crossing ACT makes
+       the refresh urgent, its stop closes the row before tRCD, and no RD
+       comes, so a rule read as "R follows the row's first RD or WR" never
+       starts the stretch.
+     - low
+     - The request also follows the PRE, PREA or PRESB that closes the row
+       unused, which the RTL already does. The specification names the close.
+     - ``top:random_rfm`` (seeds with ``REF_DEC`` 0 and an owed refresh)
+
+Cases worked through and found sound: two aged heads on one subchannel, one
+needing both queues; the scrubber as turn head while every read entry waits
+on a pending write; aging limits changed while a turn is held; a turn across a
+controller reset and a traffic disable; the write-only aging bound; the perf
+tests, which leave aging off; the deferred request when the crossing row's
+only request is a write during a read batch, across power-down, self-refresh,
+the command list and a controller reset; ``BLOCK_THRESH`` with deferred banks;
+the kept RFMSB name and the new t_M against the naming rule; the page-timer
+arithmetic for every ``PAGE_TIMEOUT`` from 1 to 65535, a ``PAGE`` write with
+banks open and a hit arriving at a tick.

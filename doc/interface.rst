@@ -592,7 +592,8 @@ the cycle before at least one does not:
   closed since by a PRE, PREA or PRESB.
 
 R is therefore at the earliest the cycle after the first RD or WR of the row
-that the ACT taking the count to ``RFM_THRESH`` opened. Every REF or RFM on
+that the ACT taking the count to ``RFM_THRESH`` opened, or after the PRE, PREA
+or PRESB that closes that row unused. Every REF or RFM on
 the slots, including one from the command list, ends the stretch that began
 at R, and the bound holds again from the first cycle of the next stretch. The compare walk is part of the second
 condition, so a stretch begins only once its 32 steps are done, however long
