@@ -282,17 +282,16 @@ cycle after the release, on these outputs:
 Results
 -------
 
-No unit has been laid out with the pin budgets, the timed reset pins and the
-eight-figure ``make pnr-check`` described above. Before layout, ``make
-synth-unit`` and ``make sta-unit`` with the budgets give the following worst
-setup slack at WC (ideal clock, no wires, recovery included). The three units
-of the placement loop are left with 9 to 21 ps. The earlier layouts, made
-with the block rule on every pin, ended 110 to 370 ps below what ``make
-sta-unit`` gives their netlists under that rule (the timing engine +388.7 ps
-before layout and +71.1 ps after, the packer +129.7 ps and +16.3 ps, the
-arbiter +146.4 ps and +17.6 ps), so the layouts of the three loop units are
-expected to fail setup until the loop's RTL changes, and the arbiter's is
-marginal.
+Before layout, ``make synth-unit`` and ``make sta-unit`` with the budgets
+give the following worst setup slack at WC (ideal clock, no wires, recovery
+included), on the RTL before the repairs of the port arbiter, the page timer,
+the RFM request and the slot registers. The three units of the placement loop
+are left with 9 to 21 ps. The earlier layouts, made with the block rule on
+every pin, ended 110 to 370 ps below what ``make sta-unit`` gives their
+netlists under that rule (the timing engine +388.7 ps before layout and +71.1
+ps after, the packer +129.7 ps and +16.3 ps, the arbiter +146.4 ps and +17.6
+ps), so the loop units were expected to fail setup in layout until the loop's
+RTL changes.
 
 ====================  ============  ======  ==========  ==========================================================
 Unit                  Build         Cells   Setup WC    Worst path
@@ -315,6 +314,14 @@ The cell counts exclude macros. Before layout the worst hold slack of every
 unit is -25.8 ps (removal at a reset pin) or -50.0 ps (a pin straight into a
 macro), because the minimum input delay is now 0 and the clock is ideal. The
 layout repairs hold after clock tree synthesis.
+
+Under the budgets, the timed resets and the eight-figure check, the
+registers, init and power (on its second run, with a hold repair margin of 20
+ps, ``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the port arbiter and the
+refresh manager pass. The slot packer ends at -41.7 ps and the timing engine
+at -135.2 ps of setup at WC, on the placement loop. The README's layout table
+gives all eight figures of each run. The AXI port, the data path and the
+scheduler have not been laid out under these constraints.
 
 The runs below were made earlier, with the block rule on every unit pin and
 untimed reset pins, and were judged on setup at WC and hold at BC only. All

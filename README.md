@@ -33,9 +33,15 @@ and the DIMM model. No test, proof or seed run shows data corruption or a
 hang. The whole-build cell limits and the clock are met by the flat netlists
 of each build, and the performance targets by the server build. The results
 below come from runs on the release commit, except where a row or paragraph
-names an earlier commit. Every unit of `make pnr` has been laid out with every net routed, no router
-violation and positive slack at both corners. What is missed is listed under
-Known issues.
+names an earlier commit. For the release every unit of `make pnr` was laid
+out with every net routed, no router violation, positive setup slack at the
+slow corner and positive hold slack at the fast corner, with every unit pin
+given 30% of the period. The layout check now judges setup, hold, recovery and
+removal at both corners, with timed unit resets and pin budgets whose two
+sides add up to the period on every net between units (`doc/physical.rst`).
+Under those, the registers pass, and the timing engine and slot packer miss
+setup on the placement loop (see the layout table and Known issues). What is
+missed is listed under Known issues.
 
 The two-channel build, the first item of the later work, is in RTL and
 tested at the top level. Its sixteen own tests and every other top-level
@@ -99,6 +105,8 @@ make synth-unit UNIT=<module> [BUILD_KIND=edge|dual]   # one unit alone, as the 
 make test-seeds               # random top-level tests on 20 seeds, all three builds (outside CI)
 make pnr                      # unit-by-unit layout with the stock flow (outside CI)
 make pnr-unit UNIT=<module> [BUILD_KIND=edge]     # one unit's layout and its report check
+make pnr-check UNIT=<module> [BUILD_KIND=edge]    # the eight slack figures, routing and DRC of a finished run
+make budget-check             # every net between laid-out units: pin budgets add up to the period
 make gate-xcheck-<build>      # flat netlist from X in Icarus: control outputs known after reset
 make gate-smoke-<build>       # flat netlist against the ASAP7 cell models, smoke test
 make mutant-proof MUTANT=<row> [AGAINST=<row>]  # equivalence proof of a surviving mutant
@@ -380,6 +388,7 @@ plain polarity.
 | edge, two-channel work | 123,389 | 73 | below 130,000 | `make synth-edge` |
 | server, two-channel work | 189,823 | 115 | below 250,000 | `make synth-server` |
 | two-channel | 417,131 | 381 | below 500,000 | `make synth-dual` |
+| edge, current RTL (commit e493ffe) | 125,521 | 73 | below 130,000 | `make synth-edge` |
 
 The two rows of the widened package ran on the commit that widened the port
 index to three bits and the line address to 31 bits for the two-channel build,
@@ -430,12 +439,42 @@ signed off after clock tree synthesis in `make pnr`.
 | server | +559.1 ps | `paddr[0]` to `pslverr` | -1.9 ps, the same path | `make sta-server` |
 | edge, two-channel work | +683.4 ps | `paddr[7]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
 | server, two-channel work | +644.8 ps | `paddr[5]` to `pslverr` | -1.9 ps, the same path | `make sta-server` |
+| edge, current RTL (commit e493ffe) | +713.8 ps | `pstrb[1]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
 | two-channel | +459.6 ps | `s_axi_rready[5]` to the read return's `out_slot_q[3]` in port 5 | -1.9 ps, the same path as the other builds | `make sta-dual` |
 
 The worst internal paths end in the timing engine's counters, with +889.3 ps
 (server, `rfc_q`) and +946.7 ps (edge, `group_rd_q`). The hold path of
 about 2 ps into the macros is the one that layout repairs after clock tree
 synthesis, as it did in the data path's layout below.
+
+Layouts under the current constraints (`make pnr-unit UNIT=<module>
+BUILD_KIND=server`, then `make pnr-check`), with the pin budgets of
+`syn/port_budget.txt`, timed unit resets and all eight slack figures judged
+(`doc/physical.rst`). The registers and the timing engine ran on commit
+d69a6dd, whose RTL of those units is the current one, the slot packer and the
+first run of init and power on f6d0639, and the port arbiter, the refresh
+manager and the second run of init and power on e493ffe, which added a hold
+repair margin of 20 ps to the unit layouts. The timing engine's detailed route
+was killed twice by the out-of-memory killer while other jobs filled the
+machine, and its remaining steps were run again from the same work folder. The
+other units of `make pnr` (the AXI port, the data path and the edge
+scheduler) and the two-channel units were not laid out under these
+constraints. Figures in ps, slack of the routed design.
+
+| unit (server), run | result | nets routed | DRC | setup WC | setup BC | hold WC | hold BC | recovery WC / BC | removal WC / BC | cells | run time | peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| registers, first | pass | 6,698 of 6,698 | 0 | +108.1 | +204.2 | +19.0 | +10.7 | +1,430.8 / +1,763.2 | +19.0 / +10.7 | 6,525 | 56 min | 3.3 GB |
+| init and power, first | fail, hold and removal at BC | 1,633 of 1,633 | 0 | +103.7 | +177.4 | +6.2 | -2.4 | +1,867.4 / +1,978.3 | +6.2 / -1.1 | 1,461 | 15 min | 1.6 GB |
+| init and power, second, hold margin 20 ps | pass | 1,703 of 1,703 | 0 | +103.8 | +177.5 | +49.4 | +13.3 | +1,823.5 / +1,956.2 | +52.2 / +22.1 | 1,531 | 12 min | 1.7 GB |
+| port arbiter, first | pass | 5,917 of 5,917 | 0 | +39.8 | +231.2 | +44.9 | +17.2 | +1,760.0 / +1,936.4 | +46.7 / +24.3 | 5,181 | 21 min | 3.0 GB |
+| refresh and row hammer, first | pass | 4,405 of 4,405 | 0 | +107.5 | +402.1 | +38.2 | +16.8 | +1,568.6 / +1,842.7 | +65.7 / +34.0 | 4,313 | 20 min | 3.6 GB |
+| slot packer, first | fail, setup at WC | 3,524 of 3,524 | 0 | -41.7 | +1.9 | +20.9 | +7.6 | +1,984.2 / +2,046.5 | +41.3 / +12.3 | 3,319 | 21 min | 2.8 GB |
+| timing engine, first | fail, setup at WC and hold at BC | 13,189 of 13,189 | 0 | -135.2 | +373.5 | +1.7 | -3.0 | +1,329.8 / +1,723.6 | +11.9 / +13.3 | 12,961 | 69 min | 5.6 GB |
+
+The runs below were made with every unit pin at 30% of the period and untimed
+reset pins, and were judged on setup at WC and hold at BC only. Their reports
+have no recovery or removal figures, so none of them passes `make pnr-check`
+now.
 
 Layout (`make pnr-unit`, stock OpenROAD flow, ASAP7, one config and SDC, see
 `doc/physical.rst`). A unit's die is sized for its pins as well as its cells,
@@ -505,7 +544,8 @@ checks with the same cycle counts.
 The two-channel build.
 
 - Layouts of the units it changed (`make pnr-unit UNIT=<module>
-  BUILD_KIND=dual`, then `make pnr-check`): the registers, init and power,
+  BUILD_KIND=dual`, then the `make pnr-check` of the earlier flow, with every
+  unit pin at 30% of the period and untimed resets): the registers, init and power,
   bandwidth caps, patrol scrub and port arbiter pass with every net routed,
   no DRC violation and positive slack at both corners, and the timing
   engine's repeat on the current RTL (server) passes with +138.0 ps setup and
@@ -591,14 +631,28 @@ The two-channel build.
 
 Misses against the requirements and the unit lines.
 
+- The placement loop misses 333 MHz in layout under pin budgets that add up
+  over every net between units. The scheduler's picks go through the slot
+  packer to the timing engine, the legal slots come back to the packer, and
+  the placed commands go to the scheduler, the timing engine and the refresh
+  manager, all in one cycle over three units, which takes about 2,550 of the
+  3,000 ps before layout. Shared out over the three units that leaves 9 to 21
+  ps each before layout (`make sta-unit`, `doc/physical.rst`), and the
+  layouts end at -41.7 ps (slot packer) and -135.2 ps (timing engine) of
+  setup at WC (layout table above). The edge scheduler, the third unit of the
+  loop, was not laid out. The per-slot registers of the packer took its
+  slack before layout under the old rule from +129.7 to +15.4 ps. Closing
+  the loop needs a change of its RTL (a pipeline stage, or a shorter legality
+  answer), which was not made. The timing engine's run also left -3.0 ps of
+  hold at BC, which the hold margin of the later runs repaired on init and
+  power but which was not rerun.
 - `make pnr` has not run as one command, which would take about six hours.
-  Each of its nine units passes `make pnr-unit` and `make pnr-check` (see the
-  layout table), the AXI port on its third run, whose detailed routing was
-  killed twice by the out-of-memory killer while other jobs shared the
-  machine and finished when it was run again from the same global route with
-  the machine to itself. The timing engine's first layout ran before the
-  bank-wait slot fix in its readiness, and its repeat on the two-channel RTL
-  passes (server, +138.0 ps setup and +37.2 ps hold).
+  Under the current constraints the registers, init and power, the port
+  arbiter and the refresh manager pass `make pnr-unit` and `make pnr-check`,
+  the slot packer and timing engine miss setup, and the AXI port, the data
+  path and the edge scheduler, and the units of the two-channel build, were
+  not laid out again. Their earlier layouts under the 30% rule are in the
+  layout table.
 - The unit lines of the queues with scheduler (40,000 server and 20,000 edge
   per subchannel) and the timing engine (9,000) are missed: the scheduler is
   52,180 (server, before the open-row change) and 26,660 (edge) per
@@ -696,6 +750,75 @@ Row hammer.
   thresholds held from reset and `dram_reset_n` held through the reset walk
   (`refresh_rh_reset`), and the refresh proofs leave the command list's own
   refreshes out.
+
+Port arbitration, scheduling and the sequencer.
+
+- The aging turn of the port arbiter ends in any cycle in which the port is
+  capped, also in the cycles in which the last-line rotation of the
+  bandwidth caps holds a port back because it has fewer lines left in its
+  window than there are subchannels. The entry that the turn keeps then goes
+  to another port, and a partial write or scrub of that port goes only in an
+  allowed cycle in which both queues already have room. With the traffic of
+  `arb_aged_partial` and `CAP_LINES` 1 for port 0 (server build), its worst
+  AW to B was 4,040 to 4,072 cycles over four seeds, against 130 with no cap
+  (design review, Review of the arbiter turn, row 1). Not fixed, and no test
+  runs the case.
+- `arb_aged_partial` fails on the server build and is listed in
+  `dv/tests/known_failures.txt`. 17 of its 66 partial writes take 30 to 40
+  cycles more than the test's bound, which counts 2 x `NumPorts` + 1 freed
+  entries of each kind after the head ages. The worst wait is 151 cycles,
+  against 5,985 before the turn, and the scrubber reached line 96 with 80
+  due. The bound is stricter than the turn rule of the specification,
+  because a read entry that frees during the turn of an aged full write is
+  not kept, and other heads can take it before the partial write's turn.
+  Keeping the last free entry of every queue that any uncapped aged head
+  needs would very likely meet the test's bound, but was not built. The test
+  passes on the two-channel build (worst 97 cycles). With aging off a partial
+  write or scrub has no wait bound, which the specification says.
+- The page timers are loaded only by the schedulers' own ACT and CAS picks,
+  not by the command list's. After a list with an ACT, a `WAIT` and a RD the
+  close can come a few cycles after the RD, or long after an ACT that ends a
+  list (design review, row 2 of the same review). Found by reading, not run.
+- `read_batch_cap_one` prints, and does not judge, runs of 4 WR on one
+  subchannel while a read counted ready by the test waits, where `STARVE_CAP`
+  1 allows 3 (seed 1, subchannel 1, cycles 3,470 to 3,473, on the RTL before
+  and after the checker mend). The ports do not show whether that read had
+  entered its queue, so this may be the test's estimate. No checker fired,
+  and the cause was not traced. The test does not fail on any build it ran
+  on (edge, seeds 1 and 2).
+- The sequencer reads `POWER_TIM.PD` and `POWER_TIM.CSSR` in the cycle the
+  PDE or SRE is placed. A `POWER_TIM` write accepted one or two cycles before
+  that command would then apply its new value, where Timing and occupancy
+  changes keeps the old one. The mended dwell checkers would catch it when the
+  new value is smaller. Found by reading, and no test reaches that timing.
+- `STATUS.IDLE` reads set in alternate cycles while the SRE of a self-refresh
+  entry waits out tRP after its PREA, and while a list command waits for its
+  slot. The map-write lock checks `TRAFFIC_EN` and `IDLE` but not
+  `LIST_BUSY`, so a map write during a list run might be accepted in such a
+  cycle. Seen in a probe outside the repository, not tested.
+- `rh_rfm_named_gap` sets up the case of design review row 25 (three RFMSB
+  of index 2 while bank 3 of index 3 waits), but on edge seed 1 the RFMSB
+  comes within the old bound as well, so no test reproduces the checker
+  failure that the row describes. The test checks that the bound of the
+  named index was applied.
+- `random_rfm` on 20 edge seeds after the mend of the `RFM_DEC` = 1 livelock
+  (testbench without coverage): 14 passed and 6 failed. Seeds 2 and 3, which
+  draw `RFM_DEC` 1, now pass. Seeds 4, 5, 10 and 19 fail the RFMSB name
+  check one to three cycles after the monitor named an index (not traced,
+  see the name-check entry under Row hammer), and seeds 6 and 17 are the
+  decrement-walk case below. The server and two-channel builds were not
+  swept.
+- The deferred RFM request adds a flag per bank to the refresh manager,
+  which is 3,729 cells on the edge build (`make synth-unit UNIT=cmb_refresh_rh
+  BUILD_KIND=edge`, was 3,432) against its line of 3,200. The new page timers
+  take the edge scheduler from 26,439 to 27,344 cells (`make synth-unit
+  UNIT=cmb_sched BUILD_KIND=edge`), and the arbiter's turn takes the server
+  arbiter from 4,330 to 4,695 and the two-channel one from 8,493 to 8,884.
+- The reset structure check of `make elab` and the per-slot registers rely on
+  the controller reset reaching every flop within one cycle, so that a flop
+  that catches a wrong value at an edge inside the reset's spread is cleared
+  before the next edge. The timed release of the units' resets in layout
+  needs the same, but the spread of the reset's assertion is not timed.
 
 Open checks and weaknesses.
 
