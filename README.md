@@ -316,6 +316,22 @@ Unless a row says otherwise, these figures come from the run of `.ci/run` on
 a clean clone of commit 4814b65 with an empty HOME (8,012 checks passed, 0
 failed). The release's own figures, where they differ, follow in parentheses.
 
+The last `.ci/run` ran on a clean clone of commit 1148d85, which has the RTL,
+checkers and tests of the port arbiter's turn, the deferred RFM request, the
+page timers, the per-slot registers and the DRAM reset request, with an empty
+HOME, while unit layouts and a flat synthesis shared the machine. It gave
+8,031 checks passed and 3 failed in 3,040 s. The three failures are one run,
+`read_batch_cap_one` on the two-channel build ("scenario not reached", see
+Known issues), counted by `make test`, by `make coverage` and by the whole
+run, and the known-failure list now names it. The other 207 top-level runs
+passed (64 on server, 64 on edge, 79 on the two-channel build). Coverage was
+97.2% of 2,301 lines and 93.1% of 1,055 arms on server and on edge, 97.5% of
+2,327 lines and 93.0% of 1,062 arms on the two-channel build, with 40 of 40
+cover points. `make formal` passed 10 of 10 in 311 s, and the mutant shares
+gave ECC 7 killed, registers 4 killed and 2 equivalent (41 rows, after the
+row whose line the DRAM reset request removed left the table), scheduler 5
+killed and 1 equivalent, and top level 11 killed, 1 equivalent and 2 waived.
+
 | measurement | figure | make target |
 |---|---|---|
 | Lint, three builds | clean | `make lint` |
@@ -763,18 +779,16 @@ Port arbitration, scheduling and the sequencer.
   AW to B was 4,040 to 4,072 cycles over four seeds, against 130 with no cap
   (design review, Review of the arbiter turn, row 1). Not fixed, and no test
   runs the case.
-- `arb_aged_partial` fails on the server build and is listed in
-  `dv/tests/known_failures.txt`. 17 of its 66 partial writes take 30 to 40
-  cycles more than the test's bound, which counts 2 x `NumPorts` + 1 freed
-  entries of each kind after the head ages. The worst wait is 151 cycles,
-  against 5,985 before the turn, and the scrubber reached line 96 with 80
-  due. The bound is stricter than the turn rule of the specification,
-  because a read entry that frees during the turn of an aged full write is
-  not kept, and other heads can take it before the partial write's turn.
-  Keeping the last free entry of every queue that any uncapped aged head
-  needs would very likely meet the test's bound, but was not built. The test
-  passes on the two-channel build (worst 97 cycles). With aging off a partial
-  write or scrub has no wait bound, which the specification says.
+- `arb_aged_partial` counts its bound in turns of the aged heads, each
+  waiting for a freed read entry and a freed write entry. It passed on all
+  three builds in the `.ci/run` below. An earlier form of it, which counted
+  2 x `NumPorts` + 1 freed entries of each kind after the head aged, failed
+  on the server build on 17 of 66 partial writes by 30 to 40 cycles (worst
+  wait 151 cycles, against 5,985 before the turn), because a read entry that
+  frees during the turn of an aged full write is not kept, and other heads
+  can take it before the partial write's turn. The specification promises
+  the turn rule, not that stricter bound. With aging off a partial write or
+  scrub has no wait bound, which the specification says.
 - The page timers are loaded only by the schedulers' own ACT and CAS picks,
   not by the command list's. After a list with an ACT, a `WAIT` and a RD the
   close can come a few cycles after the RD, or long after an ACT that ends a
@@ -784,8 +798,10 @@ Port arbitration, scheduling and the sequencer.
   1 allows 3 (seed 1, subchannel 1, cycles 3,470 to 3,473, on the RTL before
   and after the checker mend). The ports do not show whether that read had
   entered its queue, so this may be the test's estimate. No checker fired,
-  and the cause was not traced. The test does not fail on any build it ran
-  on (edge, seeds 1 and 2).
+  and the cause was not traced. On the two-channel build, seed 1, the test
+  fails with "scenario not reached": subchannel 3 judged no read batch after a
+  write batch ended at its cap. It is listed in `dv/tests/known_failures.txt`.
+  It passes on the server and edge builds.
 - The sequencer reads `POWER_TIM.PD` and `POWER_TIM.CSSR` in the cycle the
   PDE or SRE is placed. A `POWER_TIM` write accepted one or two cycles before
   that command would then apply its new value, where Timing and occupancy
