@@ -541,9 +541,12 @@ port-delays-dual` derives from the flat two-channel netlist.
 | data path (dual), third, with its pins five tracks apart | global route with no overflow after one extra iteration; detailed route stopped by hand at 10% of its first pass after 26 minutes, with 11.6 GB in memory and 13.4 GB in swap, to free the shared machine | 0 of 29,062 | 0 at 10% of the first pass | +294.5 ps | +0.3 ps | 23,274 | 10 | 5.7% | 54 min | 1.9 GB |
 | AXI port (dual), second, with 6 um above and below every macro | clock tree; global route did not converge, and the run ended without a result at the 12th iteration of a second round of 30, after the first round left overflow of 2,223, 1,006, 554, 1,215 and 658 at iterations 5 to 25 (802 at the fifth of the second round), mostly where M6 alone crosses the return-bank macros nearest the standard cells | 0 of 31,479 | not run | +117.1 ps | -0.3 ps | 25,648 | 40 | 26.8% | 16 min | 1.0 GB |
 
-The gate-level checks ran on the flat netlists that `make synth-<build>` wrote
-from commit fd56d71, whose RTL has not changed since, with the testbench of
-commit 6c9080f. The cells are those that `make synth-<build>` prints for the
+The gate-level checks of the first three rows ran on the flat netlists that
+`make synth-<build>` wrote from commit fd56d71, before the repairs of the
+arbiter, the page timers, the RFM request, the slot registers and the DRAM
+reset request, with the testbench of commit 6c9080f. The last row ran on the
+edge netlist of commit e493ffe, which has those repairs. The server and
+two-channel netlists were not synthesized again. The cells are those that `make synth-<build>` prints for the
 netlist, SRAM and register-file macros excluded.
 
 | build | netlist | `make gate-xcheck-<build>`: netlist from X in Icarus, control outputs known after reset | `make gate-smoke-<build>`: netlist against the ASAP7 cell models, `smoke` with the same testbench and reference model |
@@ -551,6 +554,7 @@ netlist, SRAM and register-file macros excluded.
 | edge | 123,389 cells, 73 macros | pass, 200 cycles after reset | pass, 684 cycles, no DIMM violation |
 | server | 189,823 cells, 115 macros | pass, 200 cycles after reset | pass, 708 cycles, no DIMM violation |
 | two-channel | 417,131 cells, 381 macros | pass, 200 cycles after reset | pass, 759 cycles, no DIMM violation on any subchannel |
+| edge, commit e493ffe | 125,521 cells, 73 macros | pass, 200 cycles after reset | pass, 684 cycles, no DIMM violation |
 
 The netlists of the release RTL (122,295 and 189,603 cells) had passed both
 checks with the same cycle counts.
