@@ -41,7 +41,8 @@ module cmb_bw_cap_prove
     end
   end
 
-  logic [NumSc-1:0][NumPorts-1:0] capped;
+  logic [   NumSc-1:0][NumPorts-1:0] capped;
+  logic [NumPorts-1:0]               spent;
 
   cmb_bw_cap #(
       .NumPorts(NumPorts),
@@ -53,7 +54,8 @@ module cmb_bw_cap_prove
       .cycle_count     (cycle_count_q),
       .arb_cap_rd_grant(rd_grant),
       .arb_cap_wr_grant(wr_grant),
-      .cap_arb_capped  (capped)
+      .cap_arb_capped  (capped),
+      .cap_arb_spent   (spent)
   );
 
   // Arbiters: at most one grant each per cycle, never of a capped port
@@ -131,10 +133,14 @@ module cmb_bw_cap_prove
         assert (u_bw_cap.window_left_q == '0);
         assert (u_bw_cap.used_q == '0);
         assert (capped == '0);
+        assert (spent == '0);
       end
       for (int p = 0; p < NumPorts; p++) begin
         if (valid_q && lines_q[p] != '0 && cap_lines[p] == lines_q[p]) begin
           assert (granted_q[p] + GrantedW'(granted_now[p]) <= GrantedW'(lines_q[p]));
+        end
+        if (valid_q && lines_q[p] != '0) begin
+          assert (spent[p] == ({2'b00, lines_q[p]} <= granted_q[p]));
         end
         for (int s = 0; s < NumSc; s++) begin
           logic [1:0] distance;

@@ -2,7 +2,8 @@
 // arbiters are counted in back-to-back windows of cap_window cycles, and a port
 // that has had its cap_lines is held off every arbiter until the window ends.
 // When fewer lines are left than there are arbiters, only as many arbiters as
-// lines may grant the port, taken in an order that rotates every cycle.
+// lines may grant the port, taken in an order that rotates every cycle. A port
+// with no lines left is also flagged on its own, for the arbiters' aging turn.
 module cmb_bw_cap
   import cmb_pkg::*;
 #(
@@ -22,8 +23,10 @@ module cmb_bw_cap
     input logic [NumSc-1:0][NumPorts-1:0] arb_cap_rd_grant,
     input logic [NumSc-1:0][NumPorts-1:0] arb_cap_wr_grant,
 
-    // Ports each arbiter must not grant in the next cycle
-    output logic [NumSc-1:0][NumPorts-1:0] cap_arb_capped
+    // Ports each arbiter must not grant in the next cycle, and ports with no
+    // lines left in the window
+    output logic [   NumSc-1:0][NumPorts-1:0] cap_arb_capped,
+    output logic [NumPorts-1:0]               cap_arb_spent
 );
 
   localparam int unsigned UsedW = CapLinesW + 1;
@@ -60,11 +63,11 @@ module cmb_bw_cap
 
   assign rotation_next = cycle_count[RotW-1:0] + 1'b1;
 
-  // Lines per port in the current window, and the capped flags of the next
-  // cycle
+  // Lines per port in the current window, and the flags of the next cycle
   logic [NumPorts-1:0][CapLinesW-1:0] used_q;
   logic [NumPorts-1:0][CapLinesW-1:0] used_d;
   logic [   NumSc-1:0][ NumPorts-1:0] capped_d;
+  logic [NumPorts-1:0]                spent_d;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -81,7 +84,8 @@ module cmb_bw_cap
       else used_d[p] = sum[CapLinesW-1:0];
 
       cap_on = window_on && (cfg.cap_lines[p] != '0);
-      left   = LeftW'(cfg.cap_lines[p]) - LeftW'(used_d[p]);
+      left = LeftW'(cfg.cap_lines[p]) - LeftW'(used_d[p]);
+      spent_d[p] = cap_on && (left <= 0);
       for (int s = 0; s < NumSc; s++) begin
         logic [RotW-1:0] distance;
         distance       = RotW'(s) - rotation_next;
@@ -98,6 +102,11 @@ module cmb_bw_cap
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cap_arb_capped <= '0;
     else cap_arb_capped <= capped_d;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cap_arb_spent <= '0;
+    else cap_arb_spent <= spent_d;
   end
 
 endmodule

@@ -117,6 +117,7 @@ module cmb_ddrc
   cmb_fetch_req_t   [     NumSc-1:0][NumPorts-1:0] sc_fetch_req;
   cmb_ret_t         [     NumSc-1:0]               sc_ret;
   logic             [     NumSc-1:0][NumPorts-1:0] cap_arb_capped;
+  logic             [  NumPorts-1:0]               cap_arb_spent;
   cmb_fetch_data_t  [     NumSc-1:0][NumPorts-1:0] sc_fetch_data;
 
   // Command list and status
@@ -295,7 +296,8 @@ module cmb_ddrc
       .cycle_count     (cycle_count_q),
       .arb_cap_rd_grant(sc_rd_ready),
       .arb_cap_wr_grant(sc_wr_ready),
-      .cap_arb_capped  (cap_arb_capped)
+      .cap_arb_capped  (cap_arb_capped),
+      .cap_arb_spent   (cap_arb_spent)
   );
 
   // Subchannels
@@ -317,6 +319,7 @@ module cmb_ddrc
         .port_arb_wr_valid    (sc_wr_valid[s]),
         .arb_port_wr_ready    (sc_wr_ready[s]),
         .cap_arb_capped       (cap_arb_capped[s]),
+        .cap_arb_spent        (cap_arb_spent),
         .dp_port_fetch_req    (sc_fetch_req[s]),
         .port_dp_fetch_data   (sc_fetch_data[s]),
         .dp_port_ret          (sc_ret[s]),

@@ -15,7 +15,8 @@ module cmb_bw_cap_chk
     input logic [           1:0]                cycle_count,
     input logic [     NumSc-1:0][ NumPorts-1:0] arb_cap_rd_grant,
     input logic [     NumSc-1:0][ NumPorts-1:0] arb_cap_wr_grant,
-    input logic [     NumSc-1:0][ NumPorts-1:0] cap_arb_capped
+    input logic [     NumSc-1:0][ NumPorts-1:0] cap_arb_capped,
+    input logic [  NumPorts-1:0]                cap_arb_spent
 );
 
   localparam int unsigned CountW = $clog2(NumSc + 1);
@@ -109,7 +110,19 @@ module cmb_bw_cap_chk
       a_capped_not_granted :
       assert property (@(posedge clk) disable iff (!rst_n)
           cap_arb_capped[s][p] |-> !arb_cap_rd_grant[s][p] && !arb_cap_wr_grant[s][p]);
+
+      a_spent_capped :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cap_arb_spent[p] |-> cap_arb_capped[s][p]);
     end
+
+    // No lines left, and never while the cap is off
+    a_spent_set :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (valid_q && lines_q[p] != '0) |-> (cap_arb_spent[p] == (left <= 0)));
+    a_spent_off :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (cap_window == '0 || cap_lines[p] == '0) |=> !cap_arb_spent[p]);
   end
 
 endmodule
@@ -126,5 +139,6 @@ bind cmb_bw_cap cmb_bw_cap_chk #(
     .cycle_count     (cycle_count),
     .arb_cap_rd_grant(arb_cap_rd_grant),
     .arb_cap_wr_grant(arb_cap_wr_grant),
-    .cap_arb_capped  (cap_arb_capped)
+    .cap_arb_capped  (cap_arb_capped),
+    .cap_arb_spent   (cap_arb_spent)
 );
