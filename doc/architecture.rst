@@ -167,6 +167,13 @@ subchannel may take it, the one whose index equals the next cycle's parity.
 Otherwise the window would overshoot by one line, and a fixed choice would
 starve the other subchannel of a port whose cap is one line.
 
+The cap unit also registers a flag per port for no lines left in the window,
+and the arbiters end a turn on that flag rather than on their capped flag. A
+port that the rotation alone holds off is allowed on each subchannel once in
+N cycles, so ending the turn there would hand the entries it keeps to other
+ports every other cycle, and an aged partial write would again need both
+queues to have room by chance in an allowed cycle.
+
 Ordering and hazards
 --------------------
 

@@ -1429,9 +1429,10 @@ first on copies of the server build.
        queues already have room, as before the turn: worst AW to B 4,040 to
        4,072 cycles over four seeds, against 130 with no cap.
      - high
-     - Not fixed. The turn would have to stay with a port that the rotation
-       alone caps and end only when the port has no lines left in the window.
-       Listed under Known issues.
+     - Fixed. The cap unit registers a per-port flag for no lines left, and
+       the turn ends only on that flag or on its head's grant. Through the
+       cycles in which the rotation alone caps the port, the head keeps the
+       turn and its entries.
      - None yet. ``top:arb_aged_partial`` runs with no cap.
    * - 2
      - ``PAGE_TIMEOUT`` 64 and a command list with ACT, ``WAIT`` 200, RD.

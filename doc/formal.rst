@@ -668,9 +668,9 @@ the unit's window position and count equal the harness's, that a port's grants
 in a window never pass its cap, and that in every cycle an arbiter may grant a
 port exactly when the port's lines left exceed the arbiter's distance from the
 cycle's rotation start, so with L lines left (0 < L < 4) exactly L arbiters
-may. The
-same properties run as concurrent SVA in ``cmb_bw_cap_chk`` in every
-simulation.
+may. It also shows that the flag for no lines left, which ends an arbiter's
+aging turn, is set exactly when L is 0 or below. The same properties run as
+concurrent SVA in ``cmb_bw_cap_chk`` in every simulation.
 
 Mutation check
 --------------

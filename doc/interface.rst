@@ -386,26 +386,36 @@ port was capped. ``AGE_LIMIT`` = 0 turns aging off.
 Aged heads take turns, so that a head that needs both queues is not passed for
 good by heads that need one entry each. The turn belongs to the first aged head
 in the order of rule 4, counted from the head after the one whose turn ended
-last (from port 0's read head after reset). While its port is not capped, the
-head with the turn keeps one free entry of each queue it needs: another head
-may go into that queue only while it has at least two free entries. The turn
-ends when its head is granted, or in a cycle in which its port is capped, and
-passes on at once. A capped port therefore keeps no entry from other ports. As
-a result:
+last (from port 0's read head after reset). The head with the turn keeps one
+free entry of each queue it needs: another head may go into that queue only
+while it has at least two free entries. The turn ends when its head is
+granted, or in a cycle in which its port has no lines left in the bandwidth
+window (L of 0 or below, see Bandwidth caps), and passes on at once. It does
+not end in the cycles in which the rotation of the last lines alone holds its
+port off the subchannel (L between 1 and N - 1, N being the number of
+subchannels), and the head keeps its entries in those cycles too. A port that
+has used up its window therefore keeps no entry from other ports. As a result:
 
-* the head with the turn is granted in the first cycle in which its queues have
-  a free entry, unless its port is capped first,
-* an aged head whose port stays uncapped gets the turn after at most
+* the head with the turn is granted in the first cycle in which its port may
+  be granted on that subchannel and its queues have a free entry, unless its
+  port runs out of lines first,
+* an aged head whose port has lines left gets the turn after at most
   2 x ``NumPorts`` other turns have ended,
 
 so no port, direction or the scrubber starves while aging is on. For example,
 with port 0's partial write aged and holding the turn, a read entry that frees
 while the write queue is full stays free, and the other ports' reads take only
 the entries that free after it. When a write entry frees too, the partial write
-goes. A scrub request that the scrubber withdraws while it has the turn (see
-Patrol scrub) still keeps its entries in that cycle. With aging off, a partial
-write or scrub can wait as long as other heads keep one of its queues full,
-whatever their QoS.
+goes. Under the rotation the head with the turn can hold a free entry for up
+to N - 1 cycles before a cycle in which its port may go, and only spare
+entries go to other heads meanwhile. With two subchannels and port 0 down to
+its last line, for example, an aged partial write of port 0 that has the turn
+on subchannel 0 keeps its read and write entries through the odd cycles and
+is granted in the first even cycle in which both queues have a free entry. A
+scrub request that the scrubber withdraws while it has the turn (see Patrol
+scrub) still keeps its entries in that cycle. With aging off, a partial write
+or scrub can wait as long as other heads keep one of its queues full, whatever
+their QoS.
 
 As an example, take the server build with ``AGE_LIMIT`` = 64. Port 0's read
 head has QoS 15 and has waited 3 cycles, port 1's write head has QoS 2 and has
@@ -486,7 +496,9 @@ The rotation advances every cycle, whether or not the port was granted, and c
 is the cycle number defined under Top-level ports. Each arbiter grants at most
 one line per cycle, so the window never overshoots, and while L is above zero
 every subchannel is allowed in at least one of any N consecutive cycles, so no
-subchannel is starved of a capped port. With two subchannels and one line
+subchannel is starved of a capped port. An aged head of the port that has the
+turn on a subchannel keeps it through the cycles in which the rotation holds
+the port off (see Port arbitration). With two subchannels and one line
 left, subchannel 0 may take it in even cycles and subchannel 1 in odd ones. As
 an example in the two-channel build, take ``LINES[p]`` = 6 and a port with
 lines waiting for all four subchannels from cycle 100, the first of a window.

@@ -773,16 +773,9 @@ Row hammer.
 
 Port arbitration, scheduling and the sequencer.
 
-- The aging turn of the port arbiter ends in any cycle in which the port is
-  capped, also in the cycles in which the last-line rotation of the
-  bandwidth caps holds a port back because it has fewer lines left in its
-  window than there are subchannels. The entry that the turn keeps then goes
-  to another port, and a partial write or scrub of that port goes only in an
-  allowed cycle in which both queues already have room. With the traffic of
-  `arb_aged_partial` and `CAP_LINES` 1 for port 0 (server build), its worst
-  AW to B was 4,040 to 4,072 cycles over four seeds, against 130 with no cap
-  (design review, Review of the arbiter turn, row 1). Not fixed, and no test
-  runs the case.
+- No committed test runs the aging turn of a port that the last-line
+  rotation of the bandwidth caps holds back (design review, Review of the
+  arbiter turn, row 1).
 - `arb_aged_partial` counts its bound in turns of the aged heads, each
   waiting for a freed read entry and a freed write entry. It passed on all
   three builds in the `.ci/run` below. An earlier form of it, which counted
