@@ -203,6 +203,7 @@ module cmb_sched_elig
   bank_vec_t                    timeout;
   bank_vec_t                    cas_placed;
   bank_vec_t                    act_placed;
+  bank_vec_t                    page_placed;
   logic      [        CapW-1:0] hit_count_q    [NumBanks];
   logic      [       IdleW-1:0] idle_q         [NumBanks];
   logic      [PageTimeoutW-1:0] page_value;
@@ -234,6 +235,18 @@ module cmb_sched_elig
     end
   end
 
+  // The command list places its ACT, RD and WR through the maintenance pick.
+  // They restart the page timer like our own, so a bank the list uses does not
+  // time out under it.
+  always_comb begin
+    logic maint_row_cmd;
+    maint_row_cmd = pack_issue_s3[PICK_MAINT].cmd inside {CMD_ACT, CMD_RD, CMD_WR};
+    page_placed   = cas_placed | act_placed;
+    if (pack_issue_s3[PICK_MAINT].valid && maint_row_cmd) begin
+      page_placed |= bank_onehot(pack_issue_s3[PICK_MAINT].bg, pack_issue_s3[PICK_MAINT].ba);
+    end
+  end
+
   // Hits that arrived after a miss and were served while it waits. Hits older
   // than the miss are served first and never capped.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -249,9 +262,10 @@ module cmb_sched_elig
     end
   end
 
-  // A bank's page timer is loaded with k and counts down one per tick of a
-  // shared prescaler of p = 2^s cycles. Its PRE then reaches phy_slot (k-1)p + 4
-  // to kp + 3 cycles after its last command, three of them in this pipeline.
+  // A bank's page timer is loaded with k at every ACT, RD and WR placed to it
+  // and counts down one per tick of a shared prescaler of p = 2^s cycles. Its
+  // PRE then reaches phy_slot (k-1)p + 4 to kp + 3 cycles after its last
+  // command, three of them in this pipeline.
   // With v the timeout (at least 8) and q = v/8, we take the largest p with
   // 2p <= q + 2 and k = ((v - q - 5) >> s) + 2, which keeps that span within
   // v - q and v for every v. Both are computed over two stages from the
@@ -318,7 +332,7 @@ module cmb_sched_elig
       for (int b = 0; b < NumBanks; b++) idle_q[b] <= '0;
     end else begin
       for (int b = 0; b < NumBanks; b++) begin
-        if (page_restart_q || !open[b] || hit_any[b] || cas_placed[b] || act_placed[b]) begin
+        if (page_restart_q || !open[b] || hit_any[b] || page_placed[b]) begin
           idle_q[b] <= idle_limit_q;
         end else if (tick_q && idle_q[b] != '0) begin
           idle_q[b] <= idle_q[b] - 1'b1;

@@ -34,7 +34,9 @@ module cmb_sched_chk
     input logic                                        wq_ins_valid,
     input logic             [QueueIdxW-1:0]            rq_ins_idx,
     input logic             [QueueIdxW-1:0]            wq_ins_idx,
-    input cmb_line_req_t                               ins_req
+    input cmb_line_req_t                               ins_req,
+    input logic             [ NumBanks-1:0]            bank_open,
+    input logic             [ NumBanks-1:0]            page_timeout
 );
 
   localparam int unsigned DepthW = $clog2(Depth);
@@ -330,6 +332,76 @@ module cmb_sched_chk
       protect_live_q && wr_picked && rd_ready_q |->
       rd_protected_q >= (CapW + 2)'(cfg.starve_cap));
 
+  // Page timeout. We count the cycles since the bank's last ACT, RD or WR from
+  // any pick, and in a second count also since any queued hit to it, both
+  // restarted while the bank is closed or PAGE_TIMEOUT has changed in the last
+  // three cycles. The timer's PRE is two cycles behind its timeout, so a timeout
+  // must not come before 7/8 of the value less two, and must have come at the
+  // value less two.
+  localparam int unsigned SinceW = PageTimeoutW + 1;
+
+  logic [PageTimeoutW-1:0] page_value_q [       3];
+  logic                    page_stable;
+  logic [      SinceW-1:0] page_acting;
+  logic [      SinceW-1:0] page_least;
+  logic [    NumBanks-1:0] page_cmd;
+  logic [    NumBanks-1:0] page_hit;
+  logic [      SinceW-1:0] since_cmd_q  [NumBanks];
+  logic [      SinceW-1:0] since_quiet_q[NumBanks];
+
+  assign page_stable = cfg.page_timeout == page_value_q[0] &&
+                       page_value_q[0] == page_value_q[1] && page_value_q[1] == page_value_q[2];
+  assign page_acting = cfg.page_timeout < 8 ? SinceW'(8) : SinceW'(cfg.page_timeout);
+  assign page_least = page_acting - (page_acting >> 3);
+
+  always_comb begin
+    page_cmd = '0;
+    page_hit = '0;
+    for (int p = 0; p < NumPicks; p++) begin
+      if (pack_issue_s3[p].valid && pack_issue_s3[p].cmd inside {CMD_ACT, CMD_RD, CMD_WR}) begin
+        page_cmd[{pack_issue_s3[p].bg, pack_issue_s3[p].ba}] = 1'b1;
+      end
+    end
+    for (int e = 0; e < Depth; e++) begin
+      if (rq_entry[e].valid && rq_entry[e].row_hit)
+        page_hit[{rq_entry[e].bg, rq_entry[e].ba}] = 1'b1;
+      if (wq_entry[e].valid && wq_entry[e].row_hit)
+        page_hit[{wq_entry[e].bg, wq_entry[e].ba}] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_value_q <= '{default: '0};
+      for (int b = 0; b < NumBanks; b++) begin
+        since_cmd_q[b]   <= '0;
+        since_quiet_q[b] <= '0;
+      end
+    end else begin
+      page_value_q <= '{cfg.page_timeout, page_value_q[0], page_value_q[1]};
+      for (int b = 0; b < NumBanks; b++) begin
+        if (!page_stable || !bank_open[b] || page_cmd[b]) since_cmd_q[b] <= SinceW'(1);
+        else if (since_cmd_q[b] != '1) since_cmd_q[b] <= since_cmd_q[b] + 1'b1;
+        if (!page_stable || !bank_open[b] || page_cmd[b] || page_hit[b]) begin
+          since_quiet_q[b] <= SinceW'(1);
+        end else if (since_quiet_q[b] != '1) begin
+          since_quiet_q[b] <= since_quiet_q[b] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_page
+    a_page_not_early :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cfg.page_timeout != '0 && page_stable && bank_open[b] && page_timeout[b] |->
+        since_cmd_q[b] >= page_least - 2);
+    a_page_not_late :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cfg.page_timeout != '0 && page_stable && bank_open[b] &&
+        since_quiet_q[b] >= page_acting - 2 |-> page_timeout[b]);
+  end
+
 endmodule
 
 bind cmb_sched cmb_sched_chk #(
@@ -361,5 +433,7 @@ bind cmb_sched cmb_sched_chk #(
     .wq_ins_valid       (wq_ins_valid),
     .rq_ins_idx         (rq_ins_idx),
     .wq_ins_idx         (wq_ins_idx),
-    .ins_req            (arb_sched_ins_req_s2)
+    .ins_req            (arb_sched_ins_req_s2),
+    .bank_open          (timing_sched_ready.open),
+    .page_timeout       (u_elig.timeout)
 );
