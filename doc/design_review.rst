@@ -1440,9 +1440,11 @@ first on copies of the server build.
        close comes a few cycles after the list's RD. With ACT and ``WAIT``
        300 at the end of a list the close comes about 300 cycles after it.
      - low
-     - Not fixed. The cause is older than the new timer. Listed under Known
-       issues.
-     - None yet (found by reading).
+     - The timers also load on the ACT, RD and WR that the list places. A
+       bank whose timeout passes while the list holds the scheduler is closed
+       right after the list ends, which the specification now states.
+     - None yet. The case was run as a probe on the edge build, outside the
+       test list.
    * - 3
      - The deferred RFM request with one refresh owed. The crossing ACT makes
        the refresh urgent, its stop closes the row before tRCD, and no RD

@@ -544,7 +544,8 @@ A bank requests an RFM                   A REF or RFM is on the slots by cycle
 ``act_block`` of a bank                  No ACT to the bank while it is asserted.
 Open bank with no queued hit             Its PRE is on the slots between 7/8 and
                                          all of ``PAGE_TIMEOUT`` cycles after its
-                                         last ACT, RD or WR. 0 means never, and
+                                         last ACT, RD or WR, from the scheduler
+                                         or the command list. 0 means never, and
                                          1 to 7 act as 8.
 Close-page mode                          A RD or WR carries auto-precharge when no
                                          other ready request hits its row.
@@ -559,9 +560,21 @@ whose RD is on the slots in cycle 1000 leaves its PRE in a cycle from 1056 to
 1064. The PRE can come later only while one of these holds it back: the
 bank's own timing (tRAS, tRTP or write recovery), the command list or a power
 state holding the scheduler, or the PREs of other banks, of a refresh or of an
-RFM, because the scheduler picks one PRE per cycle. A write that changes
-``PAGE_TIMEOUT`` in APB access cycle w applies in full to banks whose last ACT,
-RD or WR is in cycle w + 4 or later. A bank whose last command came earlier is
+RFM, because the scheduler picks one PRE per cycle.
+
+An ACT, RD or WR of the command list restarts the timeout of its bank like
+one of the scheduler's. The timeout keeps running while the list holds the
+scheduler, and no PRE of the scheduler is placed then, so a bank whose timeout
+passes during the run is closed after the list ends. Its PRE is on the slots
+in cycle d + 2, where d is the first cycle in which ``STATUS.LIST_DONE`` is
+set, unless one of the causes above holds it back further. With
+``PAGE_TIMEOUT`` 64, for example, a list of ACT, ``WAIT`` 200, RD and END
+leaves the PRE 56 to 64 cycles after its RD, while a list that ends with an
+ACT and ``WAIT`` 300 leaves the bank open until cycle d + 2, about 300 cycles
+after the ACT.
+
+A write that changes ``PAGE_TIMEOUT`` in APB access cycle w applies in full
+to banks whose last ACT, RD or WR is in cycle w + 4 or later. A bank whose last command came earlier is
 closed no later than the new ``PAGE_TIMEOUT`` after cycle w + 4.
 
 The batching bound means that while both directions have ready work, each turn

@@ -793,10 +793,6 @@ Port arbitration, scheduling and the sequencer.
   can take it before the partial write's turn. The specification promises
   the turn rule, not that stricter bound. With aging off a partial write or
   scrub has no wait bound, which the specification says.
-- The page timers are loaded only by the schedulers' own ACT and CAS picks,
-  not by the command list's. After a list with an ACT, a `WAIT` and a RD the
-  close can come a few cycles after the RD, or long after an ACT that ends a
-  list (design review, row 2 of the same review). Found by reading, not run.
 - `read_batch_cap_one` prints, and does not judge, runs of 4 WR on one
   subchannel while a read counted ready by the test waits, where `STARVE_CAP`
   1 allows 3 (seed 1, subchannel 1, cycles 3,470 to 3,473, on the RTL before
@@ -832,7 +828,8 @@ Port arbitration, scheduling and the sequencer.
   which is 3,729 cells on the edge build (`make synth-unit UNIT=cmb_refresh_rh
   BUILD_KIND=edge`, was 3,432) against its line of 3,200. The new page timers
   take the edge scheduler from 26,439 to 27,344 cells (`make synth-unit
-  UNIT=cmb_sched BUILD_KIND=edge`), and the arbiter's turn takes the server
+  UNIT=cmb_sched BUILD_KIND=edge`), and their load on the command list's ACT,
+  RD and WR to 27,686, and the arbiter's turn takes the server
   arbiter from 4,330 to 4,695 and the two-channel one from 8,493 to 8,884.
 - The reset structure check of `make elab` and the per-slot registers rely on
   the controller reset reaching every flop within one cycle, so that a flop
