@@ -378,6 +378,46 @@ module cmb_bank_timing
   );
   assign cas_to_bank = cas_issue.ap ? cas_ap_to_act : cas_to_pre;
 
+  // Zero flags of the new bank waits
+  // The bank summaries read a registered zero flag of every bank wait, which keeps
+  // the wait select and compare off the legality path. The flag of a new wait is
+  // worked out for each start slot in advance, so the placed slot only selects it.
+  typedef logic [BankWaitW-1:0] bank_wait_t;
+
+  function automatic logic wait_zero(bank_wait_t wait_cut);
+    return wait_cut == '0;
+  endfunction
+
+  logic [SlotsPerCycle-1:0] act_to_pre_zero_at;
+  logic [SlotsPerCycle-1:0] cas_to_pre_zero_at;
+  logic [SlotsPerCycle-1:0] cas_ap_to_act_zero_at;
+  logic [SlotsPerCycle-1:0] pre_to_act_zero_at;
+  logic                     act_to_pre_zero;
+  logic                     cas_to_bank_zero;
+  logic                     pre_to_act_zero;
+
+  for (genvar k = 0; k < SlotsPerCycle; k++) begin : g_slot_zero
+    localparam slot_idx_t Slot = slot_idx_t'(k);
+
+    logic wait_holds;
+
+    assign wait_holds = outlasts(cas_query_wait, cas_recovery, Slot);
+    assign act_to_pre_zero_at[k] = wait_zero(bank_wait_t'(after_slot(Slot, span_ras)));
+    assign cas_to_pre_zero_at[k] = wait_zero(
+        bank_wait_t'(wait_holds ? tick(cas_query_wait) : after_slot(Slot, cas_recovery))
+    );
+    assign cas_ap_to_act_zero_at[k] = wait_zero(
+        bank_wait_t'(wait_holds ? tick(cas_query_wait + span_rp) :
+            after_slot(Slot, cas_recovery_rp))
+    );
+    assign pre_to_act_zero_at[k] = wait_zero(bank_wait_t'(after_slot(Slot, span_rp)));
+  end
+
+  assign act_to_pre_zero = act_to_pre_zero_at[act_issue.slot];
+  assign cas_to_bank_zero = cas_issue.ap ? cas_ap_to_act_zero_at[cas_issue.slot] :
+      cas_to_pre_zero_at[cas_issue.slot];
+  assign pre_to_act_zero = pre_to_act_zero_at[pre_issue.slot];
+
   // A RD or WR only goes out once the counter of its own kind has run out, so that
   // counter is simply reloaded. The counter of the other kind may still be longer.
   span_t group_rd_left;
@@ -426,6 +466,8 @@ module cmb_bank_timing
   logic [BankWaitW-1:0]                cas_to_bank_q;
   logic [BankWaitW-1:0]                pre_to_act_q;
   logic [ NumBanks-1:0][BankWaitW-1:0] bank_wait_now;
+  logic [ NumBanks-1:0][BankWaitW-1:0] bank_wait_next;
+  logic [ NumBanks-1:0]                bank_zero_q;
 
   logic [ NumBanks-1:0]                act_hit;
   logic [ NumBanks-1:0]                cas_hit;
@@ -471,9 +513,26 @@ module cmb_bank_timing
       else bank_wait_now[b] = bank_wait_q[b];
     end
 
+    assign bank_wait_next[b] = BankWaitW'(tick(span_t'(bank_wait_now[b])));
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) bank_wait_q[b] <= '0;
-      else bank_wait_q[b] <= BankWaitW'(tick(span_t'(bank_wait_now[b])));
+      else bank_wait_q[b] <= bank_wait_next[b];
+    end
+
+    // Follows bank_wait_now == 0 in every cycle
+    logic zero_next;
+
+    always_comb begin
+      if (act_hit[b]) zero_next = act_to_pre_zero;
+      else if (cas_hit[b]) zero_next = cas_to_bank_zero;
+      else if (pre_hit[b]) zero_next = pre_to_act_zero;
+      else zero_next = (bank_wait_next[b] == '0);
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) bank_zero_q[b] <= 1'b1;
+      else bank_zero_q[b] <= zero_next;
     end
   end
 
@@ -618,6 +677,7 @@ module cmb_bank_timing
       .awake             (awake),
       .bank_open_q       (bank_open_q),
       .bank_wait_q       (bank_wait_now),
+      .bank_zero_q       (bank_zero_q),
       .bank_cas_seen_q   (bank_cas_seen_q),
       .group_act_q       (group_act_q),
       .group_rd_q        (group_rd_q),

@@ -24,6 +24,7 @@ module cmb_timing_ready
     input logic                               awake,
     input logic [NumBanks-1:0]                bank_open_q,
     input logic [NumBanks-1:0][BankWaitW-1:0] bank_wait_q,
+    input logic [NumBanks-1:0]                bank_zero_q,
     input logic [NumBanks-1:0]                bank_cas_seen_q,
     input logic [   NumBg-1:0][GroupActW-1:0] group_act_q,
     input logic [   NumBg-1:0][ GroupRdW-1:0] group_rd_q,
@@ -98,11 +99,12 @@ module cmb_timing_ready
   // Bank summaries
   // Refresh, self-refresh and the all-bank or same-bank precharges wait until the
   // bank counters they cover are zero, which costs at most a cycle against an exact
-  // slot.
+  // slot. The zero flags are registered with the bank waits.
   logic [NumBanks-1:0] bank_zero;
 
+  assign bank_zero = bank_zero_q;
+
   always_comb begin
-    for (int b = 0; b < NumBanks; b++) bank_zero[b] = (bank_wait_q[b] == '0);
     for (int a = 0; a < NumBa; a++) begin
       ba_idle[a]     = 1'b1;
       ba_pre_idle[a] = 1'b1;

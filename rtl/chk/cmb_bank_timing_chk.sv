@@ -5,7 +5,8 @@
 module cmb_bank_timing_chk
   import cmb_pkg::*;
 #(
-    parameter int unsigned FawW = 7
+    parameter int unsigned FawW      = 7,
+    parameter int unsigned BankWaitW = 9
 ) (
     input logic                                              clk,
     input logic                                              rst_n,
@@ -13,6 +14,8 @@ module cmb_bank_timing_chk
     input cmb_bank_ready_t                                   timing_sched_ready,
     input logic            [NumPicks-1:0][SlotsPerCycle-1:0] timing_pack_legal_s3,
     input logic            [NumBanks-1:0]                    bank_open_q,
+    input logic            [NumBanks-1:0][    BankWaitW-1:0] bank_wait_now,
+    input logic            [NumBanks-1:0]                    bank_zero_q,
     input logic            [         3:0][         FawW-1:0] faw_q,
     input logic                                              self_refresh_q,
     input logic                                              power_down_q,
@@ -50,6 +53,12 @@ module cmb_bank_timing_chk
           ((cmd == CMD_PREA) || (cmd == CMD_REFAB) || (cmd == CMD_RFMAB) || is_power[i]);
       is_exit[i] = pack_issue_s3[i].valid && ((cmd == CMD_SRX) || (cmd == CMD_PDX));
     end
+  end
+
+  // Registered zero flags of the bank waits
+  for (genvar b = 0; b < NumBanks; b++) begin : g_zero
+    a_bank_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_zero_q[b] == (bank_wait_now[b] == '0));
   end
 
   // One command of each kind per cycle
@@ -495,7 +504,8 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 
 bind cmb_bank_timing cmb_bank_timing_chk #(
-    .FawW(FawW)
+    .FawW     (FawW),
+    .BankWaitW(BankWaitW)
 ) u_bank_timing_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -503,6 +513,8 @@ bind cmb_bank_timing cmb_bank_timing_chk #(
     .timing_sched_ready  (timing_sched_ready),
     .timing_pack_legal_s3(timing_pack_legal_s3),
     .bank_open_q         (bank_open_q),
+    .bank_wait_now       (bank_wait_now),
+    .bank_zero_q         (bank_zero_q),
     .faw_q               (faw_q),
     .self_refresh_q      (self_refresh_q),
     .power_down_q        (power_down_q),
