@@ -155,14 +155,73 @@ module cmb_slot_packer
     end
   end
 
+  // Fit of the maintenance pick
+  // The maintenance pick's valid bit ends the longest chain of the placement loop.
+  // We work out its fit for every start slot of the PRE pick and for no PRE, so the
+  // PRE pick only selects the answer. Entry SlotsPerCycle stands for no PRE placed.
+  slot_mask_t                   maint_fill;
+  slot_mask_t                   maint_allowed;
+  slot_mask_t                   maint_used_base;
+  logic                         maint_blocked_base;
+  logic                         maint_clash_pre;
+  logic       [SlotsPerCycle:0] maint_fit_at;
+  logic                         maint_fit_fast;
+
+  assign maint_fill = pick_fill[PICK_MAINT];
+  assign maint_allowed = g_place[PICK_MAINT].start_allowed;
+  assign maint_used_base = g_place[PICK_PRE].used_before |
+      (maint_after_act && g_place[PICK_ACT].fit ? act_reach : '0);
+  assign maint_blocked_base = (pick_kind[PICK_MAINT] == KIND_NONE) || !occ_loaded_q ||
+      ((g_place[PICK_PRE].placed_before & pick_clash[PICK_MAINT]) != '0);
+  assign maint_clash_pre = pick_clash[PICK_MAINT][PICK_PRE];
+
+  always_comb begin
+    for (int s = 0; s <= SlotsPerCycle; s++) begin
+      slot_mask_t used;
+      used = maint_used_base;
+      if (s < SlotsPerCycle) used |= pick_fill[PICK_PRE] << s;
+      maint_fit_at[s] = 1'b0;
+      for (int k = 0; k < SlotsPerCycle; k++) begin
+        maint_fit_at[s] |= maint_allowed[k] && ((used & (maint_fill << k)) == '0);
+      end
+    end
+  end
+
+  assign maint_fit_fast = !maint_blocked_base &&
+      (g_place[PICK_PRE].fit ? !maint_clash_pre &&
+          ((g_place[PICK_PRE].first & maint_fit_at[SlotsPerCycle-1:0]) != '0) :
+          maint_fit_at[SlotsPerCycle]);
+
+  // First free run at or after an allowed start, kept one-hot so the slots it
+  // takes need no decode
+  typedef struct packed {
+    slot_mask_t          first;
+    slot_mask_t          taken;
+    logic [SlotIdxW-1:0] slot;
+  } run_t;
+
+  function automatic run_t first_run(slot_mask_t allowed, slot_mask_t fill, slot_mask_t used);
+    slot_mask_t start_ok;
+    run_t       run;
+    for (int k = 0; k < SlotsPerCycle; k++) begin
+      start_ok[k] = allowed[k] && ((used & (fill << k)) == '0);
+    end
+    run = '0;
+    for (int k = 0; k < SlotsPerCycle; k++) begin
+      run.first[k] = start_ok[k] && ((start_ok & ((slot_mask_t'(1) << k) - 1'b1)) == '0);
+      run.taken |= (fill << k) & {SlotsPerCycle{run.first[k]}};
+      run.slot |= SlotIdxW'(k) & {SlotIdxW{run.first[k]}};
+    end
+    return run;
+  endfunction
+
   for (genvar i = 0; i < NumPicks; i++) begin : g_place
     slot_mask_t                used_before;
     logic       [NumPicks-1:0] placed_before;
     logic                      blocked;
     slot_mask_t                start_allowed;
-    slot_mask_t                start_ok;
+    run_t                      run;
     slot_mask_t                first;
-    slot_mask_t                taken;
     logic                      fit;
     logic       [SlotIdxW-1:0] slot;
 
@@ -187,23 +246,44 @@ module cmb_slot_packer
       end
     end
 
-    // First free run, kept one-hot so the slots it takes need no decode
-    always_comb begin
-      blocked = (pick_kind[i] == KIND_NONE) || !occ_loaded_q ||
-          ((placed_before & pick_clash[i]) != '0);
+    assign blocked = (pick_kind[i] == KIND_NONE) || !occ_loaded_q ||
+        ((placed_before & pick_clash[i]) != '0);
 
-      for (int k = 0; k < SlotsPerCycle; k++) begin
-        start_ok[k] = start_allowed[k] && ((used_before & (pick_fill[i] << k)) == '0);
-      end
+    // The ACT pick's run is worked out for every start slot of the CAS pick and
+    // for no CAS placed, and the CAS pick only selects it. Entry SlotsPerCycle
+    // stands for no CAS placed.
+    if (i == PICK_ACT) begin : g_run_select
+      run_t [SlotsPerCycle:0] run_at;
 
-      taken = '0;
-      slot  = '0;
-      for (int k = 0; k < SlotsPerCycle; k++) begin
-        first[k] = start_ok[k] && ((start_ok & ((slot_mask_t'(1) << k) - 1'b1)) == '0);
-        taken |= (pick_fill[i] << k) & {SlotsPerCycle{first[k]}};
-        slot |= SlotIdxW'(k) & {SlotIdxW{first[k]}};
+      always_comb begin
+        for (int s = 0; s <= SlotsPerCycle; s++) begin
+          slot_mask_t used;
+          used = (s < SlotsPerCycle) ? pick_fill[PICK_CAS] << s : '0;
+          run_at[s] = first_run(start_allowed, pick_fill[i], used);
+        end
+
+        run = g_place[PICK_CAS].fit ? '0 : run_at[SlotsPerCycle];
+        for (int s = 0; s < SlotsPerCycle; s++) begin
+          if (!g_place[PICK_CAS].blocked && g_place[PICK_CAS].first[s]) run |= run_at[s];
+        end
       end
-      fit = !blocked && (start_ok != '0);
+    end else begin : g_run
+      assign run = first_run(start_allowed, pick_fill[i], used_before);
+    end
+
+    // The maintenance pick's run only gives its start
+    /* verilator lint_off UNUSEDSIGNAL */
+    slot_mask_t taken;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign first = run.first;
+    assign taken = run.taken;
+    assign slot  = run.slot;
+
+    if (i == PICK_MAINT) begin : g_fit_fast
+      assign fit = maint_fit_fast;
+    end else begin : g_fit
+      assign fit = !blocked && (first != '0);
     end
 
     if (i + 1 < NumPicks) begin : g_next
