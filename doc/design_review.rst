@@ -1442,7 +1442,7 @@ first on copies of the server build.
      - low
      - Not fixed. The cause is older than the new timer. Listed under Known
        issues.
-     - None yet (found by reading).
+     - ``top:page_timeout_list``, a known failure until the fix.
    * - 3
      - The deferred RFM request with one refresh owed. The crossing ACT makes
        the refresh urgent, its stop closes the row before tRCD, and no RD

@@ -9,7 +9,7 @@ TB_TESTS  := smoke regs random_mix random_hot random_rfm backpressure watermark_
              ref_act_same_cycle arb_qos arb_aging arb_aged_partial arb_cap same_id_split \
              power_idle power_sr_debt power_sr_command reset_in_power_down reset_in_self_refresh \
              reset_sr_exit scrub chipkill_line irq sb_selfcheck model_cases \
-             reset_first_cycle reset_por_alone page_timeout_window phy_delay_change \
+             reset_first_cycle reset_por_alone page_timeout_window page_timeout_list phy_delay_change \
              sr_dwell_change read_batch_cap_one
 TB_TESTS_server := $(TB_TESTS)
 TB_TESTS_edge   := $(TB_TESTS)

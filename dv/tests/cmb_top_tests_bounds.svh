@@ -15,6 +15,17 @@ longint      ptw_close;
 int          ptw_close_cmd;
 int unsigned ptw_extra;
 
+// Page timeout after a command list: the bank's ACT and CAS, the close, and closes of other banks
+bit          plt_on = 1'b0;
+int unsigned plt_sc;
+int unsigned plt_bank;
+longint      plt_act;
+longint      plt_cas;
+int unsigned plt_cas_count;
+longint      plt_close;
+int          plt_close_cmd;
+int unsigned plt_other_close;
+
 // Write words against the WR_DLY in force when each WR was placed, per subchannel
 bit          pdc_on = 1'b0;
 int unsigned pdc_wr_dly[2];
@@ -45,6 +56,34 @@ class cmb_bounds_watch;
         ptw_close = now;
         ptw_close_cmd = int'(slot.cmd);
       end
+    end
+  endfunction
+
+  static function void page_list_step(longint now);
+    for (int k = 0; k < SlotsPerCycle; k++) begin
+      cmb_slot_t slot;
+      bit covered;
+      slot = phy_slot[plt_sc][k];
+      if (slot.valid !== 1'b1 || plt_close >= 0) continue;
+      covered = 32'({slot.bg, slot.ba}) == plt_bank;
+      if (slot.cmd inside {CMD_PREA, CMD_REFAB, CMD_RFMAB, CMD_SRE, CMD_PDE}) covered = 1'b1;
+      if (slot.cmd inside {CMD_PRESB, CMD_REFSB, CMD_RFMSB}) covered = 32'(slot.ba) == plt_bank % 4;
+      if (!covered) begin
+        if (slot.cmd != CMD_ACT && slot.cmd != CMD_RD && slot.cmd != CMD_WR) plt_other_close++;
+        continue;
+      end
+      case (slot.cmd)
+        CMD_ACT: if (plt_act < 0) plt_act = now;
+        CMD_RD, CMD_WR: begin
+          plt_cas = now;
+          plt_cas_count++;
+        end
+        default:
+        if (plt_act >= 0) begin
+          plt_close = now;
+          plt_close_cmd = int'(slot.cmd);
+        end
+      endcase
     end
   endfunction
 
@@ -88,6 +127,7 @@ always begin
   @(negedge clk);
   #0.07;
   if (ptw_on && rst_n) cmb_bounds_watch::page_step(cycle);
+  if (plt_on && rst_n) cmb_bounds_watch::page_list_step(cycle);
   if (pdc_on && rst_n) cmb_bounds_watch::write_step(cycle);
 end
 
@@ -156,6 +196,105 @@ task automatic test_page_timeout_window();
   end
   program_page(64, 8);
   $display("page timeout, value:cycles from RD to PRE%s", summary);
+endtask
+
+// A command list opens a closed bank and may read it, and nothing else touches the bank. The
+// list's last command to the bank (RD, or the ACT when the list has none) starts the timeout.
+// While the list runs it holds the scheduler, which the specification names as a cause that can
+// delay the PRE past the timeout, so a PRE that falls due during the list may come once the list
+// has ended, within PltRelease cycles of the first STATUS read that shows LIST_DONE.
+localparam int unsigned PltTimeout = 64;
+localparam int unsigned PltRelease = 4;
+
+task automatic plt_case(string name, int unsigned bg, int unsigned ba, int unsigned row,
+                        int unsigned act_wait, bit read, int unsigned end_wait);
+  cmb_list_op_t list[$];
+  cmb_list_op_t entry;
+  cmb_dram_addr_t a;
+  longint unsigned line;
+  longint started;
+  longint done_at;
+  longint last;
+  longint least;
+  longint latest;
+  int unsigned st;
+  int unsigned col;
+  col = row % row_lines();
+  line = cfg.line_of(0, bg, ba, row, col);
+  a = cfg.map_line(line);
+
+  // The line gets valid data first, so that the list's RD reads a clean word
+  send(0, line_write(0, line, 8'h3));
+  drain();
+  wait_cycles(3 * PltTimeout);
+  apb.wait_idle();
+
+  plt_sc = 0;
+  plt_bank = bank_of(bg, ba);
+  plt_act = -1;
+  plt_cas = -1;
+  plt_cas_count = 0;
+  plt_close = -1;
+  plt_close_cmd = -1;
+  plt_other_close = 0;
+  list.delete();
+  entry = cmb_apb_driver::op(CMD_ACT, 1, act_wait, a.row);
+  entry.bg = bg;
+  entry.ba = ba;
+  list.push_back(entry);
+  if (read) begin
+    entry = cmb_apb_driver::op(CMD_RD, 1, end_wait, a.col << 4);
+    entry.bg = bg;
+    entry.ba = ba;
+    list.push_back(entry);
+  end
+  list.push_back(cmb_apb_driver::op(ListOpEnd, 0, 0));
+  apb.load_list(list);
+  plt_on = 1'b1;
+  apb.start_list(1'b0);
+  started = apb.access_cycle;
+
+  // STATUS polled back to back, so the first read with LIST_DONE bounds the list's end
+  done_at = -1;
+  for (int i = 0; i < 4000 && done_at < 0; i++) begin
+    apb.read(RegStatus, st);
+    if (st[1] && !st[0]) done_at = apb.access_cycle;
+  end
+  apb.list_running = 1'b0;
+  while (plt_close < 0 && cycle < started + act_wait + end_wait + 20 * PltTimeout) @(posedge clk);
+  plt_on = 1'b0;
+
+  last = read ? plt_cas : plt_act;
+  least = last + (7 * PltTimeout + 7) / 8;
+  latest = last + PltTimeout;
+  if (done_at + PltRelease > latest) latest = done_at + PltRelease;
+  $display("%s: list started in cycle %0d, ACT in cycle %0d, %0d RD (last in cycle %0d), LIST_DONE read in cycle %0d, closed by command %0d in cycle %0d, %0d cycles after the bank's last command, expected cycle %0d to %0d",
+           name, started, plt_act, plt_cas_count, plt_cas, done_at, plt_close_cmd, plt_close,
+           plt_close - last, least, latest);
+  check(done_at >= 0, $sformatf("%s: the list did not finish", name));
+  check(plt_act >= 0, $sformatf("%s: no ACT of the list on the slots", name));
+  check(plt_cas_count == (read ? 1 : 0), $sformatf("%s: %0d RD or WR to the bank, expected %0d",
+                                                  name, plt_cas_count, read ? 1 : 0));
+  check(plt_other_close == 0, $sformatf("%s: %0d closes of other banks on sc0", name,
+                                        plt_other_close));
+  check(plt_close >= 0, $sformatf("%s: the bank was not closed", name));
+  check(plt_close_cmd == int'(CMD_PRE), $sformatf("%s: the bank was closed by command %0d, not by a PRE",
+                                                 name, plt_close_cmd));
+  check(plt_close >= least && plt_close <= latest, $sformatf(
+        "%s: PRE in cycle %0d, %0d cycles after the bank's last command in cycle %0d, expected cycle %0d to %0d",
+        name, plt_close, plt_close - last, last, least, latest));
+endtask
+
+// Refresh, scrub and power-down stay off. Case a waits inside the list between its ACT and RD,
+// case b ends the list with a long wait after the ACT, and case c ends it with a short one, so
+// that the list is over before the timeout is due.
+task automatic test_page_timeout_list();
+  bring_up();
+  program_page(PltTimeout, 8);
+  plt_case("page_timeout_list a", 3, 2, 17'h230, 200, 1'b1, 0);
+  plt_case("page_timeout_list b", 5, 1, 17'h231, 300, 1'b0, 0);
+  plt_case("page_timeout_list c", 6, 3, 17'h232, 16, 1'b0, 0);
+  send(0, line_read(0, cfg.line_of(0, 3, 2, 17'h230, 17'h230 % row_lines()), 8'h4));
 endtask
 
 // ---------------------------------------------------------------------------
@@ -506,6 +645,7 @@ endtask
 `define CMB_BOUNDS_TEST(name, run) `CMB_TOP_TEST(name, cycle_budget = 200_000; run)
 
 `CMB_BOUNDS_TEST("page_timeout_window", test_page_timeout_window())
+`CMB_BOUNDS_TEST("page_timeout_list", test_page_timeout_list())
 `CMB_BOUNDS_TEST("phy_delay_change", test_phy_delay_change())
 `CMB_BOUNDS_TEST("sr_dwell_change", test_sr_dwell_change())
 `CMB_BOUNDS_TEST("read_batch_cap_one", test_read_batch_cap_one())

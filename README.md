@@ -177,11 +177,17 @@ reset channel's subchannels while its pin is low, and reads and writes sent
 to it from the first cycle after the pin rises must complete with their
 data.
 
-Four tests drive legal inputs under which the bound checkers must stay quiet,
+Five tests drive legal inputs under which the bound checkers must stay quiet,
 and check the rule at the ports as well. `page_timeout_window` sends one read
 to a closed bank for each of twelve `PAGE_TIMEOUT` values (1, 7, 8, 9, 15, 16,
 17, 31, 64, 100, 127 and 65,535) with refresh off, and the PRE must follow
 the RD by between 7/8 and all of the value, where 1 to 7 act as 8.
+`page_timeout_list` opens a closed bank from the command list with
+`PAGE_TIMEOUT` 64, in three lists. The first has ACT, `WAIT` 200 and RD, the
+second ends with ACT and `WAIT` 300, and the third with ACT and `WAIT` 16.
+The PRE must come 56 to 64 cycles after the bank's last command. Where that falls while the list still holds the scheduler, it
+may come later, but within 4 cycles of the first `STATUS` read that shows
+`LIST_DONE`, which the test polls back to back.
 `phy_delay_change` writes `PHY_DLY` four times, each at the first `STATUS`
 read that shows the block idle after reads and writes from every port, and
 checks every write word against the `WR_DLY` in force when its WR was placed.
@@ -796,7 +802,12 @@ Port arbitration, scheduling and the sequencer.
 - The page timers are loaded only by the schedulers' own ACT and CAS picks,
   not by the command list's. After a list with an ACT, a `WAIT` and a RD the
   close can come a few cycles after the RD, or long after an ACT that ends a
-  list (design review, row 2 of the same review). Found by reading, not run.
+  list (design review, row 2 of the same review). Not fixed.
+  `page_timeout_list` fails on the first case on the server and edge builds
+  (the PRE 6 cycles after the list's RD, against 56 to 64). With ACT and
+  `WAIT` 300 at the end of a list the PRE comes in the cycle after the first
+  `STATUS` read that shows `LIST_DONE`, which the specification allows,
+  because the list holds the scheduler until then.
 - `read_batch_cap_one` prints, and does not judge, runs of 4 WR on one
   subchannel while a read counted ready by the test waits, where `STARVE_CAP`
   1 allows 3 (seed 1, subchannel 1, cycles 3,470 to 3,473, on the RTL before
