@@ -1432,7 +1432,7 @@ first on copies of the server build.
      - Not fixed. The turn would have to stay with a port that the rotation
        alone caps and end only when the port has no lines left in the window.
        Listed under Known issues.
-     - None yet. ``top:arb_aged_partial`` runs with no cap.
+     - ``top:arb_aged_partial_cap``, a known failure until the fix.
    * - 2
      - ``PAGE_TIMEOUT`` 64 and a command list with ACT, ``WAIT`` 200, RD.
        The page timers load only on the schedulers' own ACT and CAS picks,

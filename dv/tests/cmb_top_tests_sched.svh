@@ -3255,9 +3255,10 @@ endfunction
 
 // An aged head waits for at most 2 x NumPorts other aged heads, each granted as soon as the
 // queues it needs have room, and then needs a read and a write entry itself. We let each of
-// those 2 x NumPorts + 1 grants wait for a fresh entry of both kinds, plus a cycle to grant.
-// -1 if the run ended first.
-function longint aged_grant_by(longint aged);
+// those 2 x NumPorts + 1 grants wait for a fresh entry of both kinds, plus a cycle to grant,
+// plus rotation cycles for a capped port waiting for a cycle in which the last-line rotation
+// allows subchannel 0. -1 if the run ended first.
+function longint aged_grant_by(longint aged, int unsigned rotation = 0);
   longint t;
   t = aged;
   for (int k = 0; k < int'(2 * NumPorts + 1); k++) begin
@@ -3266,7 +3267,7 @@ function longint aged_grant_by(longint aged);
     read_at = aged_next_read(t);
     write_at = aged_next_write(t);
     if (read_at < 0 || write_at < 0) return -1;
-    t = ((read_at > write_at) ? read_at : write_at) + 1;
+    t = ((read_at > write_at) ? read_at : write_at) + 1 + rotation;
   end
   return t;
 endfunction
@@ -3275,7 +3276,7 @@ endfunction
 // INTERVAL cycles after the previous grant. On an idle subchannel it is the only candidate and
 // goes in the cycle after, and on subchannel 0 it is aged AGE_LIMIT cycles after it is presented.
 // The first request is allowed the 30 cycles of a traffic enable beyond its INTERVAL.
-function int unsigned aged_scrub_due(longint start, longint last);
+function int unsigned aged_scrub_due(longint start, longint last, int unsigned rotation = 0);
   longint presented;
   longint granted;
   int unsigned lines;
@@ -3284,7 +3285,7 @@ function int unsigned aged_scrub_due(longint start, longint last);
   while (1) begin
     cmb_dram_addr_t a;
     a = cfg.map_line(lines);
-    if (a.sc == 0) granted = aged_grant_by(presented + AgedLimit);
+    if (a.sc == 0) granted = aged_grant_by(presented + AgedLimit, rotation);
     else granted = presented + 1;
     if (granted < 0 || granted > last) break;
     lines++;
@@ -3310,14 +3311,15 @@ function bit aged_burst_done(cmb_axi_burst b);
 endfunction
 
 // Ports 1 and up keep AgedOpen bursts open each, port 0 one partial write at a time
-task automatic aged_partial_run(ref cmb_axi_burst partial[$], output int unsigned load_done);
+task automatic aged_partial_run(ref cmb_axi_burst partial[$], input int unsigned cycles,
+                                output int unsigned load_done);
   cmb_axi_burst load[MaxPorts][$];
   cmb_axi_burst current;
   bit next_write[MaxPorts];
   foreach (next_write[p]) next_write[p] = (p % 2 == 1);
   load_done = 0;
   current = null;
-  for (int c = 0; c < int'(AgedCycles); c++) begin
+  for (int c = 0; c < int'(cycles); c++) begin
     for (int p = 1; p < int'(NumPorts); p++) begin
       for (int k = load[p].size() - 1; k >= 0; k--)
       if (aged_burst_done(load[p][k])) begin
@@ -3371,7 +3373,7 @@ task automatic test_arb_aged_partial();
   apb.write(RegScrubCtrl, (AgedScrubInterval << 16) | 1);
   start = cycle;
 
-  aged_partial_run(partial, load_done);
+  aged_partial_run(partial, AgedCycles, load_done);
   read_at = cycle;
   apb.read(RegScrubAddr, scrub_addr);
   drain();
@@ -3406,6 +3408,181 @@ task automatic test_arb_aged_partial();
   check(judged >= 2, $sformatf("scenario not reached: %0d partial writes judged", judged));
   check(scrub_addr >= scrub_due, $sformatf("scrubber at line %0d after %0d cycles, at least %0d due",
                                            scrub_addr, read_at - start, scrub_due));
+
+  // Read back of the partial lines
+  foreach (partial[i]) send(0, line_read(0, partial[i].addr >> 6, 8'h2));
+  drain();
+endtask
+
+// The traffic of arb_aged_partial with port 0 capped at one line per window, so port 0 always
+// has fewer lines left than there are subchannels and the last-line rotation allows subchannel 0
+// in one cycle of every NumSc. A partial write aged while its window still has its line keeps
+// the turn through the cycles the rotation alone caps it, so it is granted within the turn bound
+// of arb_aged_partial plus NumSc - 1 rotation cycles for each grant. A partial write whose window
+// has no line left is judged from the start of the next window. The first phase has windows of
+// 4095 cycles, and the second short ones, so that many partial writes meet a window start.
+localparam int unsigned AgedCapLines = 1;
+localparam int unsigned AgedCapTail = 600;
+localparam int unsigned AgedCapPhases = 2;
+localparam int unsigned AgedCapWindow[AgedCapPhases] = '{4095, 160};
+localparam int unsigned AgedCapWindows[AgedCapPhases] = '{4, 100};
+
+task automatic aged_cap_phase(int unsigned phase, ref cmb_axi_burst all[$],
+                              output longint run_start, output longint run_end);
+  cmb_axi_burst partial[$];
+  int unsigned caps[MaxPorts];
+  int unsigned per_window[longint];
+  int unsigned window;
+  int unsigned load_done;
+  int unsigned judged;
+  int unsigned held;
+  int unsigned unplaced;
+  longint first;
+  longint worst;
+  longint worst_judged;
+  longint worst_wait;
+  longint wait_bound;
+  longint begun;
+  string counts;
+  window = AgedCapWindow[phase];
+  foreach (caps[p]) caps[p] = 0;
+  caps[0] = AgedCapLines;
+  program_arbiter(AgedLimit, window, caps);
+
+  // WINDOW is in force from the cycle after the write's access cycle, and the first window
+  // starts in the cycle after that
+  first = apb.access_cycle + 2;
+  run_start = cycle;
+  aged_partial_run(partial, int'(first + AgedCapWindows[phase] * window + AgedCapTail - cycle),
+                   load_done);
+  run_end = cycle;
+  drain();
+  foreach (caps[p]) caps[p] = 0;
+  program_arbiter(AgedLimit, 0, caps);
+
+  // Bound of each partial write, from its aging or from the start of the first window after
+  // the one in which the write before it got its B
+  worst = 0;
+  worst_judged = 0;
+  worst_wait = 0;
+  wait_bound = 0;
+  judged = 0;
+  held = 0;
+  foreach (partial[i]) begin
+    longint from;
+    longint granted;
+    longint limit;
+    if (partial[i].b_time - partial[i].addr_time > worst) worst = partial[i].b_time - partial[i].addr_time;
+    from = partial[i].addr_time + AgeToHead + AgedLimit;
+    if (i > 0) begin
+      longint used;
+      longint next_start;
+      used = (partial[i-1].b_time - first) / window;
+      next_start = first + (used + 1) * window + 1;
+      if (from < next_start) begin
+        from = next_start;
+        held++;
+      end
+    end
+    granted = aged_grant_by(from, NumSc - 1);
+    if (granted < 0 || granted > run_end) continue;
+    limit = granted + AgeGrantToB;
+    judged++;
+    if (partial[i].b_time - partial[i].addr_time > worst_judged)
+      worst_judged = partial[i].b_time - partial[i].addr_time;
+    if (partial[i].b_time - from > worst_wait) begin
+      worst_wait = partial[i].b_time - from;
+      wait_bound = limit - from;
+    end
+    check(partial[i].b_time <= limit, $sformatf(
+          "window %0d, partial write %0d: AW at %0d, judged from %0d, B at %0d (%0d cycles after AW, %0d after the judged start), bound %0d (%0d after the judged start)",
+          window, i, partial[i].addr_time, from, partial[i].b_time,
+          partial[i].b_time - partial[i].addr_time, partial[i].b_time - from, limit, limit - from));
+  end
+
+  // Lines per window. A partial write is granted between AgeGrantToB cycles before its B and
+  // the cycle before it, and is counted in a window only when all of that span lies inside,
+  // a cycle clear of either edge.
+  unplaced = 0;
+  begun = 0;
+  foreach (partial[i]) begin
+    longint low;
+    longint high;
+    longint k;
+    low = partial[i].b_time - AgeGrantToB;
+    if (low <= partial[i].addr_time) low = partial[i].addr_time + 1;
+    high = partial[i].b_time - 1;
+    k = (low - first) / window;
+    if ((partial[i].b_time - first) / window + 1 > begun)
+      begun = (partial[i].b_time - first) / window + 1;
+    if (low - 1 >= first + k * window && high + 1 < first + (k + 1) * window)
+      per_window[k] = per_window.exists(k) ? per_window[k] + 1 : 1;
+    else unplaced++;
+  end
+  counts = "";
+  for (longint k = 0; k < begun; k++) begin
+    int unsigned lines;
+    lines = per_window.exists(k) ? per_window[k] : 0;
+    if (k < 12) counts = {counts, $sformatf(" %0d", lines)};
+    check(lines <= AgedCapLines, $sformatf("window %0d from cycle %0d: port 0 granted %0d lines, cap %0d",
+                                           k, first + k * window, lines, AgedCapLines));
+  end
+  check(partial.size() <= begun * AgedCapLines, $sformatf(
+        "%0d partial writes granted by the end of window %0d, cap %0d per window", partial.size(),
+        begun - 1, AgedCapLines));
+
+  $display("arb_aged_partial_cap, CAP_WINDOW %0d: %0d partial writes, worst AW to B %0d cycles, %0d judged (%0d from a window start), worst judged %0d cycles, %0d load bursts done",
+           window, partial.size(), worst, judged, held, worst_judged, load_done);
+  $display("arb_aged_partial_cap, CAP_WINDOW %0d: longest judged start to B %0d cycles, bound %0d there",
+           window, worst_wait, wait_bound);
+  $display("arb_aged_partial_cap, CAP_WINDOW %0d: port 0 lines in the first windows from cycle %0d:%s, %0d windows, %0d writes across an edge",
+           window, first, counts, begun, unplaced);
+  check(judged >= 2 && judged * 4 >= AgedCapWindows[phase], $sformatf(
+        "scenario not reached: CAP_WINDOW %0d, %0d partial writes judged", window, judged));
+  check(held >= 1, $sformatf(
+        "scenario not reached: CAP_WINDOW %0d, %0d partial writes held to a new window", window,
+        held));
+  foreach (partial[i]) all.push_back(partial[i]);
+endtask
+
+task automatic test_arb_aged_partial_cap();
+  cmb_axi_burst partial[$];
+  int unsigned caps[MaxPorts];
+  int unsigned scrub_addr;
+  int unsigned scrub_due;
+  longint start;
+  longint run_start;
+  longint run_end;
+  cycle_budget = 200_000;
+  cfg.capacity = 64'd1 << 20;
+  sb.mem.capacity = cfg.capacity;
+  cfg.ref_enable = 1'b0;
+  bring_up();
+  aged_rdata.delete();
+  wr_log[0].delete();
+  aged_rdata_on = 1'b1;
+  wr_log_on = 1'b1;
+  apb.write(RegScrubCtrl, (AgedScrubInterval << 16) | 1);
+  start = cycle;
+
+  // The scrubber's pace is judged over the first phase, whose load runs without a break
+  for (int phase = 0; phase < int'(AgedCapPhases); phase++) begin
+    aged_cap_phase(phase, partial, run_start, run_end);
+    if (phase == 0) begin
+      apb.read(RegScrubAddr, scrub_addr);
+      scrub_due = aged_scrub_due(start, run_end, NumSc - 1);
+      $display("arb_aged_partial_cap: SCRUB_ADDR %0d after %0d cycles, at least %0d due",
+               scrub_addr, run_end - start, scrub_due);
+      check(scrub_addr >= scrub_due, $sformatf(
+            "scrubber at line %0d after %0d cycles, at least %0d due", scrub_addr, run_end - start,
+            scrub_due));
+    end
+  end
+  aged_rdata_on = 1'b0;
+  wr_log_on = 1'b0;
+  apb.write(RegScrubCtrl, AgedScrubInterval << 16);
+  foreach (caps[p]) caps[p] = 0;
+  program_arbiter(0, 0, caps);
 
   // Read back of the partial lines
   foreach (partial[i]) send(0, line_read(0, partial[i].addr >> 6, 8'h2));
@@ -3476,5 +3653,6 @@ endtask
 `CMB_SCHED_TEST("arb_qos", test_arb_qos())
 `CMB_SCHED_TEST("arb_aging", test_arb_aging())
 `CMB_SCHED_TEST("arb_aged_partial", test_arb_aged_partial())
+`CMB_SCHED_TEST("arb_aged_partial_cap", test_arb_aged_partial_cap())
 `CMB_SCHED_TEST("arb_cap", test_arb_cap())
 `CMB_SCHED_TEST("same_id_split", test_same_id_split())

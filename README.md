@@ -236,7 +236,15 @@ most 2 x `NumPorts` other aged heads, so the test takes its grant as due after
 2 x `NumPorts` + 1 steps, each of which waits for a fresh read entry and a
 fresh write entry of subchannel 0. It judges each partial write's AW
 to B and the `SCRUB_ADDR` reached against that bound, and reads the partial
-lines back. `rh_rfm_dec_one` sets `RFM_THRESH` 8 with `RFM_DEC` 1 and
+lines back. `arb_aged_partial_cap` runs the same traffic with port 0 capped
+at `CAP_LINES` 1, first over four windows of 4,095 cycles and then over 100
+windows of 160 cycles. Port 0 then always has fewer lines left than there are
+subchannels, so the last-line rotation allows subchannel 0 in one cycle of
+every `NumSc`. Each partial write is judged from its aging, or from the start
+of the next window when its own has no line left, against the bound of
+`arb_aged_partial` with `NumSc` - 1 rotation cycles added to each grant.
+No window may hold more than one line of port 0, and the `SCRUB_ADDR` of the
+first phase is judged as before. `rh_rfm_dec_one` sets `RFM_THRESH` 8 with `RFM_DEC` 1 and
 `REF_DEC` 0, and reads two rows of one bank in turn, one read at a time, 48
 reads in each of four settings (RFMAB and RFMSB under all-bank refresh, then
 both under same-bank refresh). The specification bounds the RFM but not the
@@ -787,8 +795,16 @@ Port arbitration, scheduling and the sequencer.
   allowed cycle in which both queues already have room. With the traffic of
   `arb_aged_partial` and `CAP_LINES` 1 for port 0 (server build), its worst
   AW to B was 4,040 to 4,072 cycles over four seeds, against 130 with no cap
-  (design review, Review of the arbiter turn, row 1). Not fixed, and no test
-  runs the case.
+  (design review, Review of the arbiter turn, row 1). Most of that is the
+  wait for the next window, which the cap allows. Not fixed.
+  `arb_aged_partial_cap` fails on it on the server build in its phase of
+  160-cycle windows on seeds 1 to 3 (seed 1: 23 of 75 partial writes past
+  the bound, the worst 403 cycles from the start of its window against a
+  bound of 150). Its phase of 4,095-cycle windows, with five partial writes
+  judged, failed only on seed 2 (260 cycles against 110). The edge build
+  passed on seeds 1 and 3 and failed on seed 2 (one partial write, 97 cycles
+  from the start of its window against 30), and the two-channel build failed
+  on seed 1 (the longest 1,738 cycles against 337).
 - `arb_aged_partial` counts its bound in turns of the aged heads, each
   waiting for a freed read entry and a freed write entry. It passed on all
   three builds in the `.ci/run` below. An earlier form of it, which counted
