@@ -1433,7 +1433,7 @@ first on copies of the server build.
        the turn ends only on that flag or on its head's grant. Through the
        cycles in which the rotation alone caps the port, the head keeps the
        turn and its entries.
-     - None yet. ``top:arb_aged_partial`` runs with no cap.
+     - ``top:arb_aged_partial_cap``.
    * - 2
      - ``PAGE_TIMEOUT`` 64 and a command list with ACT, ``WAIT`` 200, RD.
        The page timers load only on the schedulers' own ACT and CAS picks,
@@ -1444,8 +1444,7 @@ first on copies of the server build.
      - The timers also load on the ACT, RD and WR that the list places. A
        bank whose timeout passes while the list holds the scheduler is closed
        right after the list ends, which the specification now states.
-     - None yet. The case was run as a probe on the edge build, outside the
-       test list.
+     - ``top:page_timeout_list``.
    * - 3
      - The deferred RFM request with one refresh owed. The crossing ACT makes
        the refresh urgent, its stop closes the row before tRCD, and no RD

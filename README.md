@@ -177,11 +177,17 @@ reset channel's subchannels while its pin is low, and reads and writes sent
 to it from the first cycle after the pin rises must complete with their
 data.
 
-Four tests drive legal inputs under which the bound checkers must stay quiet,
+Five tests drive legal inputs under which the bound checkers must stay quiet,
 and check the rule at the ports as well. `page_timeout_window` sends one read
 to a closed bank for each of twelve `PAGE_TIMEOUT` values (1, 7, 8, 9, 15, 16,
 17, 31, 64, 100, 127 and 65,535) with refresh off, and the PRE must follow
 the RD by between 7/8 and all of the value, where 1 to 7 act as 8.
+`page_timeout_list` opens a closed bank from the command list with
+`PAGE_TIMEOUT` 64, in three lists. The first has ACT, `WAIT` 200 and RD, the
+second ends with ACT and `WAIT` 300, and the third with ACT and `WAIT` 16.
+The PRE must come 56 to 64 cycles after the bank's last command. Where that falls while the list still holds the scheduler, it
+may come later, but within 4 cycles of the first `STATUS` read that shows
+`LIST_DONE`, which the test polls back to back.
 `phy_delay_change` writes `PHY_DLY` four times, each at the first `STATUS`
 read that shows the block idle after reads and writes from every port, and
 checks every write word against the `WR_DLY` in force when its WR was placed.
@@ -230,7 +236,15 @@ most 2 x `NumPorts` other aged heads, so the test takes its grant as due after
 2 x `NumPorts` + 1 steps, each of which waits for a fresh read entry and a
 fresh write entry of subchannel 0. It judges each partial write's AW
 to B and the `SCRUB_ADDR` reached against that bound, and reads the partial
-lines back. `rh_rfm_dec_one` sets `RFM_THRESH` 8 with `RFM_DEC` 1 and
+lines back. `arb_aged_partial_cap` runs the same traffic with port 0 capped
+at `CAP_LINES` 1, first over four windows of 4,095 cycles and then over 100
+windows of 160 cycles. Port 0 then always has fewer lines left than there are
+subchannels, so the last-line rotation allows subchannel 0 in one cycle of
+every `NumSc`. Each partial write is judged from its aging, or from the start
+of the next window when its own has no line left, against the bound of
+`arb_aged_partial` with `NumSc` - 1 rotation cycles added to each grant.
+No window may hold more than one line of port 0, and the `SCRUB_ADDR` of the
+first phase is judged as before. `rh_rfm_dec_one` sets `RFM_THRESH` 8 with `RFM_DEC` 1 and
 `REF_DEC` 0, and reads two rows of one bank in turn, one read at a time, 48
 reads in each of four settings (RFMAB and RFMSB under all-bank refresh, then
 both under same-bank refresh). The specification bounds the RFM but not the
