@@ -787,9 +787,6 @@ Row hammer.
 
 Port arbitration, scheduling and the sequencer.
 
-- No committed test runs the aging turn of a port that the last-line
-  rotation of the bandwidth caps holds back (design review, Review of the
-  arbiter turn, row 1).
 - `arb_aged_partial` counts its bound in turns of the aged heads, each
   waiting for a freed read entry and a freed write entry. It passed on all
   three builds in the `.ci/run` below. An earlier form of it, which counted
@@ -837,7 +834,8 @@ Port arbitration, scheduling and the sequencer.
   take the edge scheduler from 26,439 to 27,344 cells (`make synth-unit
   UNIT=cmb_sched BUILD_KIND=edge`), and their load on the command list's ACT,
   RD and WR to 27,686, and the arbiter's turn takes the server
-  arbiter from 4,330 to 4,695 and the two-channel one from 8,493 to 8,884.
+  arbiter from 4,330 to 4,457 and the two-channel one from 8,493 to 8,990
+  (`make synth-unit UNIT=cmb_port_arb`).
 - The reset structure check of `make elab` and the per-slot registers rely on
   the controller reset reaching every flop within one cycle, so that a flop
   that catches a wrong value at an edge inside the reset's spread is cleared
