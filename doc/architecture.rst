@@ -169,9 +169,9 @@ starve the other subchannel of a port whose cap is one line.
 
 The cap unit also registers a flag per port for no lines left in the window,
 and the arbiters end a turn on that flag rather than on their capped flag. A
-port that the rotation alone holds off is allowed on each subchannel once in
-N cycles, so ending the turn there would hand the entries it keeps to other
-ports every other cycle, and an aged partial write would again need both
+port that the rotation alone holds off with L lines left is allowed on each
+subchannel in L of any N consecutive cycles, so ending the turn there would
+hand the entries it keeps to other ports in the other cycles, and an aged partial write would again need both
 queues to have room by chance in an allowed cycle.
 
 Ordering and hazards

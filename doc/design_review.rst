@@ -1465,3 +1465,87 @@ the command list and a controller reset; ``BLOCK_THRESH`` with deferred banks;
 the kept RFMSB name and the new t_M against the naming rule; the page-timer
 arithmetic for every ``PAGE_TIMEOUT`` from 1 to 65535, a ``PAGE`` write with
 banks open and a hit arriving at a tick.
+
+Review of the turn under the cap rotation and of the list's page timeout
+------------------------------------------------------------------------
+
+The turn that outlasts the last-line rotation of the caps, and the page timers
+that restart on the command list's ACT, RD and WR, were reviewed by one
+reviewer who had no part in them, from the requirements, the specification and
+the changes. The reviewer ran the cases below on copies of the two-channel
+build, and worked the others by reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run
+   * - 1
+     - The traffic of ``top:arb_aged_partial`` on the two-channel build with
+       port 0 capped at ``CAP_WINDOW`` 64, and port 0 also keeping 8 reads
+       open at QoS 15 on subchannels 1 to 3. In each window those reads take
+       port 0's lines, the port runs out, and the turn on subchannel 0 ends
+       with the entries it kept. With ``CAP_LINES`` 1 one partial write
+       completed in 6,000 cycles (worst AW to B 6,337 cycles), and with
+       ``CAP_LINES`` 4 the worst was 5,963, against 96 with no cap. The
+       specification's "no port, direction or the scrubber starves while
+       aging is on" does not hold once a cap is on.
+     - high
+     - Not fixed. The head with the turn would have to be sure of one of its
+       port's lines, for example by a cap unit that lets the last lines go
+       only to subchannels whose turn belongs to the port. Listed under Known
+       issues.
+     - ``top:arb_aged_partial_cap_spread``, a known failure
+   * - 2
+     - Port 0's read and write heads on one subchannel of the server build
+       with ``CAP_LINES`` 1. A read of port 0 that has just aged takes the
+       turn and the window's line, and the turn then passes to port 0's
+       partial write while the port has no line left, so it ends at once.
+       This can repeat in every window.
+     - medium
+     - Not fixed, the same cause as row 1.
+     - None (found by reading)
+   * - 3
+     - The case of row 1 of the previous review (``CAP_WINDOW`` 4095,
+       ``CAP_LINES`` 1) does not show its fault, because one line per 4,095
+       cycles makes an AW to B of about 4,000 cycles from the window alone.
+       The mended RTL gives 4,074 on it. With ``CAP_WINDOW`` 64 it gives 98,
+       102 and 140 for ``CAP_LINES`` 1, 2 and 3, against 96 with no cap.
+     - low
+     - The committed test judges each partial write from the start of its
+       window, and has a phase of 160-cycle windows.
+     - ``top:arb_aged_partial_cap``
+   * - 4
+     - A copy with the old turn rule fires ``a_turn_unpassed_rd`` and
+       ``a_turn_unpassed_wr`` within about 2,000 cycles with ``CAP_LINES`` 1,
+       2 and 3, so the checker guards the new rule. ``a_turn_bound`` starts
+       again when the port has no lines left, so it cannot show row 1.
+     - low
+     - None. The bound of row 1 is judged at the ports by its test.
+     - Probe runs on the old-rule copy, not committed
+   * - 5
+     - The design notes said that a port the rotation holds off is allowed
+       once in N cycles, which holds only for one line left, and the
+       specification's two-subchannel example left out another line of the
+       same port taking the last line.
+     - low
+     - Both reworded.
+     - Reading
+
+Cases worked through and found sound, on the two-channel build: the longest
+run of kept entries for a turn held off by the rotation was 3, 2 and 1 cycles
+for 1, 2 and 3 lines left, and the other ports' load was not reduced (4,793
+bursts against 4,756 with no cap). By reading: the last line granted on
+another subchannel in the turn's cycle, ``LINES`` lowered below the lines
+used, ``WINDOW`` changed or cleared, and a scrub turn. For the page timeout,
+with ``PAGE_TIMEOUT`` 64: ACT, ``WAIT`` 200, RD gave the PRE 58 cycles after
+the RD, lists that end with the timeout passed gave it in cycle d + 2 (and
+d + 3 for a second bank), ``WAIT`` swept from 40 to 80, a ``PAGE_TIMEOUT``
+change during the list, and ACT, RD, ``WAIT`` 150. The checker's page
+assertions never fired, and its restart on every valid hit is looser than the
+RTL's restart on ready hits, never stricter. A list RD to a bank with queued
+hits, a list PRE or PREA, and the power holds were worked by reading only.

@@ -411,7 +411,9 @@ to N - 1 cycles before a cycle in which its port may go, and only spare
 entries go to other heads meanwhile. With two subchannels and port 0 down to
 its last line, for example, an aged partial write of port 0 that has the turn
 on subchannel 0 keeps its read and write entries through the odd cycles and
-is granted in the first even cycle in which both queues have a free entry. A
+is granted in the first even cycle in which both queues have a free entry,
+unless another line of port 0, on either subchannel, takes the last line
+first. A
 scrub request that the scrubber withdraws while it has the turn (see Patrol
 scrub) still keeps its entries in that cycle. With aging off, a partial write
 or scrub can wait as long as other heads keep one of its queues full, whatever

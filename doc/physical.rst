@@ -315,13 +315,26 @@ unit is -25.8 ps (removal at a reset pin) or -50.0 ps (a pin straight into a
 macro), because the minimum input delay is now 0 and the clock is ideal. The
 layout repairs hold after clock tree synthesis.
 
+On the current RTL the per-slot registers and the speculated placements take
+the slot packer to 3,217 cells and +8.6 ps (the pick fields it passes through,
+``sched_pack_pick_s3[108]`` to ``pack_timing_query_s3[108]``), and the
+registered bank-wait zero flags take the timing engine to 11,865 cells and
+-11.7 ps (``pack_timing_query_s3[116]`` to ``timing_pack_legal_s3[6]``,
+through buffers that synthesis inserted and layout rebuilds). The timing
+engine's path from its bank waits to the legality answer, which failed its
+first layout, is at +503.8 ps before layout.
+
 Under the budgets, the timed resets and the eight-figure check, the
 registers, init and power (on its second run, with a hold repair margin of 20
-ps, ``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the port arbiter and the
-refresh manager pass. The slot packer ends at -41.7 ps and the timing engine
-at -135.2 ps of setup at WC, on the placement loop. The README's layout table
-gives all eight figures of each run. The AXI port, the data path and the
-scheduler have not been laid out under these constraints.
+ps, ``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the port arbiter, the
+refresh manager and the data path pass. On the placement loop the slot packer
+ends at -21.3 ps and the timing engine at -1.6 ps of setup at WC, on their
+second runs (-41.7 and -135.2 ps on the first). The packer's worst path is
+now a pick field that it only passes on, which the shares 0.08 and 0.09 give
+30 ps, and the timing engine's the query that comes back as the legality
+answer, so the loop as split over the three units is about 23 ps short after
+layout. The README's layout table gives all eight figures of each run. The
+AXI port and the scheduler have not been laid out under these constraints.
 
 The runs below were made earlier, with the block rule on every unit pin and
 untimed reset pins, and were judged on setup at WC and hold at BC only. All

@@ -480,16 +480,25 @@ synthesis, as it did in the data path's layout below.
 Layouts under the current constraints (`make pnr-unit UNIT=<module>
 BUILD_KIND=server`, then `make pnr-check`), with the pin budgets of
 `syn/port_budget.txt`, timed unit resets and all eight slack figures judged
-(`doc/physical.rst`). The registers and the timing engine ran on commit
-d69a6dd, whose RTL of those units is the current one, the slot packer and the
-first run of init and power on f6d0639, and the port arbiter, the refresh
-manager and the second run of init and power on e493ffe, which added a hold
-repair margin of 20 ps to the unit layouts. The timing engine's detailed route
-was killed twice by the out-of-memory killer while other jobs filled the
-machine, and its remaining steps were run again from the same work folder. The
-other units of `make pnr` (the AXI port, the data path and the edge
-scheduler) and the two-channel units were not laid out under these
-constraints. Figures in ps, slack of the routed design.
+(`doc/physical.rst`). The first runs of the registers and the timing engine
+ran on commit d69a6dd, whose RTL of the registers is the current one, the
+slot packer's first run and the first run of init and power on f6d0639, and
+the first runs of the port arbiter and the refresh manager and the second run
+of init and power on e493ffe, which added a hold repair margin of 20 ps to
+the unit layouts. The refresh manager's and init and power's RTL is the
+current one. The data path's run was made on e7d3ad3, and the second runs of
+the port arbiter, the slot packer and the timing engine on 2ed504e, whose RTL
+is the current one. These second runs have the arbiter's turn kept through
+the cap rotation, and the packer and timing engine restructured for the
+placement loop (registered bank-wait zero flags in the timing engine,
+placements worked out for every outcome of the earlier pick in the packer,
+both proven equivalent at the unit ports with Yosys `equiv_induct`). The
+first timing engine run's detailed route was killed twice by the
+out-of-memory killer while other jobs filled the machine, and its remaining
+steps were run again from the same work folder, and so was the data path's,
+once. The AXI port and the edge scheduler, and the two-channel units, were
+not laid out under these constraints. Figures in ps, slack of the routed
+design.
 
 | unit (server), run | result | nets routed | DRC | setup WC | setup BC | hold WC | hold BC | recovery WC / BC | removal WC / BC | cells | run time | peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -500,6 +509,10 @@ constraints. Figures in ps, slack of the routed design.
 | refresh and row hammer, first | pass | 4,405 of 4,405 | 0 | +107.5 | +402.1 | +38.2 | +16.8 | +1,568.6 / +1,842.7 | +65.7 / +34.0 | 4,313 | 20 min | 3.6 GB |
 | slot packer, first | fail, setup at WC | 3,524 of 3,524 | 0 | -41.7 | +1.9 | +20.9 | +7.6 | +1,984.2 / +2,046.5 | +41.3 / +12.3 | 3,319 | 21 min | 2.8 GB |
 | timing engine, first | fail, setup at WC and hold at BC | 13,189 of 13,189 | 0 | -135.2 | +373.5 | +1.7 | -3.0 | +1,329.8 / +1,723.6 | +11.9 / +13.3 | 12,961 | 69 min | 5.6 GB |
+| timing engine, second, registered bank-wait zero flags | fail, setup at WC (one endpoint) | 13,577 of 13,577 | 0 | -1.6 | +353.9 | +61.2 | +11.9 | +1,399.2 / +1,782.4 | +76.7 / +30.5 | 13,351 | 39 min | 4.7 GB |
+| slot packer, second, placements worked out for every outcome of the earlier pick | fail, setup at WC | 4,225 of 4,225 | 0 | -21.3 | +2.3 | +34.5 | +18.5 | +1,938.5 / +2,028.8 | +49.6 / +23.4 | 4,021 | 14 min | 2.8 GB |
+| port arbiter, second, turn kept through the cap rotation | pass | 5,725 of 5,725 | 0 | +40.2 | +228.2 | +48.7 | +22.4 | +1,678.5 / +1,890.7 | +65.8 / +26.8 | 4,985 | 15 min | 2.8 GB |
+| data path, first, detailed route continued from its global route after an out-of-memory kill | pass | 21,804 of 21,804 | 0 | +199.3 | +377.4 | +48.0 | +8.4 | +1,587.9 / +1,824.5 | +130.3 / +45.5 | 18,297 | 75 min | 11.1 GB |
 
 The runs below were made with every unit pin at 30% of the period and untimed
 reset pins, and were judged on setup at WC and hold at BC only. Their reports
@@ -666,27 +679,34 @@ The two-channel build.
 Misses against the requirements and the unit lines.
 
 - The placement loop misses 333 MHz in layout under pin budgets that add up
-  over every net between units. The scheduler's picks go through the slot
-  packer to the timing engine, the legal slots come back to the packer, and
-  the placed commands go to the scheduler, the timing engine and the refresh
-  manager, all in one cycle over three units, which takes about 2,550 of the
-  3,000 ps before layout. Shared out over the three units that leaves 9 to 21
-  ps each before layout (`make sta-unit`, `doc/physical.rst`), and the
-  layouts end at -41.7 ps (slot packer) and -135.2 ps (timing engine) of
-  setup at WC (layout table above). The edge scheduler, the third unit of the
-  loop, was not laid out. The per-slot registers of the packer took its
-  slack before layout under the old rule from +129.7 to +15.4 ps. Closing
-  the loop needs a change of its RTL (a pipeline stage, or a shorter legality
-  answer), which was not made. The timing engine's run also left -3.0 ps of
-  hold at BC, which the hold margin of the later runs repaired on init and
-  power but which was not rerun.
+  over every net between units, after two attempts. The scheduler's picks go
+  through the slot packer to the timing engine, the legal slots come back to
+  the packer, and the placed commands go to the scheduler, the timing engine
+  and the refresh manager, all in one cycle over three units. The second
+  attempt shortened the timing engine's path from its bank waits to the
+  legality answer (registered zero flags) and the packer's path from the
+  legality answer to the placed valid bits (placements worked out ahead for
+  every outcome of the earlier pick), with the behaviour at both units' ports
+  proven unchanged. The timing engine went from -135.2 to -1.6 ps of setup at
+  WC (one endpoint, `pack_timing_query_s3[118]` to
+  `timing_pack_legal_s3[29]`), and the slot packer from -41.7 to -21.3 ps,
+  where the worst path is now the pick fields it passes straight through
+  (`sched_pack_pick_s3[115]` to `pack_timing_query_s3[115]`, 51 ps against
+  the 30 ps that the shares 0.08 and 0.09 leave it). Moving share from the
+  scheduler or the timing engine does not help, because the scheduler's pick
+  outputs have 45.6 ps before layout and the timing engine's query paths
+  are the ones left at -1.6 ps. Closing it needs the query fields to reach the
+  timing engine without passing through the packer, or a pipeline stage in
+  the loop, neither of which was made. The edge scheduler, the third unit of
+  the loop, was not laid out under these constraints.
 - `make pnr` has not run as one command, which would take about six hours.
   Under the current constraints the registers, init and power, the port
-  arbiter and the refresh manager pass `make pnr-unit` and `make pnr-check`,
-  the slot packer and timing engine miss setup, and the AXI port, the data
-  path and the edge scheduler, and the units of the two-channel build, were
-  not laid out again. Their earlier layouts under the 30% rule are in the
-  layout table.
+  arbiter, the refresh manager and the data path pass `make pnr-unit` and
+  `make pnr-check`, the slot packer and timing engine miss setup (above), and
+  the AXI port and the edge scheduler, and the units of the two-channel build,
+  were not laid out again, for want of time and memory on the shared machine
+  (the AXI port's detailed route took 15.6 GB). Their earlier layouts under
+  the 30% rule are in the layout table.
 - The unit lines of the queues with scheduler (40,000 server and 20,000 edge
   per subchannel) and the timing engine (9,000) are missed: the scheduler is
   52,180 (server, before the open-row change) and 26,660 (edge) per
@@ -787,6 +807,22 @@ Row hammer.
 
 Port arbitration, scheduling and the sequencer.
 
+- A capped port's aged partial write or scrub can starve when the same port's
+  lines on other subchannels use up its window. The turn then ends on the
+  port's spent flag and gives up the entries it kept, and in the next window
+  the other subchannels take the lines again before both queues have room
+  (design review, Review of the turn under the cap rotation, rows 1 and 2).
+  On the two-channel build with port 0 at `CAP_WINDOW` 64 and 8 reads of
+  port 0 open on subchannels 1 to 3, one partial write completed in 6,000
+  cycles with `CAP_LINES` 1, and the worst AW to B was 5,963 cycles with
+  `CAP_LINES` 4, against 96 with no cap, so the specification's "no port,
+  direction or the scrubber starves while aging is on" is not met once a cap
+  is on. `arb_aged_partial_cap_spread` runs the case and is listed in
+  `dv/tests/known_failures.txt`. Not fixed.
+- Before layout the two-channel arbiter misses its pin budgets by 63.4 ps
+  (`make sta-unit UNIT=cmb_port_arb BUILD_KIND=dual`, from
+  `sched_arb_rd_free` to `arb_port_rd_ready`, -60.1 ps before the turn
+  change). It was not laid out under these constraints.
 - `arb_aged_partial` counts its bound in turns of the aged heads, each
   waiting for a freed read entry and a freed write entry. It passed on all
   three builds in the `.ci/run` below. An earlier form of it, which counted
