@@ -3589,6 +3589,256 @@ task automatic test_arb_aged_partial_cap();
   drain();
 endtask
 
+// The traffic of arb_aged_partial with port 0 capped in windows of 64 cycles, while port 0 also
+// keeps AgedSpreadOpen single-line reads open at QoS 15 to subchannels 1 and up, so its own
+// reads compete with its partial write for the lines of every window. The first phase gives
+// port 0 one line per window and the second NumSc.
+//
+// Each partial write is judged from its aging, or from the start of the next window when the
+// write before it got its B in the window of its aging. The turn bound of arb_aged_partial_cap
+// holds for a window that still has a line for subchannel 0. Port 0 has lines waiting for every
+// subchannel, and a capped port starves no subchannel, so we let its lines go to the other
+// subchannels for at most NumSc whole windows before subchannel 0 is served.
+localparam int unsigned AgedSpreadWindow = 64;
+localparam int unsigned AgedSpreadOpen = 8;
+localparam int unsigned AgedSpreadPhases = 2;
+localparam int unsigned AgedSpreadLines[AgedSpreadPhases] = '{1, NumSc};
+
+function cmb_axi_burst aged_spread_read(int unsigned slot);
+  cmb_axi_burst b;
+  longint unsigned line;
+  line = cfg.line_of(1 + test_rng.range(NumSc - 2), test_rng.range(NumBg - 1), test_rng.range(3),
+                     test_rng.range(3), test_rng.range(row_lines() - 1));
+  b = line_read(0, line, 8'(8'h10 + slot));
+  b.qos = 4'hF;
+  b.lock = 1'b0;
+  return b;
+endfunction
+
+// The load and partial writes of aged_partial_run, and port 0's reads to the other subchannels
+task automatic aged_spread_run(ref cmb_axi_burst partial[$], ref cmb_axi_burst reads[$],
+                               input int unsigned cycles, output int unsigned load_done);
+  cmb_axi_burst load[MaxPorts][$];
+  cmb_axi_burst spread[AgedSpreadOpen];
+  cmb_axi_burst current;
+  bit next_write[MaxPorts];
+  foreach (next_write[p]) next_write[p] = (p % 2 == 1);
+  foreach (spread[k]) spread[k] = null;
+  load_done = 0;
+  current = null;
+  for (int c = 0; c < int'(cycles); c++) begin
+    for (int p = 1; p < int'(NumPorts); p++) begin
+      for (int k = load[p].size() - 1; k >= 0; k--)
+      if (aged_burst_done(load[p][k])) begin
+        load[p].delete(k);
+        load_done++;
+      end
+      while (load[p].size() < AgedOpen) begin
+        load[p].push_back(aged_load_burst(p, next_write[p]));
+        send(p, load[p][$]);
+        next_write[p] = !next_write[p];
+      end
+    end
+
+    foreach (spread[k])
+    if (spread[k] == null || aged_burst_done(spread[k])) begin
+      spread[k] = aged_spread_read(k);
+      reads.push_back(spread[k]);
+      send(0, spread[k]);
+    end
+
+    if (current == null || current.b_time >= 0) begin
+      int unsigned n;
+      n = partial.size();
+      current = master[0].make(1'b1, (cfg.line_of(0, 1, 1, 9, n % row_lines()) << 6) + 4 * (n % 16),
+                               1, 2, BURST_INCR, 8'h1);
+      current.compute();
+      master[0].fill_data(current, 0);
+      current.qos = 4'h0;
+      current.lock = 1'b0;
+      partial.push_back(current);
+      send(0, current);
+    end
+    @(posedge clk);
+  end
+endtask
+
+task automatic aged_spread_phase(int unsigned phase, ref cmb_axi_burst all[$],
+                                 output longint run_end);
+  cmb_axi_burst partial[$];
+  cmb_axi_burst reads[$];
+  cmb_axi_burst lines_of[$];
+  int unsigned caps[MaxPorts];
+  int unsigned per_window[longint];
+  int unsigned done_by[longint];
+  int unsigned cap_lines;
+  int unsigned window;
+  int unsigned load_done;
+  int unsigned judged;
+  int unsigned held;
+  int unsigned open;
+  int unsigned unplaced;
+  int unsigned most;
+  int unsigned reads_done;
+  longint sum;
+  longint first;
+  longint worst;
+  longint worst_limit;
+  longint begun;
+  string counts;
+  window = AgedSpreadWindow;
+  cap_lines = AgedSpreadLines[phase];
+  foreach (caps[p]) caps[p] = 0;
+  caps[0] = cap_lines;
+  program_arbiter(AgedLimit, window, caps);
+
+  // WINDOW is in force from the cycle after the write's access cycle, and the first window
+  // starts in the cycle after that
+  first = apb.access_cycle + 2;
+  aged_spread_run(partial, reads, AgedCycles, load_done);
+  run_end = cycle;
+
+  // The caps stay on through the drain, so that every line is counted against them
+  drain();
+  foreach (caps[p]) caps[p] = 0;
+  program_arbiter(AgedLimit, 0, caps);
+
+  // AW to B of each partial write
+  worst = 0;
+  worst_limit = 0;
+  judged = 0;
+  held = 0;
+  open = 0;
+  foreach (partial[i]) begin
+    longint from;
+    longint granted;
+    longint limit;
+    if (partial[i].b_time < 0) begin
+      open++;
+      continue;
+    end
+    if (partial[i].b_time - partial[i].addr_time > worst) worst = partial[i].b_time - partial[i].addr_time;
+    from = partial[i].addr_time + AgeToHead + AgedLimit;
+    if (i > 0) begin
+      longint next_start;
+      next_start = first + ((partial[i-1].b_time - first) / window + 1) * window + 1;
+      if (from < next_start) begin
+        from = next_start;
+        held++;
+      end
+    end
+    granted = aged_grant_by(from, NumSc - 1);
+    if (granted < 0) continue;
+    limit = granted + NumSc * window + AgeGrantToB;
+    judged++;
+    if (limit - partial[i].addr_time > worst_limit) worst_limit = limit - partial[i].addr_time;
+    check(partial[i].b_time <= limit, $sformatf(
+          "CAP_LINES %0d, partial write %0d: AW at %0d, judged from %0d, B at %0d (%0d cycles after AW), bound %0d (%0d cycles after AW)",
+          cap_lines, i, partial[i].addr_time, from, partial[i].b_time,
+          partial[i].b_time - partial[i].addr_time, limit, limit - partial[i].addr_time));
+  end
+  check(open == 0, $sformatf("CAP_LINES %0d: %0d partial writes got no B", cap_lines, open));
+
+  // Port 0 lines per window. A line is granted after its AW or AR handshake and before its B or
+  // first R, and a partial write no earlier than AgeGrantToB cycles before its B. Every line
+  // that completes before the end of window k was granted in windows 0 to k, and a line whose
+  // whole span lies a cycle clear of the edges of one window is counted in that window.
+  foreach (partial[i]) lines_of.push_back(partial[i]);
+  reads_done = 0;
+  foreach (reads[i])
+  if (reads[i].first_r_time >= 0) begin
+    lines_of.push_back(reads[i]);
+    reads_done++;
+  end
+  unplaced = 0;
+  begun = 0;
+  foreach (lines_of[i]) begin
+    longint done_at;
+    longint low;
+    longint high;
+    longint k;
+    done_at = lines_of[i].write ? lines_of[i].b_time : lines_of[i].first_r_time;
+    if (done_at < 0) continue;
+    low = lines_of[i].addr_time + 1;
+    if (lines_of[i].write && done_at - AgeGrantToB > low) low = done_at - AgeGrantToB;
+    high = done_at - 1;
+    k = (done_at - 1 - first) / window;
+    done_by[k] = done_by.exists(k) ? done_by[k] + 1 : 1;
+    if (k + 1 > begun) begun = k + 1;
+    k = (low - first) / window;
+    if (low - 1 >= first + k * window && high + 1 < first + (k + 1) * window)
+      per_window[k] = per_window.exists(k) ? per_window[k] + 1 : 1;
+    else unplaced++;
+  end
+  counts = "";
+  most = 0;
+  sum = 0;
+  for (longint k = 0; k < begun; k++) begin
+    int unsigned lines;
+    lines = per_window.exists(k) ? per_window[k] : 0;
+    if (lines > most) most = lines;
+    if (k < 12) counts = {counts, $sformatf(" %0d", lines)};
+    check(lines <= cap_lines, $sformatf("window %0d from cycle %0d: port 0 granted %0d lines, cap %0d",
+                                        k, first + k * window, lines, cap_lines));
+    sum += done_by.exists(k) ? done_by[k] : 0;
+    check(sum <= (k + 1) * cap_lines, $sformatf(
+          "%0d port 0 lines done by the end of window %0d (cycle %0d), cap %0d per window", sum, k,
+          first + (k + 1) * window, cap_lines));
+  end
+
+  $display("arb_aged_partial_cap_spread, CAP_LINES %0d: %0d partial writes, worst AW to B %0d cycles, %0d judged (%0d from a window start), largest bound %0d cycles, %0d load bursts done",
+           cap_lines, partial.size(), worst, judged, held, worst_limit, load_done);
+  $display("arb_aged_partial_cap_spread, CAP_LINES %0d: %0d port 0 reads done, port 0 lines in the first windows from cycle %0d:%s, most in one window %0d, %0d windows, %0d lines not placed in one window",
+           cap_lines, reads_done, first, counts, most, begun, unplaced);
+  check(judged >= 1, $sformatf("scenario not reached: CAP_LINES %0d, no partial write judged",
+                               cap_lines));
+  check(reads_done * 2 >= AgedCycles / window, $sformatf(
+        "scenario not reached: CAP_LINES %0d, %0d port 0 reads done in %0d windows", cap_lines,
+        reads_done, AgedCycles / window));
+  foreach (partial[i]) all.push_back(partial[i]);
+endtask
+
+task automatic test_arb_aged_partial_cap_spread();
+  cmb_axi_burst partial[$];
+  int unsigned caps[MaxPorts];
+  int unsigned scrub_addr;
+  int unsigned scrub_due;
+  longint start;
+  longint run_end;
+  cfg.capacity = 64'd1 << 20;
+  sb.mem.capacity = cfg.capacity;
+  cfg.ref_enable = 1'b0;
+  bring_up();
+  aged_rdata.delete();
+  wr_log[0].delete();
+  aged_rdata_on = 1'b1;
+  wr_log_on = 1'b1;
+  apb.write(RegScrubCtrl, (AgedScrubInterval << 16) | 1);
+  start = cycle;
+
+  for (int phase = 0; phase < int'(AgedSpreadPhases); phase++) begin
+    aged_spread_phase(phase, partial, run_end);
+    if (phase == 0) begin
+      apb.read(RegScrubAddr, scrub_addr);
+      scrub_due = aged_scrub_due(start, run_end, NumSc - 1);
+      $display("arb_aged_partial_cap_spread: SCRUB_ADDR %0d after %0d cycles, at least %0d due",
+               scrub_addr, run_end - start, scrub_due);
+      check(scrub_addr >= scrub_due, $sformatf(
+            "scrubber at line %0d after %0d cycles, at least %0d due", scrub_addr, run_end - start,
+            scrub_due));
+    end
+  end
+  aged_rdata_on = 1'b0;
+  wr_log_on = 1'b0;
+  apb.write(RegScrubCtrl, AgedScrubInterval << 16);
+  foreach (caps[p]) caps[p] = 0;
+  program_arbiter(0, 0, caps);
+
+  // Read back of the partial lines
+  foreach (partial[i]) send(0, line_read(0, partial[i].addr >> 6, 8'h2));
+  drain();
+endtask
+
 // Same-ID reads split across subchannels, with the arbiter and a reordering scheduler between
 // them: bursts of one ID whose lines alternate subchannels, on rows kept busy on one side
 task automatic test_same_id_split();
@@ -3654,5 +3904,6 @@ endtask
 `CMB_SCHED_TEST("arb_aging", test_arb_aging())
 `CMB_SCHED_TEST("arb_aged_partial", test_arb_aged_partial())
 `CMB_SCHED_TEST("arb_aged_partial_cap", test_arb_aged_partial_cap())
+`CMB_SCHED_TEST("arb_aged_partial_cap_spread", test_arb_aged_partial_cap_spread())
 `CMB_SCHED_TEST("arb_cap", test_arb_cap())
 `CMB_SCHED_TEST("same_id_split", test_same_id_split())
