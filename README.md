@@ -811,16 +811,18 @@ Port arbitration, scheduling and the sequencer.
   `NumSc`, while port 0 also keeps 8 single-line reads open at QoS 15 to
   the other subchannels. It allows each partial write the turn bound of
   `arb_aged_partial_cap` plus `NumSc` windows, because the specification
-  says that a capped port starves no subchannel. On the server build, seed 1,
-  it fails. With `CAP_LINES` 1 port 0 got 2 partial writes in 6,000 cycles,
+  says that a capped port starves no subchannel. It fails on the server build,
+  seed 1. With `CAP_LINES` 1 port 0 got 2 partial writes in 6,000 cycles,
   the worst 6,526 cycles from AW to B against a bound of 367, and the second
   went in only after its reads stopped. With `CAP_LINES` 2 it got 3, worst
-  6,078 against 354. The cap was never overshot. The rules of Bandwidth caps
-  allow this. With one line left the rotation allows one subchannel per
-  cycle, a 64-cycle window starts at the same point of the rotation every
-  time, and the turn ends when the line goes to a read, so the sentence that
-  no subchannel is starved does not hold for this traffic. It is listed in
-  `dv/tests/known_failures.txt`.
+  6,078 against 354. On the two-channel build, seed 1, `CAP_LINES` 1 gave 1
+  partial write, 6,533 cycles against 720, and `CAP_LINES` 4 gave 3, worst
+  3,314 against 659. The cap was never overshot on either build. The rules
+  of Bandwidth caps allow this. With one line left the rotation allows one
+  subchannel per cycle, a 64-cycle window starts at the same point of the
+  rotation every time, and the turn ends when the line goes to a read, so
+  the sentence that no subchannel is starved does not hold for this
+  traffic. It is listed in `dv/tests/known_failures.txt`.
 - The sequencer reads `POWER_TIM.PD` and `POWER_TIM.CSSR` in the cycle the
   PDE or SRE is placed. A `POWER_TIM` write accepted one or two cycles before
   that command would then apply its new value, where Timing and occupancy
