@@ -812,13 +812,22 @@ Port arbitration, scheduling and the sequencer.
   port's spent flag and gives up the entries it kept, and in the next window
   the other subchannels take the lines again before both queues have room
   (design review, Review of the turn under the cap rotation, rows 1 and 2).
-  On the two-channel build with port 0 at `CAP_WINDOW` 64 and 8 reads of
-  port 0 open on subchannels 1 to 3, one partial write completed in 6,000
-  cycles with `CAP_LINES` 1, and the worst AW to B was 5,963 cycles with
-  `CAP_LINES` 4, against 96 with no cap, so the specification's "no port,
-  direction or the scrubber starves while aging is on" is not met once a cap
-  is on. `arb_aged_partial_cap_spread` runs the case and is listed in
-  `dv/tests/known_failures.txt`. Not fixed.
+  With one line left the rotation allows one subchannel per cycle, and a
+  64-cycle window starts at the same point of the rotation every time, so
+  the rules of Bandwidth caps allow this, and the sentences that no
+  subchannel is starved of a capped port and that no port, direction or the
+  scrubber starves while aging is on do not hold once a cap is on.
+  `arb_aged_partial_cap_spread` runs the traffic of `arb_aged_partial` with
+  port 0 capped at `CAP_WINDOW` 64, first with `CAP_LINES` 1 and then with
+  `NumSc`, while port 0 also keeps 8 single-line reads open at QoS 15 to the
+  other subchannels, and allows each partial write the turn bound of
+  `arb_aged_partial_cap` plus `NumSc` windows. On seed 1 it fails on the
+  server build (`CAP_LINES` 1: 2 partial writes in 6,000 cycles, the worst
+  6,526 cycles from AW to B against a bound of 367, `CAP_LINES` 2: 3, worst
+  6,078 against 354) and on the two-channel build (`CAP_LINES` 1: 1 partial
+  write, 6,533 against 720, `CAP_LINES` 4: 3, worst 3,314 against 659). The
+  cap was never overshot. It was not run on the edge build before its listing
+  in `dv/tests/known_failures.txt`. Not fixed.
 - Before layout the two-channel arbiter misses its pin budgets by 63.4 ps
   (`make sta-unit UNIT=cmb_port_arb BUILD_KIND=dual`, from
   `sched_arb_rd_free` to `arb_port_rd_ready`, -60.1 ps before the turn
