@@ -244,7 +244,9 @@ every `NumSc`. Each partial write is judged from its aging, or from the start
 of the next window when its own has no line left, against the bound of
 `arb_aged_partial` with `NumSc` - 1 rotation cycles added to each grant.
 No window may hold more than one line of port 0, and the `SCRUB_ADDR` of the
-first phase is judged as before. `rh_rfm_dec_one` sets `RFM_THRESH` 8 with `RFM_DEC` 1 and
+first phase is judged as before. `arb_aged_partial_cap_spread` adds reads of port 0
+to the other subchannels under 64-cycle windows, and allows each partial
+write that bound plus `NumSc` windows. `rh_rfm_dec_one` sets `RFM_THRESH` 8 with `RFM_DEC` 1 and
 `REF_DEC` 0, and reads two rows of one bank in turn, one read at a time, 48
 reads in each of four settings (RFMAB and RFMSB under all-bank refresh, then
 both under same-bank refresh). The specification bounds the RFM but not the
