@@ -334,7 +334,9 @@ now a pick field that it only passes on, which the shares 0.08 and 0.09 give
 30 ps, and the timing engine's the query that comes back as the legality
 answer, so the loop as split over the three units is about 23 ps short after
 layout. The README's layout table gives all eight figures of each run. The
-AXI port and the scheduler have not been laid out under these constraints.
+edge scheduler passes every figure after clock tree synthesis, but its
+detailed route was killed for memory, and the AXI port has not been laid out
+under these constraints.
 
 The runs below were made earlier, with the block rule on every unit pin and
 untimed reset pins, and were judged on setup at WC and hold at BC only. All

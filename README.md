@@ -332,21 +332,20 @@ Unless a row says otherwise, these figures come from the run of `.ci/run` on
 a clean clone of commit 4814b65 with an empty HOME (8,012 checks passed, 0
 failed). The release's own figures, where they differ, follow in parentheses.
 
-The last `.ci/run` ran on a clean clone of commit 1148d85, which has the RTL,
-checkers and tests of the port arbiter's turn, the deferred RFM request, the
-page timers, the per-slot registers and the DRAM reset request, with an empty
-HOME, while unit layouts and a flat synthesis shared the machine. It gave
-8,031 checks passed and 3 failed in 3,040 s. The three failures are one run,
-`read_batch_cap_one` on the two-channel build ("scenario not reached", see
-Known issues), counted by `make test`, by `make coverage` and by the whole
-run, and the known-failure list now names it. The other 207 top-level runs
-passed (64 on server, 64 on edge, 79 on the two-channel build). Coverage was
-97.2% of 2,301 lines and 93.1% of 1,055 arms on server and on edge, 97.5% of
-2,327 lines and 93.0% of 1,062 arms on the two-channel build, with 40 of 40
-cover points. `make formal` passed 10 of 10 in 311 s, and the mutant shares
-gave ECC 7 killed, registers 4 killed and 2 equivalent (41 rows, after the
-row whose line the DRAM reset request removed left the table), scheduler 5
-killed and 1 equivalent, and top level 11 killed, 1 equivalent and 2 waived.
+The last `.ci/run` ran on a clean clone of commit 320d7f1, which has the
+arbiter's turn kept through the cap rotation, the page timers' restart on the
+command list and the placement-loop restructure, with an empty HOME, while a
+unit layout, flat syntheses and gate-level builds shared the machine. It gave
+8,037 checks passed and 0 failed in 3,224 s. The top level ran 213 runs
+without a failure, and 4 known failures: `arb_aged_partial_cap_spread` on all
+three builds, and `read_batch_cap_one` on the two-channel build (Known
+issues). Coverage was 97.3% of 2,336 lines and 93.3% of 1,075 arms on server
+and on edge, and 97.5% of 2,362 lines and 93.3% of 1,082 arms on the
+two-channel build, with 40 of 40 cover points. `make formal` passed 10 of 10
+in 382 s. The mutant shares gave ECC 7 killed, registers 4 killed and 2
+equivalent, scheduler 5 killed and 1 equivalent, and top level 11 killed, 1
+equivalent and 2 waived. The later commits change only the README and
+`doc/physical.rst`.
 
 | measurement | figure | make target |
 |---|---|---|
@@ -500,8 +499,9 @@ both proven equivalent at the unit ports with Yosys `equiv_induct`). The
 first timing engine run's detailed route was killed twice by the
 out-of-memory killer while other jobs filled the machine, and its remaining
 steps were run again from the same work folder, and so was the data path's,
-once. The AXI port and the edge scheduler, and the two-channel units, were
-not laid out under these constraints. Figures in ps, slack of the routed
+once. The edge scheduler's run on 2ed504e stopped in detailed routing, and
+the AXI port and the two-channel units were not laid out under these
+constraints. Figures in ps, slack of the routed
 design.
 
 | unit (server), run | result | nets routed | DRC | setup WC | setup BC | hold WC | hold BC | recovery WC / BC | removal WC / BC | cells | run time | peak memory |
@@ -517,6 +517,7 @@ design.
 | slot packer, second, placements worked out for every outcome of the earlier pick | fail, setup at WC | 4,225 of 4,225 | 0 | -21.3 | +2.3 | +34.5 | +18.5 | +1,938.5 / +2,028.8 | +49.6 / +23.4 | 4,021 | 14 min | 2.8 GB |
 | port arbiter, second, turn kept through the cap rotation | pass | 5,725 of 5,725 | 0 | +40.2 | +228.2 | +48.7 | +22.4 | +1,678.5 / +1,890.7 | +65.8 / +26.8 | 4,985 | 15 min | 2.8 GB |
 | data path, first, detailed route continued from its global route after an out-of-memory kill | pass | 21,804 of 21,804 | 0 | +199.3 | +377.4 | +48.0 | +8.4 | +1,587.9 / +1,824.5 | +130.3 / +45.5 | 18,297 | 75 min | 11.1 GB |
+| queues and scheduler (edge), first, on commit 2ed504e | stopped: global route with no overflow, detailed route killed by the out-of-memory killer in its third pass (about 3,000 violations left, 12.6 GB) while `.ci/run` and the gate-level builds ran; figures after clock tree synthesis (`make pnr-stage`) | 0 of 30,964 | not run | +20.5 | +118.8 | +44.3 | +19.9 | +1,328.8 / +1,693.9 | +44.3 / +43.4 | 30,516 | 19 min to global route | 1.2 GB to global route |
 
 The runs below were made with every unit pin at 30% of the period and untimed
 reset pins, and were judged on setup at WC and hold at BC only. Their reports
@@ -705,13 +706,15 @@ Misses against the requirements and the unit lines.
   are the ones left at -1.6 ps. Closing it needs the query fields to reach the
   timing engine without passing through the packer, or a pipeline stage in
   the loop, neither of which was made. The edge scheduler, the third unit of
-  the loop, was not laid out under these constraints.
+  the loop, passes all eight figures after clock tree synthesis (+20.5 ps of
+  setup at WC) but its detailed route was killed by the out-of-memory killer,
+  so it has no routed figures.
 - `make pnr` has not run as one command, which would take about six hours.
   Under the current constraints the registers, init and power, the port
   arbiter, the refresh manager and the data path pass `make pnr-unit` and
-  `make pnr-check`, the slot packer and timing engine miss setup (above), and
-  the AXI port and the edge scheduler, and the units of the two-channel build,
-  were not laid out again, for want of time and memory on the shared machine
+  `make pnr-check`, the slot packer and timing engine miss setup (above), the
+  edge scheduler's detailed route was killed (above), and the AXI port and
+  the units of the two-channel build were not laid out again, for want of time and memory on the shared machine
   (the AXI port's detailed route took 15.6 GB). Their earlier layouts under
   the 30% rule are in the layout table.
 - The unit lines of the queues with scheduler (40,000 server and 20,000 edge
@@ -752,7 +755,9 @@ Misses against the requirements and the unit lines.
   test` now set the time together with the top-level mutants. The two-channel
   list can be split out of CI (`TB_DUAL_SPLIT=1`, `make test-dual-rest`), but
   that was not measured, because the mutant lane ends at about the same time
-  and would also have to shrink. After these attempts this is listed.
+  and would also have to shrink. After these attempts this is listed. The
+  last two runs, made while layouts and syntheses shared the machine, took
+  3,040 s and 3,224 s (Measured results).
 
 Row hammer.
 
@@ -833,8 +838,8 @@ Port arbitration, scheduling and the sequencer.
   6,526 cycles from AW to B against a bound of 367, `CAP_LINES` 2: 3, worst
   6,078 against 354) and on the two-channel build (`CAP_LINES` 1: 1 partial
   write, 6,533 against 720, `CAP_LINES` 4: 3, worst 3,314 against 659). The
-  cap was never overshot. It was not run on the edge build before its listing
-  in `dv/tests/known_failures.txt`. Not fixed.
+  cap was never overshot. It fails on the edge build too (`.ci/run`), and is
+  listed in `dv/tests/known_failures.txt` for every build. Not fixed.
 - Before layout the two-channel arbiter misses its pin budgets by 63.4 ps
   (`make sta-unit UNIT=cmb_port_arb BUILD_KIND=dual`, from
   `sched_arb_rd_free` to `arb_port_rd_ready`, -60.1 ps before the turn
