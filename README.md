@@ -420,6 +420,7 @@ plain polarity.
 | server, two-channel work | 189,823 | 115 | below 250,000 | `make synth-server` |
 | two-channel | 417,131 | 381 | below 500,000 | `make synth-dual` |
 | edge, commit e493ffe | 125,521 | 73 | below 130,000 | `make synth-edge` |
+| edge, current RTL (commit 2ed504e) | 126,795 | 73 | below 130,000 | `make synth-edge` |
 | server, current RTL (commit 2ed504e) | 194,182 | 115 | below 250,000 | `make synth-server` |
 
 The two rows of the widened package ran on the commit that widened the port
@@ -472,6 +473,7 @@ signed off after clock tree synthesis in `make pnr`.
 | edge, two-channel work | +683.4 ps | `paddr[7]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
 | server, two-channel work | +644.8 ps | `paddr[5]` to `pslverr` | -1.9 ps, the same path | `make sta-server` |
 | edge, commit e493ffe | +713.8 ps | `pstrb[1]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
+| edge, current RTL (commit 2ed504e) | +599.8 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
 | server, current RTL (commit 2ed504e) | +624.8 ps | a register flop to `s_axi_arready[0]` | -1.9 ps, the same path | `make sta-server` |
 | two-channel | +459.6 ps | `s_axi_rready[5]` to the read return's `out_slot_q[3]` in port 5 | -1.9 ps, the same path as the other builds | `make sta-dual` |
 
@@ -577,8 +579,8 @@ The gate-level checks of the first three rows ran on the flat netlists that
 `make synth-<build>` wrote from commit fd56d71, before the repairs of the
 arbiter, the page timers, the RFM request, the slot registers and the DRAM
 reset request, with the testbench of commit 6c9080f. The edge row of commit
-e493ffe has those repairs, and the server row of commit 2ed504e also has the
-arbiter's turn kept through the cap rotation, the page timers' restart on the
+e493ffe has those repairs, and the edge and server rows of commit 2ed504e also have
+the arbiter's turn kept through the cap rotation, the page timers' restart on the
 command list and the placement-loop restructure. Its RTL is the current one.
 The two-channel netlist was not synthesized again. The cells are those that `make synth-<build>` prints for the
 netlist, SRAM and register-file macros excluded.
@@ -589,6 +591,7 @@ netlist, SRAM and register-file macros excluded.
 | server | 189,823 cells, 115 macros | pass, 200 cycles after reset | pass, 708 cycles, no DIMM violation |
 | two-channel | 417,131 cells, 381 macros | pass, 200 cycles after reset | pass, 759 cycles, no DIMM violation on any subchannel |
 | edge, commit e493ffe | 125,521 cells, 73 macros | pass, 200 cycles after reset | pass, 684 cycles, no DIMM violation |
+| edge, commit 2ed504e | 126,795 cells, 73 macros | pass, 200 cycles after reset | pass, 684 cycles, no DIMM violation |
 | server, commit 2ed504e | 194,182 cells, 115 macros | pass, 200 cycles after reset | pass, 708 cycles, no DIMM violation |
 
 The netlists of the release RTL (122,295 and 189,603 cells) had passed both
