@@ -39,13 +39,16 @@ slow corner and positive hold slack at the fast corner, with every unit pin
 given 30% of the period. The layout check now judges setup, hold, recovery and
 removal at both corners, with timed unit resets and pin budgets whose two
 sides add up to the period on every net between units (`doc/physical.rst`).
-Under those, the registers pass, and the timing engine and slot packer miss
-setup on the placement loop (see the layout table and Known issues). What is
+Under those, the registers, init and power, the port arbiter, the refresh
+manager and the data path pass, and the timing engine (-1.6 ps) and slot
+packer (-21.3 ps) miss setup on the placement loop after two attempts (see
+the layout table and Known issues). What is
 missed is listed under Known issues.
 
 The two-channel build, the first item of the later work, is in RTL and
 tested at the top level. Its sixteen own tests and every other top-level
-test run on it, and all passed in the `.ci/run` below. It meets the
+test run on it, and all passed in the `.ci/run` below except the two listed
+as known failures. It meets the
 performance targets over four subchannels in the same tests, with a patrol
 scrub interval of its own. Its first five random tests pass on 20 seeds,
 while `random_rfm` fails on some seeds of every build (see Known issues). Its
