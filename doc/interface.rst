@@ -1115,10 +1115,10 @@ at 2, past the limit, which the testbench's DIMM model reports.
 Self-refresh and power-down
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The interval counter and the debt stand still from the SRE on a subchannel's
-slots until tXS after its SRX, and counting then resumes where it stopped,
-because the device keeps its own count of postponed refreshes unchanged while
-it refreshes itself. No refresh and no RFM is requested in self-refresh.
+The interval counter and the debt stand still from the cycle before the SRE is
+on a subchannel's ``phy_slot`` until tXS after its SRX, and counting then
+resumes where it stopped, because the device keeps its own count of postponed
+refreshes unchanged while it refreshes itself. No refresh and no RFM is requested in self-refresh.
 Self-refresh is entered only when the debt of every subchannel is below
 ``POSTPONE`` and no same-bank round is partly done, so an exit can never take
 the debt past its limit. An owed refresh ends power-down.
@@ -1601,7 +1601,7 @@ power-down as soon as it is idle again with no refresh owed, because the idle
 count has kept its value.
 
 In self-refresh the device refreshes itself, so the refresh interval and the
-debt of each subchannel stand still from the cycle in which SRE is on its
+debt of each subchannel stand still from the cycle before the SRE is on its
 ``phy_slot`` until the hold is released after SRX, that is up to and including
 cycle q + max(1, ceil(tXS / 8)) when the last SRX is on ``phy_slot`` in cycle
 q. After the exit the controller owes exactly what it owed at entry, and the
