@@ -388,36 +388,37 @@ good by heads that need one entry each. The turn belongs to the first aged head
 in the order of rule 4, counted from the head after the one whose turn ended
 last (from port 0's read head after reset). The head with the turn keeps one
 free entry of each queue it needs: another head may go into that queue only
-while it has at least two free entries. The turn ends when its head is
-granted, or in a cycle in which its port has no lines left in the bandwidth
-window (L of 0 or below, see Bandwidth caps), and passes on at once. It does
-not end in the cycles in which the rotation of the last lines alone holds its
-port off the subchannel (L between 1 and N - 1, N being the number of
-subchannels), and the head keeps its entries in those cycles too. A port that
-has used up its window therefore keeps no entry from other ports. As a result:
+while it has at least two free entries. The turn ends when its head is granted,
+and passes on at once. While its port is capped the head keeps the turn and its
+entries, also after its port has used up the window, and the bandwidth caps
+keep one of the port's lines for each subchannel on which the port holds a
+turn (see Bandwidth caps). As a result:
 
 * the head with the turn is granted in the first cycle in which its port may
-  be granted on that subchannel and its queues have a free entry, unless its
-  port runs out of lines first,
-* an aged head whose port has lines left gets the turn after at most
-  2 x ``NumPorts`` other turns have ended,
+  be granted on that subchannel and its queues have a free entry,
+* once its queues have a free entry, a head with the turn whose port is capped
+  is granted by the first cycle of the first window whose rotation starts at
+  its subchannel, so within N windows (N being the number of subchannels),
+* an aged head gets the turn after at most 2 x ``NumPorts`` other turns have
+  ended,
 
-so no port, direction or the scrubber starves while aging is on. For example,
-with port 0's partial write aged and holding the turn, a read entry that frees
-while the write queue is full stays free, and the other ports' reads take only
-the entries that free after it. When a write entry frees too, the partial write
-goes. Under the rotation the head with the turn can hold a free entry for up
-to N - 1 cycles before a cycle in which its port may go, and only spare
-entries go to other heads meanwhile. With two subchannels and port 0 down to
-its last line, for example, an aged partial write of port 0 that has the turn
-on subchannel 0 keeps its read and write entries through the odd cycles and
-is granted in the first even cycle in which both queues have a free entry,
-unless another line of port 0, on either subchannel, takes the last line
-first. A
-scrub request that the scrubber withdraws while it has the turn (see Patrol
-scrub) still keeps its entries in that cycle. With aging off, a partial write
-or scrub can wait as long as other heads keep one of its queues full, whatever
-their QoS.
+so no port, direction or the scrubber starves while aging is on, with or
+without caps. For example, with port 0's partial write aged and holding the
+turn, a read entry that frees while the write queue is full stays free, and the
+other ports' reads take only the entries that free after it. When a write entry
+frees too, the partial write goes. A turn whose port is capped keeps its
+entries until the port's next line, so a capped port can hold one entry of
+each queue and the turn of one subchannel for up to N windows, and the other
+ports' aged heads there wait that long for the turn. With two subchannels,
+``CAP_LINES`` 1 for port 0 and port 0's own reads waiting for subchannel 1, an
+aged partial write of port 0 that has the turn on subchannel 0 keeps its read
+and write entries, and port 0's reads on subchannel 1 get no line while the
+turn stands and subchannel 1 holds no turn of port 0. The write is granted in
+the first cycle of its window in which subchannel 0 is allowed and both queues
+have a free entry. A scrub request that the scrubber withdraws while it has the
+turn (see Patrol scrub) still keeps its entries in that cycle. With aging off,
+a partial write or scrub can wait as long as other heads keep one of its queues
+full, whatever their QoS.
 
 As an example, take the server build with ``AGE_LIMIT`` = 64. Port 0's read
 head has QoS 15 and has waited 3 cycles, port 1's write head has QoS 2 and has
@@ -482,36 +483,59 @@ its FIFOs, so a capped port stops accepting new bursts only when its return
 slots, write buffer or FIFOs fill.
 
 Several arbiters can grant one port in the same cycle, so the last lines of a
-window are shared out by a rotation. Let L be the lines that port p has left at
-the start of cycle c, which is ``LINES[p]`` less the lines granted to p in the
-earlier cycles of the window, and let N be the number of subchannels. Which
-arbiters may grant p in cycle c follows from L alone:
+window are shared out by a rotation, which also keeps lines for the port's
+turns. Let L be the lines that port p has left at the start of cycle c, which
+is ``LINES[p]`` less the lines granted to p in the earlier cycles of the
+window, N the number of subchannels, r the rotation position of cycle c, and K
+the number of subchannels whose arbiter gave its turn (see Port arbitration) to
+a head of port p in cycle c - 1. Subchannel s lies at distance (s - r) mod N
+from the rotation position. Which arbiters may grant p in cycle c follows from
+these alone:
 
 * With L of N or more, every arbiter may.
-* With L between 1 and N - 1, only the arbiters of the L subchannels c mod N,
-  (c + 1) mod N, ... , (c + L - 1) mod N may, that is those of the subchannels
-  s with (s - c) mod N below L.
+* With L between 1 and N - 1, the arbiter of a subchannel counted in K may
+  when its distance is below L, and any other arbiter when its distance is
+  below L - K.
 * With L of 0 or below (after ``LINES[p]`` was lowered), none may until the
   next window starts.
 
-The rotation advances every cycle, whether or not the port was granted, and c
-is the cycle number defined under Top-level ports. Each arbiter grants at most
-one line per cycle, so the window never overshoots, and while L is above zero
-every subchannel is allowed in at least one of any N consecutive cycles, so no
-subchannel is starved of a capped port. An aged head of the port that has the
-turn on a subchannel keeps it through the cycles in which the rotation holds
-the port off (see Port arbitration). With two subchannels and one line
-left, subchannel 0 may take it in even cycles and subchannel 1 in odd ones. As
-an example in the two-channel build, take ``LINES[p]`` = 6 and a port with
-lines waiting for all four subchannels from cycle 100, the first of a window.
-All four arbiters grant it in cycle 100. In cycle 101, with two lines left,
-only subchannels 1 and 2 may, and if subchannel 2's queue is full only
-subchannel 1 does. With one line left, only subchannel 2 may take it in cycle
-102, only subchannel 3 in cycle 103, only subchannel 0 in cycle 104, and so on
-until one of them does.
+The rotation position is (k + j) mod N in cycle j of window k, both counted
+from 0, with the windows counted from the first one after ``WINDOW`` last
+became nonzero. It advances every cycle, whether or not the port was granted,
+and each window starts one subchannel further on than the window before it,
+whatever its length. Each arbiter grants at most one line per cycle and at most
+L arbiters may grant p, so the window never overshoots. The subchannels that
+hold a turn of p share the last lines among themselves, and the others take no
+more than L - K of them, so a head with the turn is not passed by its own
+port's lines elsewhere. In the first cycle of a window the subchannel at
+distance 0 may take a line, so a head that may go in every cycle in which its
+port is allowed on its subchannel, and wins there, is granted by the first
+cycle of the first window whose rotation starts at its subchannel, that is
+within N windows. This holds for the head with the turn once its queues have a
+free entry, and for any head while no subchannel holds a turn of its port,
+which is always the case with aging off.
 
-A cap holds back only its own port. The other ports are granted as if the
-capped port offered no more than the lines it is granted, so together they
+With two subchannels and one line left, for example, a subchannel with no turn
+of the port may take it in the cycles whose rotation position is its own index
+while the other subchannel holds no turn of the port, and never while it does.
+Take ``CAP_WINDOW`` 64, ``CAP_LINES`` 1 for port 0 and aging off, with port 0
+keeping reads waiting for subchannel 1 from the first cycle of window 0, and a
+single write of port 0 reaching its FIFO head for subchannel 0 in window 0.
+Window 0 starts at subchannel 0, which has nothing of port 0 in that cycle, and
+subchannel 1 takes the line in the next. Window 1 starts at subchannel 1, so a
+read takes its line, and window 2 starts at subchannel 0, whose write is
+granted in the first cycle of the window. As an example in the two-channel
+build, take ``LINES[p]`` = 6, aging off and a port with lines waiting for all
+four subchannels from cycle 100, the first of a window whose rotation starts
+at subchannel 0. All four arbiters grant it in cycle 100. In cycle 101, with
+two lines left, only subchannels 1 and 2 may, and if subchannel 2's queue is
+full only subchannel 1 does. With one line left, only subchannel 2 may take it
+in cycle 102, only subchannel 3 in cycle 103, only subchannel 0 in cycle 104,
+and so on until one of them does.
+
+A cap holds back only its own port, apart from the entries and the turn that
+a capped head with the turn keeps (see Port arbitration). The other ports are
+granted as if the capped port offered no more than the lines it is granted, so together they
 take what the subchannels leave, up to what they reach with the capped port
 idle. Their own limits still apply. In the edge build, for example, port 1 with
 port 0 capped takes no more than its 32 outstanding reads allow on its own,
@@ -1118,10 +1142,10 @@ Self-refresh and power-down
 The interval counter and the debt stand still from the cycle before the SRE is
 on a subchannel's ``phy_slot`` until tXS after its SRX, and counting then
 resumes where it stopped, because the device keeps its own count of postponed
-refreshes unchanged while it refreshes itself. No refresh and no RFM is requested in self-refresh.
-Self-refresh is entered only when the debt of every subchannel is below
-``POSTPONE`` and no same-bank round is partly done, so an exit can never take
-the debt past its limit. An owed refresh ends power-down.
+refreshes unchanged while it refreshes itself. No refresh and no RFM is
+requested in self-refresh. Self-refresh is entered only when the debt of every
+subchannel is below ``POSTPONE`` and no same-bank round is partly done, so an
+exit can never take the debt past its limit. An owed refresh ends power-down.
 
 Activation counters
 ~~~~~~~~~~~~~~~~~~~

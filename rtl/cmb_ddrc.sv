@@ -92,8 +92,7 @@ module cmb_ddrc
   logic                                            por_sync_n;
   logic                                            ctrl_rst_n;
   cmb_cfg_t                                        regs_cfg;
-  logic             [           1:0]               cycle_count_q;
-  logic                                            cycle_parity;
+  logic                                            cycle_parity_q;
 
   // Port side
   cmb_port_req_t    [  NumPorts-1:0][   NumSc-1:0] port_arb_rd_req;
@@ -117,7 +116,7 @@ module cmb_ddrc
   cmb_fetch_req_t   [     NumSc-1:0][NumPorts-1:0] sc_fetch_req;
   cmb_ret_t         [     NumSc-1:0]               sc_ret;
   logic             [     NumSc-1:0][NumPorts-1:0] cap_arb_capped;
-  logic             [  NumPorts-1:0]               cap_arb_spent;
+  logic             [     NumSc-1:0][NumPorts-1:0] arb_cap_turn;
   cmb_fetch_data_t  [     NumSc-1:0][NumPorts-1:0] sc_fetch_data;
 
   // Command list and status
@@ -189,16 +188,11 @@ module cmb_ddrc
       .rst_sync_n(por_sync_n)
   );
 
-  // Cycle count for the write fetch rule and the cap rotation
+  // Cycle parity for the write fetch rule
   always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      cycle_count_q <= '0;
-    end else begin
-      cycle_count_q <= cycle_count_q + 1'b1;
-    end
+    if (!rst_sync_n) cycle_parity_q <= 1'b0;
+    else cycle_parity_q <= !cycle_parity_q;
   end
-
-  assign cycle_parity = cycle_count_q[0];
 
   // Ports
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
@@ -293,11 +287,10 @@ module cmb_ddrc
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .cfg             (regs_cfg),
-      .cycle_count     (cycle_count_q),
       .arb_cap_rd_grant(sc_rd_ready),
       .arb_cap_wr_grant(sc_wr_ready),
-      .cap_arb_capped  (cap_arb_capped),
-      .cap_arb_spent   (cap_arb_spent)
+      .arb_cap_turn    (arb_cap_turn),
+      .cap_arb_capped  (cap_arb_capped)
   );
 
   // Subchannels
@@ -311,7 +304,7 @@ module cmb_ddrc
         .clk                  (clk),
         .rst_n                (rst_sync_n),
         .cfg                  (regs_cfg),
-        .cycle_parity         (cycle_parity),
+        .cycle_parity         (cycle_parity_q),
         .port_arb_rd_req      (sc_rd_req[s]),
         .port_arb_rd_valid    (sc_rd_valid[s]),
         .arb_port_rd_ready    (sc_rd_ready[s]),
@@ -319,7 +312,7 @@ module cmb_ddrc
         .port_arb_wr_valid    (sc_wr_valid[s]),
         .arb_port_wr_ready    (sc_wr_ready[s]),
         .cap_arb_capped       (cap_arb_capped[s]),
-        .cap_arb_spent        (cap_arb_spent),
+        .arb_cap_turn         (arb_cap_turn[s]),
         .dp_port_fetch_req    (sc_fetch_req[s]),
         .port_dp_fetch_data   (sc_fetch_data[s]),
         .dp_port_ret          (sc_ret[s]),

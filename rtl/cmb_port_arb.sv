@@ -1,7 +1,8 @@
 // Request arbiter of one subchannel. The read and write FIFO heads of every port
 // and the patrol scrubber compete for one queue insertion per cycle. One aged head
 // at a time has the turn and beats every other, and keeps an entry of each queue
-// it needs free for itself until it is granted or its port has no lines left.
+// it needs free for itself until it is granted, and the cap unit keeps a line of
+// its port for it.
 // Other aged heads come next, then the higher QoS, and ties go round-robin from
 // the last winner. Capped ports and heads whose queue is full sit out. The winner
 // is mapped and registered toward the queues.
@@ -26,9 +27,9 @@ module cmb_port_arb
     input  logic          [NumPorts-1:0] port_arb_wr_valid,
     output logic          [NumPorts-1:0] arb_port_wr_ready,
 
-    // Bandwidth caps, registered
-    input logic [NumPorts-1:0] cap_arb_capped,
-    input logic [NumPorts-1:0] cap_arb_spent,
+    // Bandwidth caps, registered, and the port that holds the turn
+    input  logic [NumPorts-1:0] cap_arb_capped,
+    output logic [NumPorts-1:0] arb_cap_turn,
 
     // Patrol scrub requests
     input  cmb_port_req_t dp_arb_scrub_req,
@@ -95,10 +96,10 @@ module cmb_port_arb
   // of each queue it needs for itself. Other heads may take an entry there only
   // while two are free. Otherwise heads that need one entry would take every
   // entry as it frees and a partial write or scrub would never find both. The
-  // turn ends when its head is granted or its port has no lines left in the
-  // window, and then moves on. A port that only the rotation of the last lines
-  // holds off keeps the turn and its entries through the cycles it is capped here,
-  // because it may be allowed here only one cycle in NumSc.
+  // turn ends only when its head is granted, and then moves on. A capped port
+  // keeps it, even with no lines left, because the cap unit holds the port's
+  // last lines for the arbiters whose turn it has. Ending the turn there would
+  // let the port's lines on other subchannels take every window.
   //
   // The turn is taken from flops only, so that the late queue space and the cap
   // stay a few gates from the pick. An aged head was valid and not granted in the
@@ -114,7 +115,6 @@ module cmb_port_arb
   logic [  NumReq-1:0] turn_needs_rd;
   logic [  NumReq-1:0] after_turn;
   logic [NumPorts-1:0] turn_port;
-  logic                turn_spent;
   logic                keep_rd;
   logic                keep_wr;
 
@@ -137,10 +137,11 @@ module cmb_port_arb
     end
     turn_needs_rd[ScrubReq] = 1'b1;
     for (int r = 0; r < NumReq; r++) after_turn[r] = |(turn & ((NumReq'(1) << r) - 1'b1));
-    turn_spent = |(turn_port & cap_arb_spent);
-    keep_rd    = |(turn & turn_needs_rd) && !turn_spent;
-    keep_wr    = |(turn & needs_wr) && !turn_spent;
+    keep_rd = |(turn & turn_needs_rd);
+    keep_wr = |(turn & needs_wr);
   end
+
+  assign arb_cap_turn = turn_port;
 
   // Heads that may go
   logic rd_spare;
@@ -205,7 +206,7 @@ module cmb_port_arb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) turn_after_q <= '0;
-    else if (|(grant & turn) || turn_spent) turn_after_q <= after_turn;
+    else if (|(grant & turn)) turn_after_q <= after_turn;
   end
 
   // Waits

@@ -22,7 +22,7 @@ module cmb_subchannel
     input  logic          [NumPorts-1:0] port_arb_wr_valid,
     output logic          [NumPorts-1:0] arb_port_wr_ready,
     input  logic          [NumPorts-1:0] cap_arb_capped,
-    input  logic          [NumPorts-1:0] cap_arb_spent,
+    output logic          [NumPorts-1:0] arb_cap_turn,
 
     // Patrol scrub
     input  cmb_port_req_t scrub_arb_req,
@@ -97,7 +97,7 @@ module cmb_subchannel
       .port_arb_wr_valid     (port_arb_wr_valid),
       .arb_port_wr_ready     (arb_port_wr_ready),
       .cap_arb_capped        (cap_arb_capped),
-      .cap_arb_spent         (cap_arb_spent),
+      .arb_cap_turn          (arb_cap_turn),
       .dp_arb_scrub_req      (scrub_arb_req),
       .dp_arb_scrub_valid    (scrub_arb_valid),
       .arb_dp_scrub_ready    (arb_scrub_ready),
