@@ -159,20 +159,30 @@ queue space and cap flags pass through only a few more gates on their way to
 the pick.
 
 Bandwidth caps are counted in one place, ``cmb_bw_cap`` at the top, because a
-port's lines go to both subchannels. It counts each port's grants from both
+port's lines go to every subchannel. It counts each port's grants from all
 arbiters in the current window and registers a capped flag per port and
-subchannel for the next cycle. Both arbiters can grant one port in the same
-cycle, so when a port has exactly one line left in its window only one
-subchannel may take it, the one whose index equals the next cycle's parity.
-Otherwise the window would overshoot by one line, and a fixed choice would
-starve the other subchannel of a port whose cap is one line.
+subchannel for the next cycle. Several arbiters can grant one port in the same
+cycle, so when a port has fewer lines left than there are subchannels only as
+many subchannels as lines may take one, chosen by a rotation. Otherwise the
+window would overshoot, and a fixed choice would starve the other subchannels
+of a port whose cap is small.
 
-The cap unit also registers a flag per port for no lines left in the window,
-and the arbiters end a turn on that flag rather than on their capped flag. A
-port that the rotation alone holds off with L lines left is allowed on each
-subchannel in L of any N consecutive cycles, so ending the turn there would
-hand the entries it keeps to other ports in the other cycles, and an aged partial write would again need both
-queues to have room by chance in an allowed cycle.
+The rotation position is kept in the cap unit. It advances every cycle and
+starts each window one subchannel on from the window before. A position taken
+from the cycle count would start every window at the same subchannel whenever
+the window length is a multiple of the subchannel count, and with one line per
+window the first subchannel in that order with a line of the port waiting
+would take every window's line.
+
+Each arbiter also tells the cap unit which port holds its aging turn, and the
+last lines of a port go first to the subchannels where it holds one. The turn
+ends only on its head's grant, so an aged partial write of a capped port keeps
+its entries through the windows in which its port has no lines left, and the
+port's own lines on other subchannels cannot take the line it waits for. The
+turns reach the cap unit from the arbiters' flops through the turn's priority
+encoder, and the cap unit uses them for the next cycle's flags, which keeps
+them off the grant path. The price is one cycle of lag: a turn taken in cycle
+c keeps lines from cycle c + 1.
 
 Ordering and hazards
 --------------------
@@ -1056,12 +1066,10 @@ Each arbiter picks among sixteen FIFO heads and the scrubber with the same
 single comparison matrix, so the pick only grows by its width. The bandwidth
 caps still live in one place. ``cmb_bw_cap`` adds up a port's grants from all
 four arbiters, and when the port has fewer lines left in its window than
-arbiters that may grant it, only that many arbiters may, chosen by a rotation.
-With L lines left in cycle c, the arbiters of subchannels c mod 4 to
-(c + L - 1) mod 4 may grant the port, and the rest are capped for that cycle.
-The rotation comes from a two-bit cycle counter at the top, whose low bit is
-also the fetch rule's cycle parity, and with two subchannels it is exactly the
-old parity rule.
+arbiters that may grant it, only that many arbiters may, chosen by the
+rotation and the turns as in the one-channel builds. With L lines left and no
+turn of the port, the arbiters of the L subchannels from the rotation position
+on may grant it, and the rest are capped for that cycle.
 
 We let the rotation advance every cycle rather than on each grant. Advancing
 on grants would leave it stuck on a subchannel whose queue is full, and that

@@ -98,7 +98,7 @@ glue (the idle AND and the return valid of each port), and applies the same
 delays as the SDC. It fails when a net between two units has output max plus
 input max below the period or an input minimum above the driver's output
 minimum, when a unit pin driven or read by a block pin is looser than the
-block rule, when a pin driven by a top-level flop (the cycle count and the
+block rule, when a pin driven by a top-level flop (the cycle parity and the
 reset synchronizers) has no row, when a net cannot be placed, and when a row
 matches no pin. With the old 30% rule on every unit pin it reports 424
 failures in the server build, each a pair of instance pins (for example
