@@ -374,9 +374,12 @@ first rule that separates two candidates deciding:
    wins over every head that has not. Aged heads do not compare QoS.
 3. A higher QoS wins. A line carries the ``AxQOS`` of its burst. The scrubber
    has QoS 0, whatever the value its request carries.
-4. Ties are broken round-robin in the order port 0 read, port 0 write, port 1
-   read, port 1 write and so on, with the scrubber last. The candidate after
-   the last winner in that order comes first.
+4. Ties are broken round-robin over the ports, in the order port 0, port 1
+   and so on with the scrubber last. The ports after the port of the last
+   winner come first, in that order, and then the others from port 0. Between
+   the read and the write head of one port, the head of the direction that
+   did not have the port's last grant on this subchannel comes first (the read
+   after reset).
 
 A bandwidth cap therefore beats aging, and aging beats QoS. A head's wait is
 the number of cycles since it reached the head of its FIFO, and it counts
@@ -385,48 +388,62 @@ port was capped. ``AGE_LIMIT`` = 0 turns aging off.
 
 Aged heads take turns, so that a head that needs both queues is not passed for
 good by heads that need one entry each. The turn belongs to the first aged head
-in the order of rule 4, counted from the head after the one whose turn ended
-last (from port 0's read head after reset). The head with the turn keeps one
-free entry of each queue it needs: another head may go into that queue only
-while it has at least two free entries. The turn ends when its head is granted,
-and passes on at once. While its port is capped the head keeps the turn and its
-entries, also after its port has used up the window, and the bandwidth caps
-keep one of the port's lines for each subchannel on which the port holds a
-turn (see Bandwidth caps). As a result:
+in the order port 0 read, port 0 write, port 1 read and so on with the
+scrubber last, counted from the head after the one whose turn ended last (from
+port 0's read head after reset). The head with the turn keeps one free entry
+of each queue it needs: another head may go into that queue only while it has
+at least two free entries. The turn ends when its head is granted, and passes
+on at once. While its port is capped the head keeps the turn and its entries,
+also after its port has used up the window. From the cycle after a head takes
+the turn, the bandwidth caps let the subchannels on which its port holds a
+turn take the port's last lines before any other subchannel (see Bandwidth
+caps). As a result, for a head that has held the turn since the cycle before:
 
-* the head with the turn is granted in the first cycle in which its port may
-  be granted on that subchannel and its queues have a free entry,
-* once its queues have a free entry, a head with the turn whose port is capped
-  is granted by the first cycle of the first window whose rotation starts at
-  its subchannel, so within N windows (N being the number of subchannels),
-* an aged head gets the turn after at most 2 x ``NumPorts`` other turns have
-  ended,
+* it is granted in the first cycle in which its port may be granted on that
+  subchannel and its queues have a free entry,
+* when its port is capped and its queues have a free entry, it is granted by
+  the first cycle of the next window if its port holds turns on no more
+  subchannels than ``LINES`` of the port, and otherwise by the first cycle of
+  the first window whose rotation starts at its subchannel, so within N
+  windows (N being the number of subchannels).
 
-so no port, direction or the scrubber starves while aging is on, with or
-without caps. For example, with port 0's partial write aged and holding the
-turn, a read entry that frees while the write queue is full stays free, and the
-other ports' reads take only the entries that free after it. When a write entry
-frees too, the partial write goes. A turn whose port is capped keeps its
-entries until the port's next line, so a capped port can hold one entry of
-each queue and the turn of one subchannel for up to N windows, and the other
-ports' aged heads there wait that long for the turn. With two subchannels,
-``CAP_LINES`` 1 for port 0 and port 0's own reads waiting for subchannel 1, an
-aged partial write of port 0 that has the turn on subchannel 0 keeps its read
-and write entries, and port 0's reads on subchannel 1 get no line while the
-turn stands and subchannel 1 holds no turn of port 0. The write is granted in
-the first cycle of its window in which subchannel 0 is allowed and both queues
-have a free entry. A scrub request that the scrubber withdraws while it has the
-turn (see Patrol scrub) still keeps its entries in that cycle. With aging off,
-a partial write or scrub can wait as long as other heads keep one of its queues
-full, whatever their QoS.
+An aged head gets the turn after at most 2 x ``NumPorts`` other turns have
+ended, so no port, direction or the scrubber starves while aging is on, with
+or without caps. Each of those turns lasts until its head is granted. A turn
+of an uncapped head waits only for a queue entry, but a turn whose port is
+capped can also wait for the next window, or for up to N windows, as above,
+and it keeps one entry of each queue it needs all that time. With caps on, the
+other ports' aged heads on that subchannel therefore wait longer for their
+turn.
+
+For example, with port 0's partial write aged and holding the turn, a read
+entry that frees while the write queue is full stays free, and the other
+ports' reads take only the entries that free after it. When a write entry
+frees too, the partial write goes. With two subchannels, ``CAP_LINES`` 1 for
+port 0 and port 0's own reads waiting for subchannel 1, an aged partial write
+of port 0 that holds the turn on subchannel 0 keeps its read and write
+entries, and from the next cycle port 0's reads on subchannel 1 get no line
+while the turn stands and subchannel 1 holds no turn of port 0. The write is
+granted in the first cycle in which its port has a line left and both queues
+have a free entry, at the latest in the first cycle of the next window. A
+scrub request that the scrubber withdraws while it has the turn (see Patrol
+scrub) still keeps its entries in that cycle.
+
+With aging off, a partial write or scrub can wait as long as other heads keep
+one of its queues full, whatever their QoS. A capped port whose read and write
+heads on one subchannel both wait gets its lines there for each head in turn,
+by rule 4, even when it is allowed in only one cycle of each window.
 
 As an example, take the server build with ``AGE_LIMIT`` = 64. Port 0's read
 head has QoS 15 and has waited 3 cycles, port 1's write head has QoS 2 and has
 waited 70 cycles, and port 2's read head has QoS 15, has waited 90 cycles and
-its port has used up its window. Port 2 is capped, so it cannot go, even though
-it is aged. Port 1's write is aged and port 0's read is not, so port 1's write
-wins, although its QoS is lower. In the next cycle port 0's read wins, unless
-another head has become aged meanwhile.
+its port has used up its window. The turn belongs to port 1's write. Port 2 is
+capped, so it cannot go, even though it is aged. Port 1's write is aged and
+port 0's read is not, so port 1's write wins, although its QoS is lower. In
+the next cycle the turn passes to port 2's read, which keeps a read entry
+until its port's next window although it cannot go, so port 0's read wins if
+the read queue has at least two free entries and no other head has become aged
+meanwhile.
 
 What the ports see
 ~~~~~~~~~~~~~~~~~~
@@ -494,8 +511,8 @@ these alone:
 
 * With L of N or more, every arbiter may.
 * With L between 1 and N - 1, the arbiter of a subchannel counted in K may
-  when its distance is below L, and any other arbiter when its distance is
-  below L - K.
+  when fewer than L of the other subchannels counted in K lie at a smaller
+  distance, and any other arbiter when its distance is below L - K.
 * With L of 0 or below (after ``LINES[p]`` was lowered), none may until the
   next window starts.
 
@@ -503,21 +520,34 @@ The rotation position is (k + j) mod N in cycle j of window k, both counted
 from 0, with the windows counted from the first one after ``WINDOW`` last
 became nonzero. It advances every cycle, whether or not the port was granted,
 and each window starts one subchannel further on than the window before it,
-whatever its length. Each arbiter grants at most one line per cycle and at most
-L arbiters may grant p, so the window never overshoots. The subchannels that
-hold a turn of p share the last lines among themselves, and the others take no
-more than L - K of them, so a head with the turn is not passed by its own
-port's lines elsewhere. In the first cycle of a window the subchannel at
-distance 0 may take a line, so a head that may go in every cycle in which its
-port is allowed on its subchannel, and wins there, is granted by the first
-cycle of the first window whose rotation starts at its subchannel, that is
-within N windows. This holds for the head with the turn once its queues have a
-free entry, and for any head while no subchannel holds a turn of its port,
-which is always the case with aging off.
+whatever its length. L and K come from cycle c - 1, and so does ``LINES[p]``,
+so a write of ``CAP_LINES`` or of ``WINDOW`` = 0 applies from the second cycle
+after its APB access cycle.
+
+Each arbiter grants at most one line per cycle and at most L arbiters may grant
+p, so the window never overshoots. The subchannels that hold a turn of p take
+the last lines first, up to L of them in rotation order, and the others take
+no more than L - K of them, so from the cycle after a head takes the turn it is
+not passed by its own port's lines elsewhere. With K no larger than
+``LINES[p]``, every subchannel that holds a turn of p may take a line in the
+first cycle of a window. In the first cycle of a window the subchannel at
+distance 0 may take a line in any case, so a head that may go in every cycle in
+which its port is allowed on its subchannel, and wins there, is granted by the
+first cycle of the first window whose rotation starts at its subchannel, that
+is within N windows. This holds for a head that has held the turn since before
+that window began and whose queues have a free entry, and for any head while
+no subchannel holds a turn of its port, which is always the case with aging
+off. With aging off and all QoS equal, a port's read and write heads on one
+subchannel take its lines there in turn (rule 4 of Port arbitration), so each
+of them is granted within 2N windows while no other port's head wins over
+them.
 
 With two subchannels and one line left, for example, a subchannel with no turn
 of the port may take it in the cycles whose rotation position is its own index
 while the other subchannel holds no turn of the port, and never while it does.
+A subchannel that holds a turn of the port may take it in every cycle while the
+other holds none, and in the cycles whose position is its own index while both
+do.
 Take ``CAP_WINDOW`` 64, ``CAP_LINES`` 1 for port 0 and aging off, with port 0
 keeping reads waiting for subchannel 1 from the first cycle of window 0, and a
 single write of port 0 reaching its FIFO head for subchannel 0 in window 0.

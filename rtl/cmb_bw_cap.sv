@@ -4,7 +4,7 @@
 // When fewer lines are left than there are arbiters, only as many arbiters as
 // lines may grant the port, taken in an order that rotates every cycle and
 // starts each window one arbiter further on. Arbiters whose aging turn belongs
-// to the port share those last lines first, so a turn is never passed by the
+// to the port take those last lines first, so a turn is never passed by the
 // port's own lines on other subchannels.
 module cmb_bw_cap
   import cmb_pkg::*;
@@ -82,8 +82,9 @@ module cmb_bw_cap
 
   // Lines per port in the current window, and the flags of the next cycle
   // The turns of this cycle decide the flags of the next. An arbiter holding
-  // the port's turn may take one of the last L lines at a distance below L,
-  // and any other arbiter only at a distance below L less the turns.
+  // the port's turn may take one of the last L lines when fewer than L other
+  // turns of the port lie nearer the rotation position, and any other arbiter
+  // only at a distance below L less the turns.
   logic [NumPorts-1:0][CapLinesW-1:0] used_q;
   logic [NumPorts-1:0][CapLinesW-1:0] used_d;
   logic [   NumSc-1:0][ NumPorts-1:0] capped_d;
@@ -113,9 +114,16 @@ module cmb_bw_cap
       all_on    = (left >= $signed(LeftW'(NumSc)));
       for (int s = 0; s < NumSc; s++) begin
         logic [RotW-1:0] distance;
+        logic [TurnsW-1:0] nearer;
         logic allowed;
         distance = RotW'(s) - rotation_next;
-        if (arb_cap_turn[s][p]) allowed = left > $signed(LeftW'(distance));
+        nearer   = '0;
+        for (int t = 0; t < NumSc; t++) begin
+          logic [RotW-1:0] other;
+          other  = RotW'(t) - rotation_next;
+          nearer = nearer + TurnsW'(arb_cap_turn[t][p] && (other < distance));
+        end
+        if (arb_cap_turn[s][p]) allowed = left > $signed(LeftW'(nearer));
         else allowed = all_on || (left_free > $signed(LeftW'(distance)));
         capped_d[s][p] = cap_on && !allowed;
       end

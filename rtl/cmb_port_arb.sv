@@ -176,11 +176,16 @@ module cmb_port_arb
 
   // Pick
   // Head i beats head j on a higher level, or on an equal level when i comes
-  // first in round-robin order. after_last_q marks the heads after the last
-  // winner, which come first, each group in index order.
-  logic [NumReq-1:0] after_last_q;
-  logic [NumReq-1:0] grant;
-  logic              grant_valid;
+  // first in round-robin order. Ties go round-robin over the ports, and
+  // port_after_q marks the ports after the last winner's, which come first.
+  // The two heads of one port alternate, the direction that did not win last
+  // first, so a capped port allowed one cycle in a window cannot hand every
+  // line to the same head.
+  logic [  NumPorts:0] port_after_q;
+  logic [  NumPorts:0] grant_port;
+  logic [NumPorts-1:0] last_write_q;
+  logic [  NumReq-1:0] grant;
+  logic                grant_valid;
 
   always_comb begin
     grant = eligible;
@@ -188,19 +193,33 @@ module cmb_port_arb
       for (int j = i + 1; j < NumReq; j++) begin
         logic i_first;
         logic i_beats_j;
-        i_first   = after_last_q[i] || !after_last_q[j];
+        if (i / 2 == j / 2) i_first = last_write_q[i/2];
+        else i_first = port_after_q[i/2] || !port_after_q[j/2];
         i_beats_j = (level[i] > level[j]) || ((level[i] == level[j]) && i_first);
         if (eligible[j] && !i_beats_j) grant[i] = 1'b0;
         if (eligible[i] && i_beats_j) grant[j] = 1'b0;
       end
     end
     grant_valid = |eligible;
+    for (int p = 0; p < NumPorts; p++) grant_port[p] = grant[2*p] || grant[2*p+1];
+    grant_port[NumPorts] = grant[ScrubReq];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) after_last_q <= '0;
+    if (!rst_n) port_after_q <= '0;
     else if (grant_valid) begin
-      for (int r = 0; r < NumReq; r++) after_last_q[r] <= |(grant & ((NumReq'(1) << r) - 1'b1));
+      for (int q = 0; q <= NumPorts; q++) begin
+        port_after_q[q] <= |(grant_port & (((NumPorts + 1)'(1) << q) - 1'b1));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_write_q <= '1;
+    else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (grant_port[p]) last_write_q[p] <= grant[2*p+1];
+      end
     end
   end
 
