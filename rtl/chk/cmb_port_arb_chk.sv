@@ -21,7 +21,7 @@ module cmb_port_arb_chk
     input logic          [NumPorts-1:0] port_arb_wr_valid,
     input logic          [NumPorts-1:0] arb_port_wr_ready,
     input logic          [NumPorts-1:0] cap_arb_capped,
-    input logic          [NumPorts-1:0] cap_arb_spent,
+    input logic          [NumPorts-1:0] arb_cap_turn,
     input cmb_port_req_t                dp_arb_scrub_req,
     input logic                         dp_arb_scrub_valid,
     input logic                         arb_dp_scrub_ready,
@@ -39,7 +39,6 @@ module cmb_port_arb_chk
   logic          [NumReq-1:0]              ready_all;
   logic          [NumReq-1:0]              valid_all;
   logic          [NumReq-1:0]              capped_all;
-  logic          [NumReq-1:0]              spent_all;
   logic          [NumReq-1:0]              room;
   logic          [NumReq-1:0]              uses_rd;
   logic          [NumReq-1:0]              uses_wr;
@@ -55,8 +54,6 @@ module cmb_port_arb_chk
       valid_all[2*p+1] = port_arb_wr_valid[p];
       capped_all[2*p] = cap_arb_capped[p];
       capped_all[2*p+1] = cap_arb_capped[p];
-      spent_all[2*p] = cap_arb_spent[p];
-      spent_all[2*p+1] = cap_arb_spent[p];
       qos_all[2*p] = port_arb_rd_req[p].qos;
       qos_all[2*p+1] = port_arb_wr_req[p].qos;
       uses_rd[2*p] = 1'b1;
@@ -69,7 +66,6 @@ module cmb_port_arb_chk
     ready_all[ScrubReq] = arb_dp_scrub_ready;
     valid_all[ScrubReq] = dp_arb_scrub_valid;
     capped_all[ScrubReq] = 1'b0;
-    spent_all[ScrubReq] = 1'b0;
     qos_all[ScrubReq] = '0;
     uses_rd[ScrubReq] = 1'b1;
     uses_wr[ScrubReq] = 1'b1;
@@ -109,18 +105,17 @@ module cmb_port_arb_chk
   end
 
   // Reference turn: the first aged head after the last head whose turn ended,
-  // searched in round-robin order. A turn ends when its head is granted or its
-  // port has no lines left in the window. Until then, also in the cycles in which
-  // the rotation caps its port, other heads may enter a queue it needs only while
+  // searched in round-robin order. A turn ends only when its head is granted.
+  // Until then, capped or not, other heads may enter a queue it needs only while
   // two entries are free there. A scrub request that is withdrawn while aged
   // keeps the turn for that cycle, as its aged flag does.
-  logic [NumReq-1:0] turn_start_q;
-  logic [NumReq-1:0] turn;
-  logic [NumReq-1:0] eligible;
-  logic              turn_spent;
-  logic              turn_ended;
-  logic              keep_rd;
-  logic              keep_wr;
+  logic [  NumReq-1:0] turn_start_q;
+  logic [  NumReq-1:0] turn;
+  logic [NumPorts-1:0] turn_port;
+  logic [  NumReq-1:0] eligible;
+  logic                turn_ended;
+  logic                keep_rd;
+  logic                keep_wr;
 
   always_comb begin
     int unsigned start;
@@ -132,9 +127,9 @@ module cmb_port_arb_chk
       r = (start + k) % NumReq;
       if (aged[r]) turn = NumReq'(1) << r;
     end
-    turn_spent = (turn & spent_all) != '0;
-    keep_rd = ((turn & uses_rd) != '0) && !turn_spent;
-    keep_wr = ((turn & uses_wr) != '0) && !turn_spent;
+    for (int p = 0; p < NumPorts; p++) turn_port[p] = turn[2*p] || turn[2*p+1];
+    keep_rd = (turn & uses_rd) != '0;
+    keep_wr = (turn & uses_wr) != '0;
     for (int r = 0; r < NumReq; r++) begin
       int unsigned rd_need;
       int unsigned wr_need;
@@ -144,7 +139,7 @@ module cmb_port_arb_chk
           (!uses_rd[r] || (int'(sched_arb_rd_free) >= rd_need)) &&
           (!uses_wr[r] || (int'(sched_arb_wr_free) >= wr_need));
     end
-    turn_ended = ((ready_all & turn) != '0) || turn_spent;
+    turn_ended = (ready_all & turn) != '0;
   end
 
   // The search starts at head 0 after reset, and after a turn at the head after it
@@ -253,16 +248,20 @@ module cmb_port_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (keep_wr && (ready_all & ~turn & uses_wr) != '0) |-> (sched_arb_wr_free > 1));
 
-  // An aged head whose port has lines left has the turn after at most
-  // 2 x NumPorts other turns ended. Its own turn ends without a grant only when
-  // its port has none left, and the count starts again from there.
+  // The cap unit is told the port of the head with the turn, and none for the
+  // scrubber's turn
+  a_cap_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_cap_turn == turn_port);
+
+  // An aged head has the turn after at most 2 x NumPorts other turns ended,
+  // whatever the caps
   logic [NumReq-1:0][$clog2(NumReq+1)-1:0] turns_passed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) turns_passed_q <= '0;
     else begin
       for (int r = 0; r < NumReq; r++) begin
-        if (!aged[r] || !valid_all[r] || spent_all[r] || ready_all[r] || turn[r]) begin
+        if (!aged[r] || !valid_all[r] || ready_all[r] || turn[r]) begin
           turns_passed_q[r] <= '0;
         end else if (turn_ended) turns_passed_q[r] <= turns_passed_q[r] + 1'b1;
       end
@@ -304,7 +303,7 @@ bind cmb_port_arb cmb_port_arb_chk #(
     .port_arb_wr_valid      (port_arb_wr_valid),
     .arb_port_wr_ready      (arb_port_wr_ready),
     .cap_arb_capped         (cap_arb_capped),
-    .cap_arb_spent          (cap_arb_spent),
+    .arb_cap_turn           (arb_cap_turn),
     .dp_arb_scrub_req       (dp_arb_scrub_req),
     .dp_arb_scrub_valid     (dp_arb_scrub_valid),
     .arb_dp_scrub_ready     (arb_dp_scrub_ready),
