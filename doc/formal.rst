@@ -101,7 +101,7 @@ the same machine.
      - 136 s
    * - bw_cap
      - ``cmb_bw_cap`` with two ports and four arbiters, windows of 1 to 63
-       cycles, any cap
+       cycles, any cap, free turns
      - smtbmc bitwuzla
      - unbounded (k-induction, depth 4)
      - 1 s
@@ -658,19 +658,36 @@ Bandwidth cap window
 --------------------
 
 The caps harness wraps ``cmb_bw_cap`` as the two-channel build uses it, with
-four arbiters, and keeps its own count of each port's grants in the current
-window beside the top's cycle count. The window length (up to 63 cycles) and
-the caps are free in every cycle, and the grants are free except that an
+four arbiters and two ports. The window length (up to 63 cycles), the caps and
+the turns (``arb_cap_turn``) are free in every cycle, so an arbiter may name
+any ports as its turn, even several. The grants are free except that an
 arbiter grants at most one head a cycle and never a port that it was told is
-capped, which is the arbiter's side of the contract. A port is judged in a
-window only while its cap stays as the window found it. The proof shows that
-the unit's window position and count equal the harness's, that a port's grants
-in a window never pass its cap, and that in every cycle an arbiter may grant a
-port exactly when the port's lines left exceed the arbiter's distance from the
-cycle's rotation start, so with L lines left (0 < L < 4) exactly L arbiters
-may. It also shows that the flag for no lines left, which ends an arbiter's
-aging turn, is set exactly when L is 0 or below. The same properties run as
-concurrent SVA in ``cmb_bw_cap_chk`` in every simulation.
+capped, which is the arbiter's side of the contract.
+
+The harness keeps its own window (position, length, the caps it started with
+and each port's grants), the index of the window modulo four, counted from the
+first window after the cap was turned on, and the turns of the last cycle. The
+rotation position is the window index plus the position, modulo four, as
+Bandwidth caps in the specification defines it, and K is the number of
+arbiters whose last-cycle turn named the port. A port is judged in a window
+only while its cap stays as the window found it. The proof is unbounded
+(k-induction, depth 4) and shows that:
+
+* the unit's window counter, line counts, phase and rotation position equal
+  the harness's,
+* a port's grants in a window never pass its cap,
+* in every cycle a port is capped on exactly the arbiters outside the allowed
+  set of the specification (with L lines left, every arbiter is allowed for L
+  of 4 or more and none for L of 0 or below, and otherwise an arbiter whose
+  turn named the port when its distance is below L and any other when its
+  distance is below L - K),
+* no port is capped in the cycle after the window or its cap was 0.
+
+The first group ties the unit's state to the reference, and the induction does
+not close without it. The same properties, apart from that group, run as
+concurrent SVA in ``cmb_bw_cap_chk`` in every simulation, where the turns come
+from the port arbiters. The checker of the port arbiter shows there that
+``arb_cap_turn`` names the port of the turn that its own reference finds.
 
 Mutation check
 --------------
@@ -743,6 +760,17 @@ build folder and runs its proof, which must fail. The faults are listed in
      - cmb_sched_elig.sv
      - any pending refresh on a common bank, not only an urgent one, holds an RFM back
      - fails a_rfm_wait at step 20 (60 s)
+   * - bw_cap
+     - cmb_bw_cap.sv
+     - an arbiter without the turn takes the last lines at a distance below L
+       instead of L - K
+     - fails the allowed set (1 s)
+   * - bw_cap
+     - cmb_bw_cap.sv
+     - the phase does not step at a window end, so every window starts its
+       rotation at subchannel 0
+     - fails the phase match (1 s), and the allowed set when the match of phase
+       and rotation is removed
 
 RFM service bound
 -----------------

@@ -1,4 +1,4 @@
-# Bandwidth caps with two ports, four arbiters and windows up to 63 cycles: no overshoot, rotation of the last lines (k-induction, depth 4, unbounded)
+# Bandwidth caps with two ports, four arbiters, free turns and windows up to 63 cycles: no overshoot, exact allowed set of the rotation and turns (k-induction, depth 4, unbounded)
 [options]
 mode prove
 depth 4

@@ -11,24 +11,18 @@ module cmb_bw_cap_prove
     input logic [CapWindowW-1:0]                cap_window,
     input logic [  NumPorts-1:0][CapLinesW-1:0] cap_lines,
     input logic [     NumSc-1:0][ NumPorts-1:0] rd_grant,
-    input logic [     NumSc-1:0][ NumPorts-1:0] wr_grant
+    input logic [     NumSc-1:0][ NumPorts-1:0] wr_grant,
+    input logic [     NumSc-1:0][ NumPorts-1:0] turn
 );
 
   localparam int unsigned CountW = $clog2(NumSc + 1);
   localparam int unsigned GrantedW = CapLinesW + 2;
+  localparam int unsigned RotW = $clog2(NumSc);
 
   // Reset in the first cycle only
   logic rst_n = 1'b0;
 
   always_ff @(posedge clk) rst_n <= 1'b1;
-
-  // Cycle count as the top keeps it
-  logic [1:0] cycle_count_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cycle_count_q <= '0;
-    else cycle_count_q <= cycle_count_q + 1'b1;
-  end
 
   // Only the cap fields are driven; they may change in any cycle
   cmb_cfg_t cfg;
@@ -41,8 +35,7 @@ module cmb_bw_cap_prove
     end
   end
 
-  logic [   NumSc-1:0][NumPorts-1:0] capped;
-  logic [NumPorts-1:0]               spent;
+  logic [NumSc-1:0][NumPorts-1:0] capped;
 
   cmb_bw_cap #(
       .NumPorts(NumPorts),
@@ -51,14 +44,14 @@ module cmb_bw_cap_prove
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg             (cfg),
-      .cycle_count     (cycle_count_q),
       .arb_cap_rd_grant(rd_grant),
       .arb_cap_wr_grant(wr_grant),
-      .cap_arb_capped  (capped),
-      .cap_arb_spent   (spent)
+      .arb_cap_turn    (turn),
+      .cap_arb_capped  (capped)
   );
 
-  // Arbiters: at most one grant each per cycle, never of a capped port
+  // Arbiters: at most one grant each per cycle, never of a capped port. The
+  // turns are free.
   always_comb begin
     assume (cap_window <= CapWindowW'(WindowMax));
     for (int s = 0; s < NumSc; s++) begin
@@ -70,11 +63,13 @@ module cmb_bw_cap_prove
   end
 
   // Reference window, as in the checker: back-to-back runs of cap_window
-  // cycles, a port checked only while its cap stays as the window found it
+  // cycles, a port checked only while its cap stays as the window found it. The
+  // phase is the window's index since the cap was turned on, modulo NumSc.
   logic [CapWindowW-1:0]                position_q;
   logic [CapWindowW-1:0]                length_q;
   logic [  NumPorts-1:0][CapLinesW-1:0] lines_q;
   logic                                 valid_q;
+  logic [      RotW-1:0]                phase_q;
   logic [  NumPorts-1:0][ GrantedW-1:0] granted_q;
   logic [  NumPorts-1:0][   CountW-1:0] granted_now;
   logic                                 window_last;
@@ -96,6 +91,7 @@ module cmb_bw_cap_prove
       length_q   <= '0;
       lines_q    <= '0;
       valid_q    <= 1'b0;
+      phase_q    <= '0;
       granted_q  <= '0;
     end else if (cap_window == '0) begin
       valid_q <= 1'b0;
@@ -103,6 +99,7 @@ module cmb_bw_cap_prove
       position_q <= '0;
       length_q   <= cap_window;
       valid_q    <= 1'b1;
+      phase_q    <= valid_q ? phase_q + 1'b1 : '0;
       for (int p = 0; p < NumPorts; p++) begin
         lines_q[p]   <= cap_lines[p];
         granted_q[p] <= '0;
@@ -116,40 +113,68 @@ module cmb_bw_cap_prove
     end
   end
 
-  // The window never overshoots, and exactly the arbiters of the rotation may
-  // take the last lines. The first group of assertions ties the design's window
-  // and counts to the reference, which makes the two properties inductive.
+  // Turns and cap of the last cycle, from which the unit made this cycle's flags
+  logic [NumSc-1:0][NumPorts-1:0] turn_q;
+  logic [NumPorts-1:0] cap_off_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_q    <= '0;
+      cap_off_q <= '1;
+    end else begin
+      turn_q <= turn;
+      for (int p = 0; p < NumPorts; p++) begin
+        cap_off_q[p] <= (cap_window == '0) || (cap_lines[p] == '0);
+      end
+    end
+  end
+
+  // Rotation position of this cycle, (k + j) mod NumSc in cycle j of window k
+  logic [RotW-1:0] rotation;
+
+  assign rotation = phase_q + RotW'(position_q);
+
+  // The window never overshoots, and the flags are exactly the allowed set. The
+  // first group of assertions ties the design's window, counts and rotation to
+  // the reference, which makes the other properties inductive.
   always_comb begin
     if (rst_n) begin
       if (valid_q) begin
         assert (length_q != '0 && length_q <= CapWindowW'(WindowMax));
         assert (position_q < length_q);
         assert (u_bw_cap.window_left_q == length_q - 1'b1 - position_q);
+        assert (u_bw_cap.phase_q == phase_q);
+        assert (u_bw_cap.rotation_q == rotation);
         for (int p = 0; p < NumPorts; p++) begin
           assert (granted_q[p] <= GrantedW'(NumSc) * GrantedW'(position_q));
           assert (GrantedW'(u_bw_cap.used_q[p]) == granted_q[p]);
         end
       end else begin
         assert (u_bw_cap.window_left_q == '0);
+        assert (u_bw_cap.phase_q == '1);
+        assert (u_bw_cap.rotation_q == '1);
         assert (u_bw_cap.used_q == '0);
         assert (capped == '0);
-        assert (spent == '0);
       end
       for (int p = 0; p < NumPorts; p++) begin
+        int left;
+        int turns;
+        left  = int'(lines_q[p]) - int'(granted_q[p]);
+        turns = 0;
+        for (int s = 0; s < NumSc; s++) turns += int'(turn_q[s][p]);
         if (valid_q && lines_q[p] != '0 && cap_lines[p] == lines_q[p]) begin
           assert (granted_q[p] + GrantedW'(granted_now[p]) <= GrantedW'(lines_q[p]));
         end
-        if (valid_q && lines_q[p] != '0) begin
-          assert (spent[p] == ({2'b00, lines_q[p]} <= granted_q[p]));
-        end
         for (int s = 0; s < NumSc; s++) begin
-          logic [1:0] distance;
+          int   distance;
           logic allowed;
-          distance = 2'(s) - cycle_count_q;
-          allowed  = {2'b00, lines_q[p]} > granted_q[p] + GrantedW'(distance);
-          if (valid_q && lines_q[p] != '0) begin
-            assert (capped[s][p] == !allowed);
-          end
+          distance = int'(RotW'(RotW'(s) - rotation));
+          if (left >= int'(NumSc)) allowed = 1'b1;
+          else if (left <= 0) allowed = 1'b0;
+          else if (turn_q[s][p]) allowed = distance < left;
+          else allowed = distance < left - turns;
+          if (valid_q && lines_q[p] != '0) assert (capped[s][p] == !allowed);
+          if (cap_off_q[p]) assert (!capped[s][p]);
         end
       end
     end
