@@ -679,8 +679,8 @@ only while its cap stays as the window found it. The proof is unbounded
 * in every cycle a port is capped on exactly the arbiters outside the allowed
   set of the specification (with L lines left, every arbiter is allowed for L
   of 4 or more and none for L of 0 or below, and otherwise an arbiter whose
-  turn named the port when its distance is below L and any other when its
-  distance is below L - K),
+  turn named the port when fewer than L other such arbiters lie at a smaller
+  distance, and any other when its distance is below L - K),
 * no port is capped in the cycle after the window or its cap was 0.
 
 The first group ties the unit's state to the reference, and the induction does
@@ -771,6 +771,11 @@ build folder and runs its proof, which must fail. The faults are listed in
        rotation at subchannel 0
      - fails the phase match (1 s), and the allowed set when the match of phase
        and rotation is removed
+   * - bw_cap
+     - cmb_bw_cap.sv
+     - an arbiter with the turn takes the last lines by its distance rather
+       than by the turns nearer the rotation position
+     - fails the allowed set (1 s)
 
 RFM service bound
 -----------------

@@ -167,11 +167,16 @@ module cmb_bw_cap_prove
         end
         for (int s = 0; s < NumSc; s++) begin
           int   distance;
+          int   nearer;
           logic allowed;
           distance = int'(RotW'(RotW'(s) - rotation));
+          nearer   = 0;
+          for (int t = 0; t < NumSc; t++) begin
+            if (turn_q[t][p] && int'(RotW'(RotW'(t) - rotation)) < distance) nearer++;
+          end
           if (left >= int'(NumSc)) allowed = 1'b1;
           else if (left <= 0) allowed = 1'b0;
-          else if (turn_q[s][p]) allowed = distance < left;
+          else if (turn_q[s][p]) allowed = nearer < left;
           else allowed = distance < left - turns;
           if (valid_q && lines_q[p] != '0) assert (capped[s][p] == !allowed);
           if (cap_off_q[p]) assert (!capped[s][p]);

@@ -109,7 +109,8 @@ module cmb_bw_cap_chk
   // Arbiters allowed to grant each port
   // Cycle j of window k has rotation position (k + j) mod NumSc. With L lines
   // left and K arbiters that held the port's turn in the last cycle, an arbiter
-  // with the turn may grant at a distance below L and any other below L - K. The
+  // with the turn may grant when fewer than L other turn arbiters lie nearer the
+  // rotation position, and any other at a distance below L - K. The
   // flags were registered a cycle earlier, so lines_q standing means the cap
   // they were made from is lines_q.
   int rotation;
@@ -129,14 +130,19 @@ module cmb_bw_cap_chk
 
     for (genvar s = 0; s < NumSc; s++) begin : g_rotation_sc
       int   distance;
+      int   nearer;
       logic allowed;
 
       assign distance = (s + int'(NumSc) - rotation) % int'(NumSc);
 
       always_comb begin
+        nearer = 0;
+        for (int t = 0; t < NumSc; t++) begin
+          if (turn_q[t][p] && (t + int'(NumSc) - rotation) % int'(NumSc) < distance) nearer++;
+        end
         if (left >= int'(NumSc)) allowed = 1'b1;
         else if (left <= 0) allowed = 1'b0;
-        else if (turn_q[s][p]) allowed = distance < left;
+        else if (turn_q[s][p]) allowed = nearer < left;
         else allowed = distance < left - turns;
       end
 

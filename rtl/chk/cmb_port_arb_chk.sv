@@ -275,6 +275,31 @@ module cmb_port_arb_chk
     ))'(NumReq));
   end
 
+  // The two heads of a port take turns on an equal level, the direction that
+  // did not have the port's last grant here first
+  logic [NumPorts-1:0] last_write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_write_q <= '1;
+    else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (arb_port_rd_ready[p] || arb_port_wr_ready[p]) last_write_q[p] <= arb_port_wr_ready[p];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_heads
+    logic tied;
+
+    assign tied = eligible[2*p] && eligible[2*p+1] && !turn[2*p] && !turn[2*p+1] &&
+        (aged[2*p] == aged[2*p+1]) && (aged[2*p] || (qos_all[2*p] == qos_all[2*p+1]));
+
+    a_heads_alternate :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (tied && (arb_port_rd_ready[p] || arb_port_wr_ready[p])) |->
+        (arb_port_rd_ready[p] == last_write_q[p]));
+  end
+
   // Capped ports are never granted, and a port's heads carry its own index
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     a_capped :
