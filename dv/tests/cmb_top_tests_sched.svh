@@ -3839,6 +3839,285 @@ task automatic test_arb_aged_partial_cap_spread();
   drain();
 endtask
 
+// Port 0, capped at one line per 64-cycle window, keeps eight single-line reads open to the
+// last subchannel and writes one line of subchannel 0, a full line in one trial and four bytes
+// in the other, each with aging on and off. The first window starts in a cycle c with
+// c mod NumSc = 1, or 2 in the two-channel build, so that the cycle numbers of every window
+// reach the reads' subchannel before subchannel 0.
+localparam int unsigned CapPhaseWindow = 64;
+localparam int unsigned CapPhaseAge = 64;
+localparam int unsigned CapPhaseOpen = 8;
+localparam int unsigned CapPhaseLead = 200;
+localparam int unsigned CapPhaseStart = (NumSc > 2) ? 2 : 1;
+localparam int unsigned CapPhaseTail = 4;  // windows of reads after the write's B
+localparam int unsigned CapPhaseWatch = 32;  // windows past the bound before the caps are lifted
+localparam int unsigned CapPhaseLift = 2000;  // cycles allowed for the B after the lift
+
+// Port 0's lines at the DRAM: RD on the reads' subchannel and WR on subchannel 0, with refresh
+// and scrub off and no other port sending
+bit     cap_phase_on = 1'b0;
+longint cap_phase_cas[$];
+
+always begin
+  @(negedge clk);
+  #0.05;
+  if (cap_phase_on)
+    for (int k = 0; k < int'(SlotsPerCycle); k++) begin
+      if (phy_slot[NumSc-1][k].valid === 1'b1 && phy_slot[NumSc-1][k].cmd == CMD_RD)
+        cap_phase_cas.push_back(cycle);
+      if (phy_slot[0][k].valid === 1'b1 && phy_slot[0][k].cmd == CMD_WR)
+        cap_phase_cas.push_back(cycle);
+    end
+end
+
+function cmb_axi_burst cap_phase_read(int unsigned slot);
+  cmb_axi_burst b;
+  longint unsigned line;
+  line = cfg.line_of(NumSc - 1, test_rng.range(NumBg - 1), test_rng.range(3), test_rng.range(3),
+                     test_rng.range(row_lines() - 1));
+  b = line_read(0, line, 8'(8'h10 + slot));
+  b.qos = 4'h0;
+  b.lock = 1'b0;
+  return b;
+endfunction
+
+// WINDOW is in force from the cycle after the write's access cycle, and the first window starts
+// in the cycle after that. Until that cycle falls right, we clear WINDOW and write it again a
+// few cycles later, waiting one cycle longer each time.
+task automatic cap_phase_window(output longint first);
+  longint start;
+  start = -1;
+  for (int delay = 0; delay < 4 * int'(NumSc); delay++) begin
+    if (delay > 0) begin
+      apb.write(RegCapWindow, 0);
+      wait_cycles(delay);
+    end
+    apb.write(RegCapWindow, CapPhaseWindow);
+    start = ctrl_cycle(apb.access_cycle) + 2;
+    if (start % NumSc == CapPhaseStart) break;
+  end
+  first = apb.access_cycle + 2;
+  check(start % NumSc == CapPhaseStart, $sformatf(
+        "scenario not reached: the first window starts in cycle %0d, not in one with c mod %0d = %0d",
+        start, NumSc, CapPhaseStart));
+endtask
+
+// The write's bound, from Port arbitration and Bandwidth caps. The write reaches the head of its
+// FIFO within AgeToHead cycles of its AW handshake. With aging off no subchannel holds a turn
+// of port 0, so the head, the only candidate of subchannel 0, whose queues are empty, is
+// granted by the first cycle of the first window whose rotation starts at subchannel 0 (window
+// k starts at subchannel k mod NumSc). With aging on, the reads may hold the turn of their own
+// subchannel and keep the write off until it holds the turn of subchannel 0. It is aged
+// AGE_LIMIT cycles after it reaches the head and takes the turn at once, being the only head
+// there, and the rotation counts a turn from the next cycle. The turn's head is then granted by
+// the first cycle of the first window that starts at subchannel 0. Either way B comes within
+// AgeGrantToB cycles of the grant, at most NumSc windows after the head could go.
+function longint cap_phase_bound(longint aw, longint first, int unsigned age_limit);
+  longint ready;
+  longint k;
+  ready = aw + AgeToHead + ((age_limit > 0) ? age_limit + 1 : 0);
+  k = (ready <= first) ? 0 : (ready - first + CapPhaseWindow - 1) / CapPhaseWindow;
+  while (k % NumSc != 0) k++;
+  return first + k * CapPhaseWindow + AgeGrantToB;
+endfunction
+
+task automatic cap_phase_trial(bit partial, int unsigned age_limit, int unsigned column);
+  cmb_axi_burst open[CapPhaseOpen];
+  cmb_axi_burst reads[$];
+  cmb_axi_burst lines_of[$];
+  cmb_axi_burst write;
+  cmb_axi_burst back;
+  int unsigned per_window[longint];
+  int unsigned done_by[longint];
+  int unsigned at_dram[longint];
+  int unsigned reads_done;
+  int unsigned reads_before;
+  int unsigned most;
+  int unsigned unplaced;
+  int unsigned errors_before;
+  longint unsigned line;
+  longint first;
+  longint aw;
+  longint b;
+  longint bound;
+  longint stop;
+  longint lifted;
+  longint windows;
+  longint sum;
+  int waited;
+  string what;
+  string counts;
+  if (partial) what = $sformatf("arb_cap_phase, 4-byte write, ARB_AGE %0d", age_limit);
+  else what = $sformatf("arb_cap_phase, full-line write, ARB_AGE %0d", age_limit);
+
+  // One line for port 0, the other ports uncapped
+  apb.write(RegArbAge, age_limit);
+  apb.write(RegCapLines, 1);
+  if (NumPorts > 4) apb.write(RegCapLines1, 0);
+  cap_phase_window(first);
+  cap_phase_cas.delete();
+  cap_phase_on = 1'b1;
+
+  line = cfg.line_of(0, 2, 1, 5, column);
+  if (partial) begin
+    write = master[0].make(1'b1, (line << 6) + 4 * (column % 16), 1, 2, BURST_INCR, 8'h1);
+    write.compute();
+    master[0].fill_data(write, 0);
+  end else write = line_write(0, line, 8'h1);
+  write.qos = 4'h0;
+  write.lock = 1'b0;
+
+  // Handshake times are taken at the falling edge after the clock edge, one cycle later than
+  // apb.access_cycle counts, so the bound is moved on by one to compare with them
+  foreach (open[k]) open[k] = null;
+  bound = -1;
+  stop = -1;
+  for (int c = 0; stop < 0 || cycle < stop; c++) begin
+    foreach (open[k])
+    if (open[k] == null || open[k].r_seen >= open[k].beats) begin
+      open[k] = cap_phase_read(k);
+      reads.push_back(open[k]);
+      send(0, open[k]);
+    end
+    if (c == int'(CapPhaseLead)) send(0, write);
+    if (bound < 0 && write.addr_time >= 0)
+      bound = cap_phase_bound(write.addr_time - 1, first, age_limit) + 1;
+    if (stop < 0) begin
+      if (write.b_time >= 0) stop = write.b_time + CapPhaseTail * CapPhaseWindow;
+      else if (bound >= 0 && cycle > bound + CapPhaseWatch * CapPhaseWindow) stop = cycle;
+      else if (bound < 0 && c > int'(CapPhaseLead) + 2000) stop = cycle;
+    end
+    @(posedge clk);
+  end
+
+  // Caps off, then the write's B, the reads and the read back
+  apb.write(RegCapWindow, 0);
+  lifted = apb.access_cycle + 1;
+  cap_phase_on = 1'b0;
+  waited = 0;
+  while (write.b_time < 0 && waited < int'(CapPhaseLift)) begin
+    @(posedge clk);
+    waited++;
+  end
+  drain(20_000);
+
+  // AW to B against the bound
+  aw = write.addr_time;
+  b = write.b_time;
+  check(aw >= 0, $sformatf("%s: no AW handshake in %0d cycles", what, CapPhaseLead + 2000));
+  if (aw >= 0) begin
+    if (b < 0)
+      check(1'b0, $sformatf(
+            "%s: AW in cycle %0d, no B by the bound %0d cycles after AW, nor in %0d cycles after the caps were lifted %0d cycles after AW",
+            what, ctrl_cycle(aw - 1), bound - aw, CapPhaseLift, lifted - aw));
+    else if (b >= lifted)
+      check(1'b0, $sformatf(
+            "%s: AW in cycle %0d, no B by the bound %0d cycles after AW, nor in the %0d cycles up to the lift of the caps, B %0d cycles after the lift",
+            what, ctrl_cycle(aw - 1), bound - aw, lifted - aw, b - lifted));
+    else
+      check(b <= bound, $sformatf("%s: AW in cycle %0d, B %0d cycles after AW, bound %0d", what,
+                                  ctrl_cycle(aw - 1), b - aw, bound - aw));
+  end
+
+  // Port 0 lines per window up to the lift, as arb_aged_partial_cap_spread counts them
+  reads_done = 0;
+  reads_before = 0;
+  foreach (reads[i])
+  if (reads[i].r_seen >= reads[i].beats && reads[i].first_r_time < lifted) begin
+    lines_of.push_back(reads[i]);
+    reads_done++;
+    if (aw >= 0 && reads[i].first_r_time < aw) reads_before++;
+  end
+  if (b >= 0 && b < lifted) lines_of.push_back(write);
+  unplaced = 0;
+  foreach (lines_of[i]) begin
+    longint done_at;
+    longint low;
+    longint high;
+    longint k;
+    done_at = lines_of[i].write ? lines_of[i].b_time : lines_of[i].first_r_time;
+    low = lines_of[i].addr_time + 1;
+    if (lines_of[i].write && done_at - AgeGrantToB > low) low = done_at - AgeGrantToB;
+    high = done_at - 1;
+    k = (done_at - 1 - first) / CapPhaseWindow;
+    done_by[k] = done_by.exists(k) ? done_by[k] + 1 : 1;
+    k = (low - first) / CapPhaseWindow;
+    if (low - 1 >= first + k * CapPhaseWindow && high + 1 < first + (k + 1) * CapPhaseWindow)
+      per_window[k] = per_window.exists(k) ? per_window[k] + 1 : 1;
+    else unplaced++;
+  end
+  windows = (lifted - first) / CapPhaseWindow;
+  counts = "";
+  most = 0;
+  sum = 0;
+  for (longint k = 0; k < windows; k++) begin
+    int unsigned lines;
+    lines = per_window.exists(k) ? per_window[k] : 0;
+    check(lines <= 1, $sformatf("%s: window %0d from cycle %0d holds %0d lines of port 0, cap 1",
+                                what, k, ctrl_cycle(first + k * CapPhaseWindow), lines));
+    sum += done_by.exists(k) ? done_by[k] : 0;
+    check(sum <= k + 1, $sformatf("%s: %0d lines of port 0 done by the end of window %0d, cap 1 per window",
+                                  what, sum, k));
+  end
+
+  // The same count at the DRAM, where each line's RD or WR follows its grant
+  foreach (cap_phase_cas[j]) begin
+    longint k;
+    k = (cap_phase_cas[j] - 1 - first) / CapPhaseWindow;
+    at_dram[k] = at_dram.exists(k) ? at_dram[k] + 1 : 1;
+  end
+  sum = 0;
+  for (longint k = 0; k < windows; k++) begin
+    int unsigned lines;
+    lines = at_dram.exists(k) ? at_dram[k] : 0;
+    if (lines > most) most = lines;
+    if (k < 12) counts = {counts, $sformatf(" %0d", lines)};
+    sum += lines;
+    check(sum <= k + 1, $sformatf("%s: %0d RD and WR of port 0 by the end of window %0d, cap 1 per window",
+                                  what, sum, k));
+  end
+
+  $display("%s: first window from cycle %0d, AW in cycle %0d (window %0d), bound %0d cycles after AW, %s",
+           what, ctrl_cycle(first), ctrl_cycle(aw - 1), (aw - 1 - first) / CapPhaseWindow,
+           bound - aw, (b < 0) ? "no B" : (b < lifted) ? $sformatf(
+           "B %0d cycles after AW", b - aw) : $sformatf(
+           "no B in %0d cycles after AW, B %0d cycles after the caps were lifted", lifted - aw,
+           b - lifted));
+  $display("%s: %0d reads done in %0d windows (%0d before the AW), RD and WR of port 0 in the first windows:%s, most in one window %0d, %0d lines at the ports not placed in one window",
+           what, reads_done, windows, reads_before, counts, most, unplaced);
+  check(reads_before >= 2 && reads_done * 2 >= windows, $sformatf(
+        "scenario not reached: %s, %0d reads done in %0d windows, %0d before the write", what,
+        reads_done, windows, reads_before));
+
+  // Read back with the caps lifted; the scoreboard judges the bytes
+  errors_before = sb.errors;
+  back = line_read(0, line, 8'h2);
+  back.qos = 4'h0;
+  back.lock = 1'b0;
+  send(0, back);
+  waited = 0;
+  while (back.r_seen < back.beats && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(back.r_seen >= back.beats && sb.errors == errors_before, $sformatf(
+        "%s: read back of the written line %s", what, (back.r_seen < back.beats) ?
+        "did not return in 2000 cycles" : "returned bytes other than those written"));
+  drain(20_000);
+endtask
+
+task automatic test_arb_cap_phase();
+  int unsigned caps[MaxPorts];
+  cfg.ref_enable = 1'b0;
+  bring_up();
+  cap_phase_trial(1'b0, CapPhaseAge, 0);
+  cap_phase_trial(1'b1, CapPhaseAge, 1);
+  cap_phase_trial(1'b0, 0, 2);
+  cap_phase_trial(1'b1, 0, 3);
+  foreach (caps[p]) caps[p] = 0;
+  program_arbiter(0, 0, caps);
+endtask
+
 // Same-ID reads split across subchannels, with the arbiter and a reordering scheduler between
 // them: bursts of one ID whose lines alternate subchannels, on rows kept busy on one side
 task automatic test_same_id_split();
@@ -3906,4 +4185,5 @@ endtask
 `CMB_SCHED_TEST("arb_aged_partial_cap", test_arb_aged_partial_cap())
 `CMB_SCHED_TEST("arb_aged_partial_cap_spread", test_arb_aged_partial_cap_spread())
 `CMB_SCHED_TEST("arb_cap", test_arb_cap())
+`CMB_SCHED_TEST("arb_cap_phase", test_arb_cap_phase())
 `CMB_SCHED_TEST("same_id_split", test_same_id_split())

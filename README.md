@@ -249,7 +249,17 @@ of the next window when its own has no line left, against the bound of
 No window may hold more than one line of port 0, and the `SCRUB_ADDR` of the
 first phase is judged as before. `arb_aged_partial_cap_spread` adds reads of port 0
 to the other subchannels under 64-cycle windows, and allows each partial
-write that bound plus `NumSc` windows. `rh_rfm_dec_one` sets `RFM_THRESH` 8 with `RFM_DEC` 1 and
+write that bound plus `NumSc` windows. `arb_cap_phase` caps port 0 at
+`CAP_LINES` 1 in windows of 64 cycles, the first starting in an odd cycle (in
+a cycle c with c mod 4 = 2 on the two-channel build). Port 0 keeps eight
+single-line reads open to rows 0 to 3 of the last subchannel and, 200 cycles
+later, writes one line of subchannel 0, in four trials: a full line and 4
+bytes, each with `AGE_LIMIT` 64 and 0. The write's B must come within 8
+cycles of the first cycle of the first window that starts at subchannel 0
+once the head may go, which is 8 cycles after AW, or `AGE_LIMIT` + 9 cycles
+with aging on. Port 0 may complete no more than one line per window begun, at
+the ports and at the DRAM, its reads must keep completing, and the line is
+read back after the caps are lifted. `rh_rfm_dec_one` sets `RFM_THRESH` 8 with `RFM_DEC` 1 and
 `REF_DEC` 0, and reads two rows of one bank in turn, one read at a time, 48
 reads in each of four settings (RFMAB and RFMSB under all-bank refresh, then
 both under same-bank refresh). The specification bounds the RFM but not the
