@@ -885,16 +885,18 @@ endtask
 // ---------------------------------------------------------------------------
 
 // Port 0 is capped at 6 lines per window of 65 cycles and keeps lines waiting for all four
-// subchannels. Ports 1 to 7 keep the read queue of subchannel 0 full at a higher QoS, so port
-// 0's lines there stay held, and the lines left late in each window must still reach the other
-// subchannels by the rotation. The window is not a multiple of four cycles, so the rotation
-// starts each window at the next subchannel, and subchannel 0 falls in the allowed set with
-// fewer lines left than subchannels. Port 0 sends its lines for subchannels 1 to 3 in the order
-// of the grants that the rotation rule gives, ahead of them, so each of those arbiters grants
-// port 0 in every cycle it may, and the rule alone fixes the cycle of every grant. Every line's
-// RD must follow its grant, and come within Slack cycles of it unless a REF or RFM on its
-// subchannel ran between. A long first window takes six lines, two for each of subchannels 1
-// to 3, so the test knows which lines each later window grants.
+// subchannels. Ports 1 to 7 keep the read queue of subchannel 0 full at a higher QoS, so port 0's
+// lines there stay held, and the lines left late in each window must still reach the other
+// subchannels by the rotation. Each window starts the rotation one subchannel further on than the
+// window before, whatever its length, so the windows take four patterns in turn. In three of them
+// subchannel 0 is in the allowed set in the second cycle, with three lines left, and in one of
+// those the rotation also reaches it with the last line, which must then go to subchannel 1 in the
+// next cycle. Port 0 sends its lines for subchannels 1 to 3 in the order of the grants that the
+// rotation rule gives, ahead of them, so each of those arbiters grants port 0 in every cycle it
+// may, and the rule alone fixes the cycle of every grant. Every line's RD must follow its grant,
+// and come within Slack cycles of it unless a REF or RFM on its subchannel ran between. A long
+// first window (window 0 of the rotation) takes six lines, two for each of subchannels 1 to 3, so
+// the test knows which lines each later window grants.
 
 // Line j of port 0 on subchannel s: one row per subchannel, the banks in turn
 function automatic longint unsigned dual_cap_line(int unsigned s, int unsigned j);
@@ -919,23 +921,28 @@ function automatic bit dual_maint_between(int unsigned s, longint from, longint 
   return 1'b0;
 endfunction
 
-// Grant cycles by the rotation rule for windows from cycle first, with L lines left at the
-// start of cycle c: subchannel s may take one when L >= 4 or (s - c) mod 4 < L. Subchannels 1
-// to 3 take one whenever they may, subchannel 0 never. The grants also go into one list in
-// order, as 4 x cycle + subchannel.
-function automatic void dual_cap_rule(longint first, int unsigned windows, int unsigned window,
-                                      int unsigned cap, ref longint grant_at[DualSc][$],
-                                      ref longint order[$]);
+// Grant cycles by the rotation rule for windows from cycle first, the first of them being
+// window index of the rotation. With L lines left at the start of cycle j of window k, subchannel s
+// may take one when L >= 4 or (s - k - j) mod 4 < L. Aging is off, so no subchannel holds a
+// turn. Subchannels 1 to 3 take one whenever they may, subchannel 0 never. The grants also go
+// into one list in order, as 4 x cycle + subchannel.
+function automatic void dual_cap_rule(longint first, int unsigned index, int unsigned windows,
+                                      int unsigned window, int unsigned cap,
+                                      ref longint grant_at[DualSc][$], ref longint order[$]);
   foreach (grant_at[s]) grant_at[s].delete();
   order.delete();
   for (int k = 0; k < int'(windows); k++) begin
     int left;
     left = cap;
-    for (longint c = first + k * window; c < first + (k + 1) * window && left > 0; c++) begin
+    for (int j = 0; j < int'(window) && left > 0; j++) begin
+      longint c;
+      int position;
       int taken;
+      c = first + k * window + j;
+      position = (int'(index) + k + j) % int'(DualSc);
       taken = 0;
       for (int s = 1; s < DualSc; s++)
-        if (left >= int'(DualSc) || (s + DualSc - int'(c % DualSc)) % DualSc < left) begin
+        if (left >= int'(DualSc) || (s + int'(DualSc) - position) % int'(DualSc) < left) begin
           grant_at[s].push_back(c);
           order.push_back(DualSc * c + s);
           taken++;
@@ -1070,10 +1077,10 @@ task automatic test_dual_cap_rotate();
     lines[0].push_back(line);
   end
 
-  dual_cap_rule(ruled, Windows, Window, CapLines, grant_at, order);
+  dual_cap_rule(ruled, 1, Windows, Window, CapLines, grant_at, order);
   pattern = "";
   for (int k = 0; k < int'(DualSc); k++) begin
-    pattern = {pattern, $sformatf(" window %0d:", k)};
+    pattern = {pattern, $sformatf(" window %0d:", k + 1)};
     foreach (order[i]) begin
       longint c;
       c = order[i] / DualSc;
@@ -1132,8 +1139,9 @@ task automatic test_dual_cap_rotate();
   dual_cap_judge(lines, grant_at, FirstLines, Slack, busy, 1'b1, early, late, excused, missing,
                  fewest, most);
 
-  // The same judgement with the windows one or two cycles away, to show how far a mismatch is
-  if (early + late > 0)
+  // The same judgement with the windows one or two cycles away, and with the rotation of window
+  // 1 starting at another subchannel, to show how far a mismatch is
+  if (early + late > 0) begin
     for (int shift = -2; shift <= 2; shift++) begin
       longint other_at[DualSc][$];
       longint other_order[$];
@@ -1144,14 +1152,31 @@ task automatic test_dual_cap_rotate();
       longint other_fewest;
       longint other_most;
       if (shift == 0) continue;
-      dual_cap_rule(ruled + shift, Windows, Window, CapLines, other_at, other_order);
+      dual_cap_rule(ruled + shift, 1, Windows, Window, CapLines, other_at, other_order);
       dual_cap_judge(lines, other_at, FirstLines, Slack, busy, 1'b0, other_early, other_late,
                      other_excused, other_missing, other_fewest, other_most);
       $display("dual_cap_rotate: with the windows %0d cycles later, %0d lines early and %0d late",
                shift, other_early, other_late);
     end
+    for (int index = 0; index < int'(DualSc); index++) begin
+      longint other_at[DualSc][$];
+      longint other_order[$];
+      int unsigned other_early;
+      int unsigned other_late;
+      int unsigned other_excused;
+      int unsigned other_missing;
+      longint other_fewest;
+      longint other_most;
+      if (index == 1) continue;
+      dual_cap_rule(ruled, index, Windows, Window, CapLines, other_at, other_order);
+      dual_cap_judge(lines, other_at, FirstLines, Slack, busy, 1'b0, other_early, other_late,
+                     other_excused, other_missing, other_fewest, other_most);
+      $display("dual_cap_rotate: with the rotation of the window from cycle %0d starting at subchannel %0d, %0d lines early and %0d late",
+               ruled, index, other_early, other_late);
+    end
+  end
 
-  $display("dual_cap_rotate: windows of %0d cycles from cycle %0d (cycle mod 4 = %0d), grants by the rule:%s, and so on",
+  $display("dual_cap_rotate: windows 1 and up of %0d cycles from cycle %0d (cycle mod 4 = %0d), grants by the rule:%s, and so on",
            Window, ruled, ruled % DualSc, pattern);
   $display("dual_cap_rotate: port 0 got %0d lines before the cap was lifted in cycle %0d, per subchannel %0d %0d %0d %0d, by the rule %0d %0d %0d %0d and more in the window the lift ended, most over the cap %0d",
            total, lifted, per_sc[0], per_sc[1], per_sc[2], per_sc[3], expect_sc[0], expect_sc[1],

@@ -239,17 +239,21 @@ most 2 x `NumPorts` other aged heads, so the test takes its grant as due after
 2 x `NumPorts` + 1 steps, each of which waits for a fresh read entry and a
 fresh write entry of subchannel 0. It judges each partial write's AW
 to B and the `SCRUB_ADDR` reached against that bound, and reads the partial
-lines back. `arb_aged_partial_cap` runs the same traffic with port 0 capped
-at `CAP_LINES` 1, first over four windows of 4,095 cycles and then over 100
+lines back. `arb_aged_partial_cap` runs the same traffic with port 0 capped at
+`CAP_LINES` 1, first over four windows of 4,095 cycles and then over 100
 windows of 160 cycles. Port 0 then always has fewer lines left than there are
-subchannels, so the last-line rotation allows subchannel 0 in one cycle of
-every `NumSc`. Each partial write is judged from its aging, or from the start
-of the next window when its own has no line left, against the bound of
-`arb_aged_partial` with `NumSc` - 1 rotation cycles added to each grant.
-No window may hold more than one line of port 0, and the `SCRUB_ADDR` of the
-first phase is judged as before. `arb_aged_partial_cap_spread` adds reads of port 0
-to the other subchannels under 64-cycle windows, and allows each partial
-write that bound plus `NumSc` windows. `rh_rfm_dec_one` sets `RFM_THRESH` 8 with `RFM_DEC` 1 and
+subchannels, so subchannel 0 may grant it only at rotation position 0. Each
+partial write is judged from its aging. It gets the turn within the bound of
+`arb_aged_partial` and keeps it, so it must be granted in the first cycle at
+rotation position 0 after both its queues have had room, in a window after the
+one in which the write before it got its B. No window may hold more than one
+line of port 0. The `SCRUB_ADDR` of the first phase is judged as before,
+except that one of the turns a scrub waits for may be that of a partial write
+that the cap holds. `arb_aged_partial_cap_spread` adds reads of port 0 at QoS
+15 to the other subchannels under 64-cycle windows. There each partial write,
+once it has the turn and its queues have had room, must be granted by the
+first cycle of the first window whose rotation starts at subchannel 0.
+`rh_rfm_dec_one` sets `RFM_THRESH` 8 with `RFM_DEC` 1 and
 `REF_DEC` 0, and reads two rows of one bank in turn, one read at a time, 48
 reads in each of four settings (RFMAB and RFMSB under all-bank refresh, then
 both under same-bank refresh). The specification bounds the RFM but not the
@@ -635,15 +639,19 @@ The two-channel build.
   of the return banks in two blocks with their pins facing the middle (halo
   4 um by 10 um) was placed but not routed.
 - `dual_cap_rotate` takes every grant cycle of the capped port from the
-  rotation rule, which needs the cycle in which the first window starts. The
-  test reads "the cycle after `WINDOW` becomes nonzero" as two cycles after
-  the APB access cycle of the write, because a register takes effect in the
-  cycle after the write, and it passes on that reading. The specification
-  does not name that cycle outright. The test also needs the capped port to
-  have a line at the head of its FIFO in every cycle an arbiter may grant it,
-  up to three lines in three cycles to one subchannel. The test sends the
-  lines in grant order and its run shows no gap, but the specification does
-  not promise how fast the port's small FIFOs, filled in AR order, refill.
+  rotation rule, which needs the cycle in which the first window starts, both
+  for the cycles and to count the windows. The test reads "the cycle after
+  `WINDOW` becomes nonzero" as two cycles after the APB access cycle of the
+  write, because a register takes effect in the cycle after the write, and it
+  passes on that reading. The specification does not name that cycle outright.
+  The test also needs the capped port to have a line at the head of its FIFO
+  in every cycle an arbiter may grant it, up to three lines in three cycles to
+  one subchannel. The test sends the lines in grant order and its run shows no
+  gap, but the specification does not promise how fast the port's small FIFOs,
+  filled in AR order, refill. Each line is sent only 40 cycles ahead of its
+  grant, so a rotation that runs one place out of step moves the grants by a
+  few cycles only, within the 32 cycles allowed from grant to RD, and the test
+  does not see it.
 - `sched_watermark_share` failed on the two-channel build with "scenario not
   reached" on every subchannel: its read stream, written for two
   subchannels and spread over four, left no read ready through the read
@@ -838,12 +846,13 @@ Port arbitration, scheduling and the sequencer.
   `arb_aged_partial_cap_spread` runs the traffic of `arb_aged_partial` with
   port 0 capped at `CAP_WINDOW` 64, first with `CAP_LINES` 1 and then with
   `NumSc`, while port 0 also keeps 8 single-line reads open at QoS 15 to the
-  other subchannels, and allows each partial write the turn bound of
-  `arb_aged_partial_cap` plus `NumSc` windows. On seed 1 it fails on the
-  server build (`CAP_LINES` 1: 2 partial writes in 6,000 cycles, the worst
-  6,526 cycles from AW to B against a bound of 367, `CAP_LINES` 2: 3, worst
-  6,078 against 354) and on the two-channel build (`CAP_LINES` 1: 1 partial
-  write, 6,533 against 720, `CAP_LINES` 4: 3, worst 3,314 against 659). The
+  other subchannels. Each partial write with the turn and room in its queues
+  must be granted by the first cycle of the first window whose rotation
+  starts at subchannel 0. On seed 1 it fails on the server build
+  (`CAP_LINES` 1: 2 partial writes in 6,000 cycles, the worst 6,526 cycles
+  from AW to B against a bound of 259, `CAP_LINES` 2: 3, worst 6,078 against
+  196) and on the two-channel build (`CAP_LINES` 1: 1 partial write, 6,533
+  against 264, `CAP_LINES` 4: 3, worst 3,314 against 194). The
   cap was never overshot. It fails on the edge build too (`.ci/run`), and is
   listed in `dv/tests/known_failures.txt` for every build. Not fixed.
 - Before layout the two-channel arbiter misses its pin budgets by 63.4 ps
