@@ -149,8 +149,7 @@ the flag is exact in the cycle the wait reaches ``AGE_LIMIT`` and costs the
 pick nothing.
 
 The turn is a priority encoder over the aged flags, masked by a registered set
-of the heads after the last turn, and a registered copy of the turn keeps it
-with its head until the grant, and its read and write needs come from a
+of the heads after the last turn, and its read and write needs come from a
 registered copy of each write head's partial bit. An aged head was valid and
 not granted in the previous cycle, and a port head stays until it is granted,
 so neither copy can be stale for the head with the turn. The turn therefore

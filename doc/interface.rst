@@ -390,8 +390,7 @@ Aged heads take turns, so that a head that needs both queues is not passed for
 good by heads that need one entry each. The turn belongs to the first aged head
 in the order port 0 read, port 0 write, port 1 read and so on with the
 scrubber last, counted from the head after the one whose turn ended last (from
-port 0's read head after reset), and stays with that head, even when a head
-earlier in that order ages meanwhile. The head with the turn keeps one free entry
+port 0's read head after reset). The head with the turn keeps one free entry
 of each queue it needs: another head may go into that queue only while it has
 at least two free entries. The turn ends when its head is granted, and passes
 on at once. While its port is capped the head keeps the turn and its entries,

@@ -111,8 +111,6 @@ module cmb_port_arb
   logic [  NumReq-1:0] aged_q;
   logic [  NumReq-1:0] turn_after_q;
   logic [  NumReq-1:0] turn_aged_after;
-  logic [  NumReq-1:0] turn_held_q;
-  logic [  NumReq-1:0] turn_kept;
   logic [  NumReq-1:0] turn;
   logic [  NumReq-1:0] turn_needs_rd;
   logic [  NumReq-1:0] after_turn;
@@ -127,16 +125,10 @@ module cmb_port_arb
     end
   end
 
-  // A head keeps the turn until it is granted, so a head that ages later but
-  // comes earlier in the order cannot take it over. A capped head can hold the
-  // turn for whole windows, and losing it would also drop the cap unit's lines
-  // kept for it.
   assign turn_aged_after = aged_q & turn_after_q;
-  assign turn_kept       = aged_q & turn_held_q;
 
   always_comb begin
-    if (turn_kept != '0) turn = turn_kept;
-    else if (turn_aged_after != '0) turn = turn_aged_after & (~turn_aged_after + 1'b1);
+    if (turn_aged_after != '0) turn = turn_aged_after & (~turn_aged_after + 1'b1);
     else turn = aged_q & (~aged_q + 1'b1);
     for (int p = 0; p < NumPorts; p++) begin
       turn_needs_rd[2*p] = 1'b1;
@@ -234,11 +226,6 @@ module cmb_port_arb
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) turn_after_q <= '0;
     else if (|(grant & turn)) turn_after_q <= after_turn;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) turn_held_q <= '0;
-    else turn_held_q <= turn & ~grant;
   end
 
   // Waits

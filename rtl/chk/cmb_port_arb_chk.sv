@@ -105,13 +105,11 @@ module cmb_port_arb_chk
   end
 
   // Reference turn: the first aged head after the last head whose turn ended,
-  // searched in round-robin order. A turn stays with its head, and ends only
-  // when the head is granted.
+  // searched in round-robin order. A turn ends only when its head is granted.
   // Until then, capped or not, other heads may enter a queue it needs only while
   // two entries are free there. A scrub request that is withdrawn while aged
   // keeps the turn for that cycle, as its aged flag does.
   logic [  NumReq-1:0] turn_start_q;
-  logic [  NumReq-1:0] turn_held_q;
   logic [  NumReq-1:0] turn;
   logic [NumPorts-1:0] turn_port;
   logic [  NumReq-1:0] eligible;
@@ -129,7 +127,6 @@ module cmb_port_arb_chk
       r = (start + k) % NumReq;
       if (aged[r]) turn = NumReq'(1) << r;
     end
-    if ((turn_held_q & aged) != '0) turn = turn_held_q & aged;
     for (int p = 0; p < NumPorts; p++) turn_port[p] = turn[2*p] || turn[2*p+1];
     keep_rd = (turn & uses_rd) != '0;
     keep_wr = (turn & uses_wr) != '0;
@@ -143,11 +140,6 @@ module cmb_port_arb_chk
           (!uses_wr[r] || (int'(sched_arb_wr_free) >= wr_need));
     end
     turn_ended = (ready_all & turn) != '0;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) turn_held_q <= '0;
-    else turn_held_q <= turn & ~ready_all;
   end
 
   // The search starts at head 0 after reset, and after a turn at the head after it
