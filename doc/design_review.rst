@@ -1495,11 +1495,10 @@ build, and worked the others by reading.
        specification's "no port, direction or the scrubber starves while
        aging is on" does not hold once a cap is on.
      - high
-     - Not fixed. The head with the turn would have to be sure of one of its
-       port's lines, for example by a cap unit that lets the last lines go
-       only to subchannels whose turn belongs to the port. Listed under Known
-       issues.
-     - ``top:arb_aged_partial_cap_spread``, a known failure
+     - Fixed. The turn now ends only at its head's grant, and the cap unit
+       lets the subchannels that hold a turn of the port take its last lines
+       first (see the next review).
+     - ``top:arb_aged_partial_cap_spread``
    * - 2
      - Port 0's read and write heads on one subchannel of the server build
        with ``CAP_LINES`` 1. A read of port 0 that has just aged takes the
@@ -1507,8 +1506,11 @@ build, and worked the others by reading.
        partial write while the port has no line left, so it ends at once.
        This can repeat in every window.
      - medium
-     - Not fixed, the same cause as row 1.
-     - None (found by reading)
+     - Fixed with row 1. The partial write keeps the turn through the windows
+       in which its port has no line left, and the line of the next window
+       goes to it.
+     - None at the ports. ``a_turn_bound`` in the arbiter's checker no longer
+       restarts when the port runs out of lines.
    * - 3
      - The case of row 1 of the previous review (``CAP_WINDOW`` 4095,
        ``CAP_LINES`` 1) does not show its fault, because one line per 4,095
@@ -1549,3 +1551,110 @@ change during the list, and ACT, RD, ``WAIT`` 150. The checker's page
 assertions never fired, and its restart on every valid hit is looser than the
 RTL's restart on ready hits, never stricter. A list RD to a bank with queued
 hits, a list PRE or PREA, and the power holds were worked by reading only.
+
+Review of the cap rotation and the kept turn
+--------------------------------------------
+
+The mend of the starving capped port was reviewed by one reviewer who had no
+part in it, from the requirements, the specification and the design notes.
+The mend keeps the aging turn with its head until the grant, lets the
+subchannels that hold a turn of a capped port take its last lines first, and
+starts each window's rotation one subchannel further on. The reviewer ran the
+cap unit and one arbiter per subchannel against a model of the specification
+on all three builds (36 random runs of 200,000 cycles, 8.07 million grants),
+and a top-level probe test on copies of the server and two-channel builds
+without the checkers. Neither probe was committed. Rows 1 and 2 were mended
+after the review, and the mends were run through the tests named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run
+   * - 1
+     - Aging off, ``CAP_WINDOW`` 64, ``CAP_LINES`` 1 for port 0, every QoS 0.
+       Port 0 keeps 8 reads and one full-line write waiting on subchannel 0,
+       and port 1 sends a read there every 32 cycles. Port 0 may go about
+       once per window, and the round-robin order always puts its read ahead
+       of its write in that cycle, because port 1 won last. The write had no
+       B after 19,800 cycles on the server and two-channel builds, and the
+       RTL before the mend behaves the same.
+     - high
+     - Rule 4 now goes round-robin over the ports, and between the two heads
+       of one port the direction that did not win last comes first, so a
+       capped port's read and write heads take its lines in turn.
+     - ``top:arb_cap_own_heads``, and ``a_heads_alternate`` in the arbiter's
+       checker
+   * - 2
+     - A capped turn lasts up to N windows once its queues have room, and
+       other ports' aged heads wait behind it. An uncapped port's aged partial
+       write waited up to 219 cycles for the turn on the server build and 320
+       on the two-channel build, against the N windows (128 and 256) that the
+       specification gave as the cost.
+     - medium
+     - The subchannels that hold a turn of the port now take its last lines
+       ahead of the rotation, up to L of them in rotation order, so a capped
+       turn whose port holds no more turns than it has lines is granted by the
+       first cycle of the next window. The specification states the cost as a
+       number of turns, each of them bounded.
+     - ``formal:bw_cap``, ``a_allowed_set``,
+       ``top:arb_aged_partial_cap_spread``
+   * - 3
+     - ``dual_cap_rotate`` computed its grants from the cycle number and
+       passed under both the old and the new rotation, because each line is
+       sent only 40 cycles ahead of its grant and the 32-cycle slack absorbs a
+       shift of the rotation.
+     - medium
+     - The test's rule now follows the window count. It still passes under
+       the old rule, which is listed under Known issues. The window rotation is
+       pinned by the caps proof and by ``top:arb_cap_phase``, which fails on
+       the RTL before the mend on every build.
+     - ``top:dual_cap_rotate``, ``top:arb_cap_phase``, ``formal:bw_cap``
+   * - 4
+     - The cap unit counts the turns of the cycle before, so three promises
+       were false in the first cycle of a turn.
+     - low
+     - The specification counts them from the cycle after a head takes the
+       turn.
+     - Reading
+   * - 5
+     - "Keep one of the port's lines for each subchannel" is false with more
+       turns than lines, and the entries are kept until the head's own grant,
+       not the port's next line.
+     - low
+     - Reworded.
+     - Reading
+   * - 6
+     - The ``AGE_LIMIT`` 64 example of Port arbitration: port 2's capped read
+       now takes the turn after port 1's write and keeps a read entry.
+     - low
+     - The example says so, and that port 0's read then needs two free read
+       entries.
+     - Reading
+   * - 7
+     - The change had no test that fails before it, and still listed
+       ``arb_aged_partial_cap_spread`` as a known failure.
+     - low
+     - ``top:arb_cap_phase`` and ``top:arb_cap_own_heads`` added. The known
+       failure is no longer listed, since the test passes on every build.
+     - ``top:arb_cap_phase``, ``top:arb_cap_own_heads``
+   * - 8
+     - The cycle from which a write of ``CAP_LINES``, or of ``WINDOW`` = 0,
+       applies was not named.
+     - low
+     - Named: the second cycle after the APB access cycle.
+     - Reading
+
+Cases worked through and found sound: no overshoot and the allowed set equal
+to the rule in every grant of the random runs, with ``LINES`` and ``WINDOW``
+changed or cleared every 200 to 3,000 cycles; no head ever took an entry kept
+by the turn; a capped turn with room was always granted by the first window
+that starts at its subchannel, also with several turns of one port on fewer
+lines; the fault case (worst grant 126 cycles on the server and edge builds
+and 128 on the two-channel build, against never) and the earlier review's
+cases; by reading, the scrubber's turn, reset, traffic disable, and every
+number in the examples of Bandwidth caps.

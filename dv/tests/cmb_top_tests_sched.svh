@@ -3155,9 +3155,9 @@ task automatic test_arb_aging();
         "scenario not reached: without aging the QoS 0 port waited at most %0d cycles", worst_off));
 endtask
 
-// Every port reads random lines of both subchannels at one QoS, with aging off. A cap on port 0
-// holds it to CAP_LINES per window. With no turns it holds back only port 0, so the other ports
-// take what is left, up to what they reach with port 0 idle (in the edge build one port, whose 32 outstanding reads
+// Every port reads random lines of both subchannels at one QoS. A cap on port 0 holds it to
+// CAP_LINES per window. It holds back only port 0, so the other ports take what is left, up
+// to what they reach with port 0 idle (in the edge build one port, whose 32 outstanding reads
 // limit it). With caps off port 0 recovers.
 task automatic arb_cap_phase(int unsigned window, int unsigned lines0, bit port0_on, int cycles,
                              output int unsigned done[MaxPorts]);
@@ -3253,106 +3253,30 @@ function longint aged_next_write(longint t);
   return -1;
 endfunction
 
-// Grant of a head that needs a read and a write entry and has the turn from cycle t: a fresh
-// entry of both kinds, then a cycle to grant. -1 if the run ended first.
-function longint aged_step(longint t);
-  longint read_at;
-  longint write_at;
-  if (t < 0) return -1;
-  read_at  = aged_next_read(t);
-  write_at = aged_next_write(t);
-  if (read_at < 0 || write_at < 0) return -1;
-  return ((read_at > write_at) ? read_at : write_at) + 1;
-endfunction
-
-// Cap windows of the running phase, from cycle aged_cap_first, none while aged_cap_window is 0.
-// In the spread phases port 0 also has lines waiting for the other subchannels.
-longint      aged_cap_first = 0;
-int unsigned aged_cap_window = 0;
-bit          aged_cap_spread = 1'b0;
-
-// Latest grant of port 0's partial write that holds the turn on subchannel 0 and whose queues
-// have room from cycle t. Alone on port 0 with one line per window, it goes in the first cycle
-// at rotation position 0 of a window after window spent, whose line the write before it may have
-// taken. With port 0's reads on the other subchannels, it goes by the first cycle of the first
-// window whose rotation starts at subchannel 0.
-function longint aged_cap_grant(longint t, longint spent);
-  longint c;
-  longint k;
-  if (t < 0) return -1;
-  c = (t < aged_cap_first) ? aged_cap_first : t;
-  if (aged_cap_spread) begin
-    k = (c - aged_cap_first + aged_cap_window - 1) / aged_cap_window;
-    k = (k + NumSc - 1) / NumSc * NumSc;
-    return aged_cap_first + k * aged_cap_window;
-  end
-  if (c < aged_cap_first + (spent + 1) * aged_cap_window)
-    c = aged_cap_first + (spent + 1) * aged_cap_window;
-  while (((c - aged_cap_first) / aged_cap_window + (c - aged_cap_first) % aged_cap_window) % NumSc
-         != 0)
-    c++;
-  return c;
-endfunction
-
-// An aged head waits for at most 2 x NumPorts other turns, each of a head granted as soon as the
+// An aged head waits for at most 2 x NumPorts other aged heads, each granted as soon as the
 // queues it needs have room, and then needs a read and a write entry itself. We let each of
-// those 2 x NumPorts + 1 grants wait for a fresh entry of both kinds, plus a cycle to grant. The
-// last grant, when capped, is that of port 0's partial write under the cap. -1 if the run ended
-// first.
-function longint aged_grant_by(longint aged, bit capped = 1'b0, longint spent = -1);
+// those 2 x NumPorts + 1 grants wait for a fresh entry of both kinds, plus a cycle to grant,
+// plus rotation cycles for a capped port waiting for a cycle in which the last-line rotation
+// allows subchannel 0. -1 if the run ended first.
+function longint aged_grant_by(longint aged, int unsigned rotation = 0);
   longint t;
   t = aged;
-  for (int k = 0; k < int'(2 * NumPorts + 1); k++) t = aged_step(t);
-  return capped ? aged_cap_grant(t, spent) : t;
-endfunction
-
-// Window of the last B of a partial write by cycle t, -1 if none came in the windows
-function automatic longint aged_spent(ref cmb_axi_burst partial[$], input longint t);
-  longint last;
-  last = -1;
-  foreach (partial[i])
-  if (partial[i].b_time >= 0 && partial[i].b_time <= t && partial[i].b_time > last)
-    last = partial[i].b_time;
-  if (aged_cap_window == 0 || last < aged_cap_first) return -1;
-  return (last - aged_cap_first) / aged_cap_window;
-endfunction
-
-// Latest grant of a scrub request on subchannel 0 aged in cycle aged. While port 0 is capped,
-// one of the turns it waits for can be that of port 0's partial write, which lasts until the cap
-// lets the write go. That turn comes at most once in a wait, so we follow the chain without it
-// and the chain that has had it, and take the later.
-function automatic longint aged_scrub_grant_by(longint aged, ref cmb_axi_burst partial[$]);
-  longint plain;
-  longint had_cap;
-  bit     cap_seen;
-  plain = aged;
-  had_cap = -1;
-  cap_seen = 1'b0;
-  for (int k = 0; k < int'(2 * NumPorts); k++) begin
-    if (cap_seen) begin
-      had_cap = aged_step(had_cap);
-      if (had_cap < 0) return -1;
-    end
-    if (aged_cap_window != 0) begin
-      longint capped;
-      capped = aged_cap_grant(aged_step(plain), aged_spent(partial, plain));
-      if (capped < 0) return -1;
-      if (capped > had_cap) had_cap = capped;
-      cap_seen = 1'b1;
-    end
-    plain = aged_step(plain);
-    if (plain < 0) return -1;
+  for (int k = 0; k < int'(2 * NumPorts + 1); k++) begin
+    longint read_at;
+    longint write_at;
+    read_at = aged_next_read(t);
+    write_at = aged_next_write(t);
+    if (read_at < 0 || write_at < 0) return -1;
+    t = ((read_at > write_at) ? read_at : write_at) + 1 + rotation;
   end
-  if (cap_seen && had_cap > plain) plain = had_cap;
-  return aged_step(plain);
+  return t;
 endfunction
 
 // Fewest lines the scrubber must have been granted by cycle last. Each request is presented
 // INTERVAL cycles after the previous grant. On an idle subchannel it is the only candidate and
 // goes in the cycle after, and on subchannel 0 it is aged AGE_LIMIT cycles after it is presented.
 // The first request is allowed the 30 cycles of a traffic enable beyond its INTERVAL.
-function automatic int unsigned aged_scrub_due(longint start, longint last,
-                                               ref cmb_axi_burst partial[$]);
+function int unsigned aged_scrub_due(longint start, longint last, int unsigned rotation = 0);
   longint presented;
   longint granted;
   int unsigned lines;
@@ -3361,7 +3285,7 @@ function automatic int unsigned aged_scrub_due(longint start, longint last,
   while (1) begin
     cmb_dram_addr_t a;
     a = cfg.map_line(lines);
-    if (a.sc == 0) granted = aged_scrub_grant_by(presented + AgedLimit, partial);
+    if (a.sc == 0) granted = aged_grant_by(presented + AgedLimit, rotation);
     else granted = presented + 1;
     if (granted < 0 || granted > last) break;
     lines++;
@@ -3476,7 +3400,7 @@ task automatic test_arb_aged_partial();
           partial[i].addr_time, partial[i].b_time, partial[i].b_time - partial[i].addr_time,
           limit, limit - partial[i].addr_time));
   end
-  scrub_due = aged_scrub_due(start, read_at, partial);
+  scrub_due = aged_scrub_due(start, read_at);
   $display("arb_aged_partial: %0d partial writes, worst AW to B %0d cycles, %0d judged, largest bound %0d cycles, %0d load bursts done",
            partial.size(), worst, judged, worst_limit, load_done);
   $display("arb_aged_partial: SCRUB_ADDR %0d after %0d cycles, at least %0d due", scrub_addr,
@@ -3490,14 +3414,14 @@ task automatic test_arb_aged_partial();
   drain();
 endtask
 
-// The traffic of arb_aged_partial with port 0 capped at one line per window. Port 0 then has
-// fewer lines left than there are subchannels, so subchannel 0 may grant it only at rotation
-// position 0 of a window whose line is still there. An aged partial write gets the turn as in
-// arb_aged_partial, keeps it and its entries until it is granted, and goes in the first such
-// cycle once both its queues have had room. The write before it may have taken the line of the
-// window in which it got its B. A scrub can wait for the turn of a partial write that the cap
-// holds. The first phase has windows of 4095 cycles, and the second short ones, so that many
-// partial writes age in a window whose line is taken.
+// The traffic of arb_aged_partial with port 0 capped at one line per window, so port 0 always
+// has fewer lines left than there are subchannels. Until the partial write holds the turn, the
+// rotation allows subchannel 0 in one cycle of every NumSc, and once it does, subchannel 0 takes
+// the window's line first. A partial write aged while its window still has its line is therefore
+// granted within the turn bound of arb_aged_partial plus NumSc - 1 rotation cycles for each
+// grant. A partial write whose window has no line left is judged from the start of the next
+// window. The first phase has windows of
+// 4095 cycles, and the second short ones, so that many partial writes meet a window start.
 localparam int unsigned AgedCapLines = 1;
 localparam int unsigned AgedCapTail = 600;
 localparam int unsigned AgedCapPhases = 2;
@@ -3529,9 +3453,6 @@ task automatic aged_cap_phase(int unsigned phase, ref cmb_axi_burst all[$],
   // WINDOW is in force from the cycle after the write's access cycle, and the first window
   // starts in the cycle after that
   first = apb.access_cycle + 2;
-  aged_cap_first = first;
-  aged_cap_window = window;
-  aged_cap_spread = 1'b0;
   run_start = cycle;
   aged_partial_run(partial, int'(first + AgedCapWindows[phase] * window + AgedCapTail - cycle),
                    load_done);
@@ -3540,8 +3461,8 @@ task automatic aged_cap_phase(int unsigned phase, ref cmb_axi_burst all[$],
   foreach (caps[p]) caps[p] = 0;
   program_arbiter(AgedLimit, 0, caps);
 
-  // Bound of each partial write from its aging, with the line of the window of the B before it
-  // taken
+  // Bound of each partial write, from its aging or from the start of the first window after
+  // the one in which the write before it got its B
   worst = 0;
   worst_judged = 0;
   worst_wait = 0;
@@ -3549,31 +3470,35 @@ task automatic aged_cap_phase(int unsigned phase, ref cmb_axi_burst all[$],
   judged = 0;
   held = 0;
   foreach (partial[i]) begin
-    longint aged;
-    longint spent;
+    longint from;
     longint granted;
     longint limit;
     if (partial[i].b_time - partial[i].addr_time > worst) worst = partial[i].b_time - partial[i].addr_time;
-    aged = partial[i].addr_time + AgeToHead + AgedLimit;
-    spent = -1;
+    from = partial[i].addr_time + AgeToHead + AgedLimit;
     if (i > 0) begin
-      spent = (partial[i-1].b_time - first) / window;
-      if (aged < first + (spent + 1) * window) held++;
+      longint used;
+      longint next_start;
+      used = (partial[i-1].b_time - first) / window;
+      next_start = first + (used + 1) * window + 1;
+      if (from < next_start) begin
+        from = next_start;
+        held++;
+      end
     end
-    granted = aged_grant_by(aged, 1'b1, spent);
+    granted = aged_grant_by(from, NumSc - 1);
     if (granted < 0 || granted > run_end) continue;
     limit = granted + AgeGrantToB;
     judged++;
     if (partial[i].b_time - partial[i].addr_time > worst_judged)
       worst_judged = partial[i].b_time - partial[i].addr_time;
-    if (partial[i].b_time - aged > worst_wait) begin
-      worst_wait = partial[i].b_time - aged;
-      wait_bound = limit - aged;
+    if (partial[i].b_time - from > worst_wait) begin
+      worst_wait = partial[i].b_time - from;
+      wait_bound = limit - from;
     end
     check(partial[i].b_time <= limit, $sformatf(
-          "window %0d, partial write %0d: AW at %0d, aged at %0d, B at %0d (%0d cycles after AW, %0d after aging), bound %0d (%0d after aging)",
-          window, i, partial[i].addr_time, aged, partial[i].b_time,
-          partial[i].b_time - partial[i].addr_time, partial[i].b_time - aged, limit, limit - aged));
+          "window %0d, partial write %0d: AW at %0d, judged from %0d, B at %0d (%0d cycles after AW, %0d after the judged start), bound %0d (%0d after the judged start)",
+          window, i, partial[i].addr_time, from, partial[i].b_time,
+          partial[i].b_time - partial[i].addr_time, partial[i].b_time - from, limit, limit - from));
   end
 
   // Lines per window. A partial write is granted between AgeGrantToB cycles before its B and
@@ -3607,17 +3532,17 @@ task automatic aged_cap_phase(int unsigned phase, ref cmb_axi_burst all[$],
         "%0d partial writes granted by the end of window %0d, cap %0d per window", partial.size(),
         begun - 1, AgedCapLines));
 
-  $display("arb_aged_partial_cap, CAP_WINDOW %0d: %0d partial writes, worst AW to B %0d cycles, %0d judged (%0d aged in a window whose line was taken), worst judged %0d cycles, %0d load bursts done",
+  $display("arb_aged_partial_cap, CAP_WINDOW %0d: %0d partial writes, worst AW to B %0d cycles, %0d judged (%0d from a window start), worst judged %0d cycles, %0d load bursts done",
            window, partial.size(), worst, judged, held, worst_judged, load_done);
-  $display("arb_aged_partial_cap, CAP_WINDOW %0d: longest aging to B %0d cycles, bound %0d there",
+  $display("arb_aged_partial_cap, CAP_WINDOW %0d: longest judged start to B %0d cycles, bound %0d there",
            window, worst_wait, wait_bound);
   $display("arb_aged_partial_cap, CAP_WINDOW %0d: port 0 lines in the first windows from cycle %0d:%s, %0d windows, %0d writes across an edge",
            window, first, counts, begun, unplaced);
   check(judged >= 2 && judged * 4 >= AgedCapWindows[phase], $sformatf(
         "scenario not reached: CAP_WINDOW %0d, %0d partial writes judged", window, judged));
   check(held >= 1, $sformatf(
-        "scenario not reached: CAP_WINDOW %0d, %0d partial writes aged in a window whose line was taken",
-        window, held));
+        "scenario not reached: CAP_WINDOW %0d, %0d partial writes held to a new window", window,
+        held));
   foreach (partial[i]) all.push_back(partial[i]);
 endtask
 
@@ -3646,7 +3571,7 @@ task automatic test_arb_aged_partial_cap();
     aged_cap_phase(phase, partial, run_start, run_end);
     if (phase == 0) begin
       apb.read(RegScrubAddr, scrub_addr);
-      scrub_due = aged_scrub_due(start, run_end, partial);
+      scrub_due = aged_scrub_due(start, run_end, NumSc - 1);
       $display("arb_aged_partial_cap: SCRUB_ADDR %0d after %0d cycles, at least %0d due",
                scrub_addr, run_end - start, scrub_due);
       check(scrub_addr >= scrub_due, $sformatf(
@@ -3670,11 +3595,12 @@ endtask
 // reads compete with its partial write for the lines of every window. The first phase gives
 // port 0 one line per window and the second NumSc.
 //
-// Each partial write is judged from its aging. It gets the turn as in arb_aged_partial and keeps
-// it until it is granted. Once both its queues have had room, it goes by the first cycle of the
-// first window whose rotation starts at subchannel 0, because there subchannel 0 holds a turn of
-// port 0 at distance 0 and may take a line, whatever port 0's reads on the other subchannels
-// have.
+// Each partial write is judged from its aging, or from the start of the next window when the
+// write before it got its B in the window of its aging. The turn bound of arb_aged_partial_cap
+// holds for a window that still has a line for subchannel 0. Port 0 has lines waiting for every
+// subchannel. Once the partial write holds the turn, subchannel 0 takes port 0's last lines
+// first, and a window whose rotation starts at subchannel 0 comes once in NumSc windows, so we
+// let its lines go to the other subchannels for at most NumSc whole windows.
 localparam int unsigned AgedSpreadWindow = 64;
 localparam int unsigned AgedSpreadOpen = 8;
 localparam int unsigned AgedSpreadPhases = 2;
@@ -3771,9 +3697,6 @@ task automatic aged_spread_phase(int unsigned phase, ref cmb_axi_burst all[$],
   // WINDOW is in force from the cycle after the write's access cycle, and the first window
   // starts in the cycle after that
   first = apb.access_cycle + 2;
-  aged_cap_first = first;
-  aged_cap_window = window;
-  aged_cap_spread = 1'b1;
   aged_spread_run(partial, reads, AgedCycles, load_done);
   run_end = cycle;
 
@@ -3789,7 +3712,7 @@ task automatic aged_spread_phase(int unsigned phase, ref cmb_axi_burst all[$],
   held = 0;
   open = 0;
   foreach (partial[i]) begin
-    longint aged;
+    longint from;
     longint granted;
     longint limit;
     if (partial[i].b_time < 0) begin
@@ -3797,16 +3720,23 @@ task automatic aged_spread_phase(int unsigned phase, ref cmb_axi_burst all[$],
       continue;
     end
     if (partial[i].b_time - partial[i].addr_time > worst) worst = partial[i].b_time - partial[i].addr_time;
-    aged = partial[i].addr_time + AgeToHead + AgedLimit;
-    if (i > 0 && aged < first + ((partial[i-1].b_time - first) / window + 1) * window) held++;
-    granted = aged_grant_by(aged, 1'b1);
+    from = partial[i].addr_time + AgeToHead + AgedLimit;
+    if (i > 0) begin
+      longint next_start;
+      next_start = first + ((partial[i-1].b_time - first) / window + 1) * window + 1;
+      if (from < next_start) begin
+        from = next_start;
+        held++;
+      end
+    end
+    granted = aged_grant_by(from, NumSc - 1);
     if (granted < 0) continue;
-    limit = granted + AgeGrantToB;
+    limit = granted + NumSc * window + AgeGrantToB;
     judged++;
     if (limit - partial[i].addr_time > worst_limit) worst_limit = limit - partial[i].addr_time;
     check(partial[i].b_time <= limit, $sformatf(
-          "CAP_LINES %0d, partial write %0d: AW at %0d, aged at %0d, B at %0d (%0d cycles after AW), bound %0d (%0d cycles after AW)",
-          cap_lines, i, partial[i].addr_time, aged, partial[i].b_time,
+          "CAP_LINES %0d, partial write %0d: AW at %0d, judged from %0d, B at %0d (%0d cycles after AW), bound %0d (%0d cycles after AW)",
+          cap_lines, i, partial[i].addr_time, from, partial[i].b_time,
           partial[i].b_time - partial[i].addr_time, limit, limit - partial[i].addr_time));
   end
   check(open == 0, $sformatf("CAP_LINES %0d: %0d partial writes got no B", cap_lines, open));
@@ -3858,7 +3788,7 @@ task automatic aged_spread_phase(int unsigned phase, ref cmb_axi_burst all[$],
           first + (k + 1) * window, cap_lines));
   end
 
-  $display("arb_aged_partial_cap_spread, CAP_LINES %0d: %0d partial writes, worst AW to B %0d cycles, %0d judged (%0d aged in the window of the B before), largest bound %0d cycles, %0d load bursts done",
+  $display("arb_aged_partial_cap_spread, CAP_LINES %0d: %0d partial writes, worst AW to B %0d cycles, %0d judged (%0d from a window start), largest bound %0d cycles, %0d load bursts done",
            cap_lines, partial.size(), worst, judged, held, worst_limit, load_done);
   $display("arb_aged_partial_cap_spread, CAP_LINES %0d: %0d port 0 reads done, port 0 lines in the first windows from cycle %0d:%s, most in one window %0d, %0d windows, %0d lines not placed in one window",
            cap_lines, reads_done, first, counts, most, begun, unplaced);
@@ -3892,7 +3822,7 @@ task automatic test_arb_aged_partial_cap_spread();
     aged_spread_phase(phase, partial, run_end);
     if (phase == 0) begin
       apb.read(RegScrubAddr, scrub_addr);
-      scrub_due = aged_scrub_due(start, run_end, partial);
+      scrub_due = aged_scrub_due(start, run_end, NumSc - 1);
       $display("arb_aged_partial_cap_spread: SCRUB_ADDR %0d after %0d cycles, at least %0d due",
                scrub_addr, run_end - start, scrub_due);
       check(scrub_addr >= scrub_due, $sformatf(

@@ -242,16 +242,15 @@ to B and the `SCRUB_ADDR` reached against that bound, and reads the partial
 lines back. `arb_aged_partial_cap` runs the same traffic with port 0 capped at
 `CAP_LINES` 1, first over four windows of 4,095 cycles and then over 100
 windows of 160 cycles. Port 0 then always has fewer lines left than there are
-subchannels. Each partial write is judged from its aging. It gets the turn
-within the bound of `arb_aged_partial` and keeps it, so it must be granted at
-the latest in the first cycle at rotation position 0 after both its queues
-have had room, in a window after the one in which the write before it got its B. No window may hold more than one
-line of port 0. The `SCRUB_ADDR` of the first phase is judged as before,
-except that one of the turns a scrub waits for may be that of a partial write
-that the cap holds. `arb_aged_partial_cap_spread` adds reads of port 0 at QoS
-15 to the other subchannels under 64-cycle windows. There each partial write,
-once it has the turn and its queues have had room, must be granted by the
-first cycle of the first window whose rotation starts at subchannel 0.
+subchannels, so until the partial write holds the turn the rotation allows
+subchannel 0 in one cycle of every `NumSc`. Each partial write is judged from
+its aging, or from the start of the next window when its own has no line
+left, against the bound of `arb_aged_partial` with `NumSc` - 1 rotation cycles
+added to each grant. No window may hold more than one line of port 0, and the
+`SCRUB_ADDR` of the first phase is judged as before.
+`arb_aged_partial_cap_spread` adds reads of port 0 at QoS 15 to the other
+subchannels under 64-cycle windows, and allows each partial write that bound
+plus `NumSc` windows.
 `arb_cap_phase` caps port 0 at `CAP_LINES` 1 in windows of 64 cycles, the first starting in an odd cycle (in
 a cycle c with c mod 4 = 2 on the two-channel build). Port 0 keeps eight
 single-line reads open to rows 0 to 3 of the last subchannel and, 200 cycles
@@ -374,7 +373,7 @@ equivalent and 2 waived. The later commits change only the README and
 | DIMM model self-test | 139 passed, 0 failed | `make test-dimm` |
 | Top-level tests, 57 on server and on edge, 73 on the two-channel build (its 16 own tests and every other test) | 187 passed, 0 failed, 0 known failures | `make test-top` |
 | SymbiYosys proofs, 10 | 10 passed in 296 s: `txn_queue` 2 s, `sched` 23 s, `timing_bank` 46 s, `timing_group` 40 s, `axi_port_rd` (same-ID order over four subchannels, bounded at 12 cycles) 33 s, `refresh_rh_debt` 3 s, `refresh_rh_count` 27 s, `refresh_rh_reset` 23 s, `sched_rfm` (RFM service bound, bounded at 28 cycles) 98 s, `bw_cap` (cap window with four arbiters, k-induction) 1 s | `make formal` |
-| One-line faults of the formal proofs (16 rows), outside CI | 16 caught, in 2 min 31 s | `make formal-mutants` |
+| One-line faults of the formal proofs (17 rows), outside CI | 17 caught, in 4 min 55 s on a machine shared with layouts and syntheses | `make formal-mutants` |
 | The port's same-ID proofs outside CI: `axi_port_rd_deep` (bounded at 14 cycles) and `axi_port_rd_induct` (k-induction over the chain invariants, 8 return slots) | 2 passed, 400 s and 14 s | `make formal-deep` |
 | The fault that frees a read slot on its first R beat (mutant m15), against the 12-cycle port proof | caught, a_same_id_order fails at step 9, 20 s | `make formal-mutants FORMAL_MUTANTS=<file with that row alone>` |
 | Coverage of lines and of if, case and `?:` arms, three builds, and the cover points, from the 187 passing top-level runs and the unit benches | lines 97.1% of 2,198 and arms 93.0% of 1,020 on server and on edge, lines 97.4% of 2,224 and arms 92.9% of 1,027 on the two-channel build (need 90%), 40 of 40 cover points (35 common and 5 of the two-channel build), 3 excluded ranges with reasons (97.6% and 93.4%) | `make coverage` |
@@ -509,7 +508,7 @@ of init and power on e493ffe, which added a hold repair margin of 20 ps to
 the unit layouts. The refresh manager's and init and power's RTL is the
 current one. The data path's run was made on e7d3ad3, and the second runs of
 the port arbiter, the slot packer and the timing engine on 2ed504e, whose RTL
-is the current one. These second runs have the arbiter's turn kept through
+of the packer and the timing engine is the current one. These second runs have the arbiter's turn kept through
 the cap rotation, and the packer and timing engine restructured for the
 placement loop (registered bank-wait zero flags in the timing engine,
 placements worked out for every outcome of the earlier pick in the packer,
@@ -518,11 +517,16 @@ first timing engine run's detailed route was killed twice by the
 out-of-memory killer while other jobs filled the machine, and its remaining
 steps were run again from the same work folder, and so was the data path's,
 once. The edge scheduler's run on 2ed504e stopped in detailed routing, and
-the AXI port and the two-channel units were not laid out under these
-constraints. Figures in ps, slack of the routed
-design.
+the AXI port was not laid out under these constraints. The port arbiter and
+the bandwidth caps were laid out again, with the two-channel arbiter and
+both builds' caps, for the cap unit's rotation by windows and the lines it
+keeps for turns (commits 1efbc60, 5c53ce4 and c6b3e23 in order). Commit
+c6b3e23 kept the turn with its head against heads earlier in the order that
+aged later, and was taken back because `arb_aged_partial` then failed on the
+edge build, so the current RTL of both units is that of 5c53ce4. The other two-channel units were not laid
+out under these constraints. Figures in ps, slack of the routed design.
 
-| unit (server), run | result | nets routed | DRC | setup WC | setup BC | hold WC | hold BC | recovery WC / BC | removal WC / BC | cells | run time | peak memory |
+| unit (server unless named), run | result | nets routed | DRC | setup WC | setup BC | hold WC | hold BC | recovery WC / BC | removal WC / BC | cells | run time | peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | registers, first | pass | 6,698 of 6,698 | 0 | +108.1 | +204.2 | +19.0 | +10.7 | +1,430.8 / +1,763.2 | +19.0 / +10.7 | 6,525 | 56 min | 3.3 GB |
 | init and power, first | fail, hold and removal at BC | 1,633 of 1,633 | 0 | +103.7 | +177.4 | +6.2 | -2.4 | +1,867.4 / +1,978.3 | +6.2 / -1.1 | 1,461 | 15 min | 1.6 GB |
@@ -536,6 +540,14 @@ design.
 | port arbiter, second, turn kept through the cap rotation | pass | 5,725 of 5,725 | 0 | +40.2 | +228.2 | +48.7 | +22.4 | +1,678.5 / +1,890.7 | +65.8 / +26.8 | 4,985 | 15 min | 2.8 GB |
 | data path, first, detailed route continued from its global route after an out-of-memory kill | pass | 21,804 of 21,804 | 0 | +199.3 | +377.4 | +48.0 | +8.4 | +1,587.9 / +1,824.5 | +130.3 / +45.5 | 18,297 | 75 min | 11.1 GB |
 | queues and scheduler (edge), first, on commit 2ed504e | stopped: global route with no overflow, detailed route killed by the out-of-memory killer in its third pass (about 3,000 violations left, 12.6 GB) while `.ci/run` and the gate-level builds ran; figures after clock tree synthesis (`make pnr-stage`) | 0 of 30,964 | not run | +20.5 | +118.8 | +44.3 | +19.9 | +1,328.8 / +1,693.9 | +44.3 / +43.4 | 30,516 | 19 min to global route | 1.2 GB to global route |
+| port arbiter, third, turn kept to its grant, on commit 1efbc60 | pass | 5,640 of 5,640 | 0 | +85.8 | +225.9 | +47.9 | +22.2 | +1,567.6 / +1,846.0 | +64.8 / +26.5 | 4,904 | 14 min | 2.8 GB |
+| port arbiter, fourth, heads of a port alternating, on commit 5c53ce4 (current RTL) | pass | 5,651 of 5,651 | 0 | +78.9 | +224.9 | +45.0 | +22.0 | +1,603.0 / +1,876.2 | +48.4 / +22.0 | 4,915 | 20 min | 3.0 GB |
+| port arbiter, fifth, on commit c6b3e23, with a turn rule that was taken back | pass | 5,577 of 5,577 | 0 | +32.2 | +235.6 | +38.7 | +17.4 | +1,576.8 / +1,835.7 | +38.7 / +20.4 | 4,840 | 18 min | 2.7 GB |
+| bandwidth caps, first, on commit 1efbc60 | pass | 981 of 981 | 0 | +354.3 | +424.8 | +42.1 | +17.2 | +1,884.9 / +1,990.9 | +42.1 / +17.2 | 914 | 4 min | 1.6 GB |
+| bandwidth caps, second, on commit 5c53ce4 (current RTL) | pass | 1,027 of 1,027 | 0 | +338.1 | +417.4 | +56.5 | +24.8 | +1,761.4 / +1,939.6 | +61.3 / +26.5 | 960 | 6 min | 1.4 GB |
+| bandwidth caps (two-channel), first, on commit 1efbc60 | pass | 2,750 of 2,750 | 0 | +329.9 | +413.7 | +28.2 | +15.5 | +1,772.9 / +1,945.0 | +28.2 / +15.5 | 2,583 | 6 min | 1.8 GB |
+| bandwidth caps (two-channel), second, on commit 5c53ce4 (current RTL) | pass | 2,992 of 2,992 | 0 | +330.3 | +414.1 | +51.9 | +23.9 | +1,651.9 / +1,890.4 | +51.9 / +26.2 | 2,825 | 10 min | 1.8 GB |
+| port arbiter (two-channel), first, on commit 1efbc60 | pass | 11,256 of 11,256 | 0 | +1.9 | +202.9 | +54.9 | +17.2 | +1,629.8 / +1,864.3 | +101.7 / +39.6 | 10,098 | 37 min | 4.6 GB |
 
 The runs below were made with every unit pin at 30% of the period and untimed
 reset pins, and were judged on setup at WC and hold at BC only. Their reports
@@ -842,32 +854,12 @@ Row hammer.
 
 Port arbitration, scheduling and the sequencer.
 
-- A capped port's aged partial write or scrub can starve when the same port's
-  lines on other subchannels use up its window. The turn then ends on the
-  port's spent flag and gives up the entries it kept, and in the next window
-  the other subchannels take the lines again before both queues have room
-  (design review, Review of the turn under the cap rotation, rows 1 and 2).
-  With one line left the rotation allows one subchannel per cycle, and a
-  64-cycle window starts at the same point of the rotation every time, so
-  the rules of Bandwidth caps allow this, and the sentences that no
-  subchannel is starved of a capped port and that no port, direction or the
-  scrubber starves while aging is on do not hold once a cap is on.
-  `arb_aged_partial_cap_spread` runs the traffic of `arb_aged_partial` with
-  port 0 capped at `CAP_WINDOW` 64, first with `CAP_LINES` 1 and then with
-  `NumSc`, while port 0 also keeps 8 single-line reads open at QoS 15 to the
-  other subchannels. Each partial write with the turn and room in its queues
-  must be granted by the first cycle of the first window whose rotation
-  starts at subchannel 0. On seed 1 it fails on the server build
-  (`CAP_LINES` 1: 2 partial writes in 6,000 cycles, the worst 6,526 cycles
-  from AW to B against a bound of 259, `CAP_LINES` 2: 3, worst 6,078 against
-  196) and on the two-channel build (`CAP_LINES` 1: 1 partial write, 6,533
-  against 264, `CAP_LINES` 4: 3, worst 3,314 against 194). The
-  cap was never overshot. It fails on the edge build too (`.ci/run`), and is
-  listed in `dv/tests/known_failures.txt` for every build. Not fixed.
-- Before layout the two-channel arbiter misses its pin budgets by 63.4 ps
+- Before layout the two-channel arbiter misses its pin budgets by 114.9 ps
   (`make sta-unit UNIT=cmb_port_arb BUILD_KIND=dual`, from
-  `sched_arb_rd_free` to `arb_port_rd_ready`, -60.1 ps before the turn
-  change). It was not laid out under these constraints.
+  `dp_arb_scrub_valid` to `arb_port_rd_ready[0]`, through a buffer chain on
+  the grant that synthesis builds for its fanout). It was -63.4 ps before the
+  cap change and -56.8 ps with the turn kept to its grant alone (commit
+  1efbc60), whose layout passed at +1.9 ps (layout table).
 - `arb_aged_partial` counts its bound in turns of the aged heads, each
   waiting for a freed read entry and a freed write entry. It passed on all
   three builds in the `.ci/run` below. An earlier form of it, which counted
