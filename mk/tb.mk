@@ -6,7 +6,7 @@ TB_TESTS  := smoke regs random_mix random_hot random_rfm backpressure watermark_
              same_cycle_return bypass_return reset_traffic reset_midburst \
              perf_stream perf_random perf_mix perf_latency \
              sched_reorder sched_bg_stream sched_hit_cap sched_merge_stream sched_watermark_share ref_same_bank rh_rfm_block rh_rfm_hammer rh_rfm_dec_one rh_refsb_decrement ref_rh_corner rh_rfm_order rh_rfm_kept_refsb rh_rfm_kept_pd rh_rfm_named_gap \
-             ref_act_same_cycle arb_qos arb_aging arb_aged_partial arb_aged_partial_cap arb_aged_partial_cap_spread arb_cap same_id_split \
+             ref_act_same_cycle arb_qos arb_aging arb_aged_partial arb_aged_partial_cap arb_aged_partial_cap_spread arb_cap arb_cap_own_heads same_id_split \
              power_idle power_sr_debt power_sr_command reset_in_power_down reset_in_self_refresh \
              reset_sr_exit scrub chipkill_line irq sb_selfcheck model_cases \
              reset_first_cycle reset_por_alone page_timeout_window page_timeout_list phy_delay_change \

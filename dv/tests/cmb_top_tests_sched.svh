@@ -3839,6 +3839,162 @@ task automatic test_arb_aged_partial_cap_spread();
   drain();
 endtask
 
+// Port 0, capped at one line per 64-cycle window with aging off and every QoS 0, keeps eight
+// single-line reads open to subchannel 0 and sends one write there, while port 1 sends a read
+// to subchannel 0 every 32 cycles. Port 1 has usually won on subchannel 0 since port 0's last
+// line, so the round-robin over ports alone always puts port 0's read ahead of its write, and
+// only the alternation of a port's read and write heads lets the write in.
+//
+// Bound on AW to B. The write reaches the head of its FIFO within AgeToHead cycles of its AW
+// handshake. With one line left and no turns, port 0 is allowed on subchannel 0 in every cycle
+// whose rotation position is 0, and a head that wins there is granted by the first cycle of the
+// first window whose rotation starts at subchannel 0, within NumSc windows. The read and write
+// heads take the lines there in turn, so the write is granted within 2 x NumSc windows. Port 1's
+// read beats port 0's heads only when port 0 won last, and then loses to them, so each of the
+// two grants can slip to the next allowed cycle, NumSc cycles on. B follows within AgeGrantToB.
+localparam int unsigned OwnHeadsWindow = 64;
+localparam int unsigned OwnHeadsOpen = 8;
+localparam int unsigned OwnHeadsTrickle = 32;
+localparam int unsigned OwnHeadsWriteAt = 200;
+localparam int unsigned OwnHeadsWindows = 40;
+localparam int unsigned OwnHeadsBound = AgeToHead + 2 * NumSc * OwnHeadsWindow + 2 * NumSc
+    + AgeGrantToB;
+
+task automatic own_heads_trial(bit partial, longint unsigned line);
+  cmb_axi_burst reads[$];
+  cmb_axi_burst lines_of[$];
+  cmb_axi_burst open[$];
+  cmb_axi_burst trickle[$];
+  cmb_axi_burst write_burst;
+  cmb_axi_burst back;
+  int unsigned caps[MaxPorts];
+  int unsigned reads_done;
+  int unsigned trickle_done;
+  int unsigned windows;
+  int unsigned most;
+  bit over;
+  int from_window[$];
+  int to_window[$];
+  longint first;
+  longint run_end;
+  string kind;
+  kind = partial ? "4-byte write" : "full-line write";
+  foreach (caps[p]) caps[p] = 0;
+  caps[0] = 1;
+  program_arbiter(0, OwnHeadsWindow, caps);
+
+  // Start once the first window has begun, so every line of port 0 falls in a window
+  first = apb.access_cycle + 2;
+  while (cycle < first) @(posedge clk);
+
+  write_burst = null;
+  for (int c = 0; c < int'(OwnHeadsWriteAt + OwnHeadsWindows * OwnHeadsWindow); c++) begin
+    for (int k = open.size() - 1; k >= 0; k--) if (aged_burst_done(open[k])) open.delete(k);
+    while (open.size() < OwnHeadsOpen) begin
+      open.push_back(aged_load_burst(0, 1'b0));
+      reads.push_back(open[$]);
+      send(0, open[$]);
+    end
+
+    if (c % OwnHeadsTrickle == 0) begin
+      trickle.push_back(aged_load_burst(1, 1'b0));
+      send(1, trickle[$]);
+    end
+
+    if (c == int'(OwnHeadsWriteAt)) begin
+      if (partial) begin
+        write_burst = master[0].make(1'b1, (line << 6) + 4 * test_rng.range(15), 1, 2, BURST_INCR,
+                                     8'h1);
+        write_burst.compute();
+        master[0].fill_data(write_burst, 0);
+      end else write_burst = line_write(0, line, 8'h1);
+      write_burst.qos = 4'h0;
+      write_burst.lock = 1'b0;
+      send(0, write_burst);
+    end
+    @(posedge clk);
+  end
+  run_end = cycle;
+
+  // Lift the caps before the drain, so that a write still waiting completes
+  caps[0] = 0;
+  program_arbiter(0, 0, caps);
+  drain();
+
+  reads_done = 0;
+  foreach (reads[i]) if (reads[i].first_r_time >= 0 && reads[i].first_r_time < run_end) reads_done++;
+  trickle_done = 0;
+  foreach (trickle[i])
+  if (trickle[i].first_r_time >= 0 && trickle[i].first_r_time < run_end) trickle_done++;
+  $display("arb_cap_own_heads, %s: AW at %0d, B at %0d (%0d cycles after AW, bound %0d), caps on until %0d, port 0 reads done %0d, port 1 reads done %0d",
+           kind, write_burst.addr_time, write_burst.b_time,
+           write_burst.b_time - write_burst.addr_time, OwnHeadsBound, run_end, reads_done,
+           trickle_done);
+  if (write_burst.b_time < 0 || write_burst.b_time >= run_end)
+    check(1'b0, $sformatf("%s: no B in the %0d cycles after AW at %0d with the caps on, bound %0d",
+                          kind, run_end - write_burst.addr_time, write_burst.addr_time,
+                          OwnHeadsBound));
+  else
+    check(write_burst.b_time - write_burst.addr_time <= OwnHeadsBound, $sformatf(
+          "%s: AW at %0d, B at %0d (%0d cycles), bound %0d", kind, write_burst.addr_time,
+          write_burst.b_time, write_burst.b_time - write_burst.addr_time, OwnHeadsBound));
+  check(reads_done * 2 >= OwnHeadsWindows, $sformatf(
+        "scenario not reached: %s, %0d port 0 reads done in %0d windows", kind, reads_done,
+        OwnHeadsWindows));
+  check(trickle_done * 2 * OwnHeadsTrickle >= OwnHeadsWindows * OwnHeadsWindow, $sformatf(
+        "scenario not reached: %s, %0d port 1 reads done", kind, trickle_done));
+
+  // Port 0 lines per run of windows. A read is granted after its AR handshake and before its
+  // first R, and a write no earlier than AgeGrantToB cycles before its B. A line whose span
+  // lies a cycle clear of the edges of windows a to k was granted in them, and with the caps
+  // lifted at run_end only the windows that ended before it are judged.
+  foreach (reads[i]) lines_of.push_back(reads[i]);
+  lines_of.push_back(write_burst);
+  foreach (lines_of[i]) begin
+    longint low;
+    longint done_at;
+    done_at = lines_of[i].write ? lines_of[i].b_time : lines_of[i].first_r_time;
+    if (done_at < 0 || done_at >= run_end) continue;
+    low = lines_of[i].addr_time + 1;
+    if (lines_of[i].write && done_at - AgeGrantToB > low) low = done_at - AgeGrantToB;
+    from_window.push_back(int'((low - 1 - first) / OwnHeadsWindow));
+    to_window.push_back(int'((done_at - first) / OwnHeadsWindow));
+  end
+  windows = int'((run_end - first) / OwnHeadsWindow);
+  most = 0;
+  over = 1'b0;
+  for (int a = 0; a < int'(windows) && !over; a++)
+  for (int k = a; k < int'(windows) && !over; k++) begin
+    int lines;
+    lines = 0;
+    foreach (from_window[i]) if (from_window[i] >= a && to_window[i] <= k) lines++;
+    if (a == k && lines > int'(most)) most = lines;
+    if (lines > k - a + 1) begin
+      check(1'b0, $sformatf("%s: port 0 granted %0d lines in windows %0d to %0d from cycle %0d, cap 1 per window",
+                            kind, lines, a, k, first + a * OwnHeadsWindow));
+      over = 1'b1;
+    end
+  end
+  $display("arb_cap_own_heads, %s: %0d windows from cycle %0d judged, most port 0 lines in one window %0d",
+           kind, windows, first, most);
+
+  // Read back with the caps off
+  back = line_read(0, line, 8'h2);
+  send(0, back);
+  drain();
+  check(back.r_seen == back.beats, $sformatf("%s: read back of line 0x%0h did not complete", kind,
+                                             line));
+endtask
+
+task automatic test_arb_cap_own_heads();
+  longint unsigned line;
+  cfg.ref_enable = 1'b0;
+  bring_up();
+  line = cfg.line_of(0, 2, 1, 5, test_rng.range(row_lines() - 1));
+  own_heads_trial(1'b0, line);
+  own_heads_trial(1'b1, line);
+endtask
+
 // Same-ID reads split across subchannels, with the arbiter and a reordering scheduler between
 // them: bursts of one ID whose lines alternate subchannels, on rows kept busy on one side
 task automatic test_same_id_split();
@@ -3906,4 +4062,5 @@ endtask
 `CMB_SCHED_TEST("arb_aged_partial_cap", test_arb_aged_partial_cap())
 `CMB_SCHED_TEST("arb_aged_partial_cap_spread", test_arb_aged_partial_cap_spread())
 `CMB_SCHED_TEST("arb_cap", test_arb_cap())
+`CMB_SCHED_TEST("arb_cap_own_heads", test_arb_cap_own_heads())
 `CMB_SCHED_TEST("same_id_split", test_same_id_split())

@@ -249,7 +249,16 @@ of the next window when its own has no line left, against the bound of
 No window may hold more than one line of port 0, and the `SCRUB_ADDR` of the
 first phase is judged as before. `arb_aged_partial_cap_spread` adds reads of port 0
 to the other subchannels under 64-cycle windows, and allows each partial
-write that bound plus `NumSc` windows. `rh_rfm_dec_one` sets `RFM_THRESH` 8 with `RFM_DEC` 1 and
+write that bound plus `NumSc` windows. `arb_cap_own_heads` turns aging off and
+caps port 0 at `CAP_LINES` 1 in 64-cycle windows, all at QoS 0. Port 0 keeps
+eight single-line reads open to rows 0 to 3 of subchannel 0 and sends one
+write there, a full line in the first trial and 4 bytes of the same line in
+the second, while port 1 reads subchannel 0 every 32 cycles. Port 0's read and
+write heads must take its lines in turn, so the write gets its B within
+2 x `NumSc` windows plus 2 x `NumSc` cycles and the 8 cycles on either side
+(276 cycles on the server and edge builds, 536 on the two-channel build). No
+run of windows may hold more lines of port 0 than it has windows, and the line
+is read back once the caps are lifted. `rh_rfm_dec_one` sets `RFM_THRESH` 8 with `RFM_DEC` 1 and
 `REF_DEC` 0, and reads two rows of one bank in turn, one read at a time, 48
 reads in each of four settings (RFMAB and RFMSB under all-bank refresh, then
 both under same-bank refresh). The specification bounds the RFM but not the
