@@ -374,9 +374,12 @@ first rule that separates two candidates deciding:
    wins over every head that has not. Aged heads do not compare QoS.
 3. A higher QoS wins. A line carries the ``AxQOS`` of its burst. The scrubber
    has QoS 0, whatever the value its request carries.
-4. Ties are broken round-robin in the order port 0 read, port 0 write, port 1
-   read, port 1 write and so on, with the scrubber last. The candidate after
-   the last winner in that order comes first.
+4. Ties are broken round-robin over the ports, in the order port 0, port 1
+   and so on with the scrubber last. The ports after the port of the last
+   winner come first, in that order, and then the others from port 0. Between
+   the read and the write head of one port, the head of the direction that
+   did not have the port's last grant on this subchannel comes first (the read
+   after reset).
 
 A bandwidth cap therefore beats aging, and aging beats QoS. A head's wait is
 the number of cycles since it reached the head of its FIFO, and it counts
@@ -385,47 +388,62 @@ port was capped. ``AGE_LIMIT`` = 0 turns aging off.
 
 Aged heads take turns, so that a head that needs both queues is not passed for
 good by heads that need one entry each. The turn belongs to the first aged head
-in the order of rule 4, counted from the head after the one whose turn ended
-last (from port 0's read head after reset). The head with the turn keeps one
-free entry of each queue it needs: another head may go into that queue only
-while it has at least two free entries. The turn ends when its head is
-granted, or in a cycle in which its port has no lines left in the bandwidth
-window (L of 0 or below, see Bandwidth caps), and passes on at once. It does
-not end in the cycles in which the rotation of the last lines alone holds its
-port off the subchannel (L between 1 and N - 1, N being the number of
-subchannels), and the head keeps its entries in those cycles too. A port that
-has used up its window therefore keeps no entry from other ports. As a result:
+in the order port 0 read, port 0 write, port 1 read and so on with the
+scrubber last, counted from the head after the one whose turn ended last (from
+port 0's read head after reset). The head with the turn keeps one free entry
+of each queue it needs: another head may go into that queue only while it has
+at least two free entries. The turn ends when its head is granted, and passes
+on at once. While its port is capped the head keeps the turn and its entries,
+also after its port has used up the window. From the cycle after a head takes
+the turn, the bandwidth caps let the subchannels on which its port holds a
+turn take the port's last lines before any other subchannel (see Bandwidth
+caps). As a result, for a head that has held the turn since the cycle before:
 
-* the head with the turn is granted in the first cycle in which its port may
-  be granted on that subchannel and its queues have a free entry, unless its
-  port runs out of lines first,
-* an aged head whose port has lines left gets the turn after at most
-  2 x ``NumPorts`` other turns have ended,
+* it is granted in the first cycle in which its port may be granted on that
+  subchannel and its queues have a free entry,
+* when its port is capped and its queues have a free entry, it is granted by
+  the first cycle of the next window if its port holds turns on no more
+  subchannels than ``LINES`` of the port, and otherwise by the first cycle of
+  the first window whose rotation starts at its subchannel, so within N
+  windows (N being the number of subchannels).
 
-so no port, direction or the scrubber starves while aging is on. For example,
-with port 0's partial write aged and holding the turn, a read entry that frees
-while the write queue is full stays free, and the other ports' reads take only
-the entries that free after it. When a write entry frees too, the partial write
-goes. Under the rotation the head with the turn can hold a free entry for up
-to N - 1 cycles before a cycle in which its port may go, and only spare
-entries go to other heads meanwhile. With two subchannels and port 0 down to
-its last line, for example, an aged partial write of port 0 that has the turn
-on subchannel 0 keeps its read and write entries through the odd cycles and
-is granted in the first even cycle in which both queues have a free entry,
-unless another line of port 0, on either subchannel, takes the last line
-first. A
+An aged head gets the turn after at most 2 x ``NumPorts`` other turns have
+ended, so no port, direction or the scrubber starves while aging is on, with
+or without caps. Each of those turns lasts until its head is granted. A turn
+of an uncapped head waits only for a queue entry, but a turn whose port is
+capped can also wait for the next window, or for up to N windows, as above,
+and it keeps one entry of each queue it needs all that time. With caps on, the
+other ports' aged heads on that subchannel therefore wait longer for their
+turn.
+
+For example, with port 0's partial write aged and holding the turn, a read
+entry that frees while the write queue is full stays free, and the other
+ports' reads take only the entries that free after it. When a write entry
+frees too, the partial write goes. With two subchannels, ``CAP_LINES`` 1 for
+port 0 and port 0's own reads waiting for subchannel 1, an aged partial write
+of port 0 that holds the turn on subchannel 0 keeps its read and write
+entries, and from the next cycle port 0's reads on subchannel 1 get no line
+while the turn stands and subchannel 1 holds no turn of port 0. The write is
+granted in the first cycle in which its port has a line left and both queues
+have a free entry, at the latest in the first cycle of the next window. A
 scrub request that the scrubber withdraws while it has the turn (see Patrol
-scrub) still keeps its entries in that cycle. With aging off, a partial write
-or scrub can wait as long as other heads keep one of its queues full, whatever
-their QoS.
+scrub) still keeps its entries in that cycle.
+
+With aging off, a partial write or scrub can wait as long as other heads keep
+one of its queues full, whatever their QoS. A capped port whose read and write
+heads on one subchannel both wait gets its lines there for each head in turn,
+by rule 4, even when it is allowed in only one cycle of each window.
 
 As an example, take the server build with ``AGE_LIMIT`` = 64. Port 0's read
 head has QoS 15 and has waited 3 cycles, port 1's write head has QoS 2 and has
 waited 70 cycles, and port 2's read head has QoS 15, has waited 90 cycles and
-its port has used up its window. Port 2 is capped, so it cannot go, even though
-it is aged. Port 1's write is aged and port 0's read is not, so port 1's write
-wins, although its QoS is lower. In the next cycle port 0's read wins, unless
-another head has become aged meanwhile.
+its port has used up its window. The turn belongs to port 1's write. Port 2 is
+capped, so it cannot go, even though it is aged. Port 1's write is aged and
+port 0's read is not, so port 1's write wins, although its QoS is lower. In
+the next cycle the turn passes to port 2's read, which keeps a read entry
+until its port's next window although it cannot go, so port 0's read wins if
+the read queue has at least two free entries and no other head has become aged
+meanwhile.
 
 What the ports see
 ~~~~~~~~~~~~~~~~~~
@@ -482,36 +500,72 @@ its FIFOs, so a capped port stops accepting new bursts only when its return
 slots, write buffer or FIFOs fill.
 
 Several arbiters can grant one port in the same cycle, so the last lines of a
-window are shared out by a rotation. Let L be the lines that port p has left at
-the start of cycle c, which is ``LINES[p]`` less the lines granted to p in the
-earlier cycles of the window, and let N be the number of subchannels. Which
-arbiters may grant p in cycle c follows from L alone:
+window are shared out by a rotation, which also keeps lines for the port's
+turns. Let L be the lines that port p has left at the start of cycle c, which
+is ``LINES[p]`` less the lines granted to p in the earlier cycles of the
+window, N the number of subchannels, r the rotation position of cycle c, and K
+the number of subchannels whose arbiter gave its turn (see Port arbitration) to
+a head of port p in cycle c - 1. Subchannel s lies at distance (s - r) mod N
+from the rotation position. Which arbiters may grant p in cycle c follows from
+these alone:
 
 * With L of N or more, every arbiter may.
-* With L between 1 and N - 1, only the arbiters of the L subchannels c mod N,
-  (c + 1) mod N, ... , (c + L - 1) mod N may, that is those of the subchannels
-  s with (s - c) mod N below L.
+* With L between 1 and N - 1, the arbiter of a subchannel counted in K may
+  when fewer than L of the other subchannels counted in K lie at a smaller
+  distance, and any other arbiter when its distance is below L - K.
 * With L of 0 or below (after ``LINES[p]`` was lowered), none may until the
   next window starts.
 
-The rotation advances every cycle, whether or not the port was granted, and c
-is the cycle number defined under Top-level ports. Each arbiter grants at most
-one line per cycle, so the window never overshoots, and while L is above zero
-every subchannel is allowed in at least one of any N consecutive cycles, so no
-subchannel is starved of a capped port. An aged head of the port that has the
-turn on a subchannel keeps it through the cycles in which the rotation holds
-the port off (see Port arbitration). With two subchannels and one line
-left, subchannel 0 may take it in even cycles and subchannel 1 in odd ones. As
-an example in the two-channel build, take ``LINES[p]`` = 6 and a port with
-lines waiting for all four subchannels from cycle 100, the first of a window.
-All four arbiters grant it in cycle 100. In cycle 101, with two lines left,
-only subchannels 1 and 2 may, and if subchannel 2's queue is full only
-subchannel 1 does. With one line left, only subchannel 2 may take it in cycle
-102, only subchannel 3 in cycle 103, only subchannel 0 in cycle 104, and so on
-until one of them does.
+The rotation position is (k + j) mod N in cycle j of window k, both counted
+from 0, with the windows counted from the first one after ``WINDOW`` last
+became nonzero. It advances every cycle, whether or not the port was granted,
+and each window starts one subchannel further on than the window before it,
+whatever its length. L and K come from cycle c - 1, and so does ``LINES[p]``,
+so a write of ``CAP_LINES`` or of ``WINDOW`` = 0 applies from the second cycle
+after its APB access cycle.
 
-A cap holds back only its own port. The other ports are granted as if the
-capped port offered no more than the lines it is granted, so together they
+Each arbiter grants at most one line per cycle and at most L arbiters may grant
+p, so the window never overshoots. The subchannels that hold a turn of p take
+the last lines first, up to L of them in rotation order, and the others take
+no more than L - K of them, so from the cycle after a head takes the turn it is
+not passed by its own port's lines elsewhere. With K no larger than
+``LINES[p]``, every subchannel that holds a turn of p may take a line in the
+first cycle of a window. In the first cycle of a window the subchannel at
+distance 0 may take a line in any case, so a head that may go in every cycle in
+which its port is allowed on its subchannel, and wins there, is granted by the
+first cycle of the first window whose rotation starts at its subchannel, that
+is within N windows. This holds for a head that has held the turn since before
+that window began and whose queues have a free entry, and for any head while
+no subchannel holds a turn of its port, which is always the case with aging
+off. With aging off and all QoS equal, a port's read and write heads on one
+subchannel take its lines there in turn (rule 4 of Port arbitration), so each
+of them is granted within 2N windows while no other port's head wins over
+them.
+
+With two subchannels and one line left, for example, a subchannel with no turn
+of the port may take it in the cycles whose rotation position is its own index
+while the other subchannel holds no turn of the port, and never while it does.
+A subchannel that holds a turn of the port may take it in every cycle while the
+other holds none, and in the cycles whose position is its own index while both
+do.
+Take ``CAP_WINDOW`` 64, ``CAP_LINES`` 1 for port 0 and aging off, with port 0
+keeping reads waiting for subchannel 1 from the first cycle of window 0, and a
+single write of port 0 reaching its FIFO head for subchannel 0 in window 0.
+Window 0 starts at subchannel 0, which has nothing of port 0 in that cycle, and
+subchannel 1 takes the line in the next. Window 1 starts at subchannel 1, so a
+read takes its line, and window 2 starts at subchannel 0, whose write is
+granted in the first cycle of the window. As an example in the two-channel
+build, take ``LINES[p]`` = 6, aging off and a port with lines waiting for all
+four subchannels from cycle 100, the first of a window whose rotation starts
+at subchannel 0. All four arbiters grant it in cycle 100. In cycle 101, with
+two lines left, only subchannels 1 and 2 may, and if subchannel 2's queue is
+full only subchannel 1 does. With one line left, only subchannel 2 may take it
+in cycle 102, only subchannel 3 in cycle 103, only subchannel 0 in cycle 104,
+and so on until one of them does.
+
+A cap holds back only its own port, apart from the entries and the turn that
+a capped head with the turn keeps (see Port arbitration). The other ports are
+granted as if the capped port offered no more than the lines it is granted, so together they
 take what the subchannels leave, up to what they reach with the capped port
 idle. Their own limits still apply. In the edge build, for example, port 1 with
 port 0 capped takes no more than its 32 outstanding reads allow on its own,
@@ -1118,10 +1172,10 @@ Self-refresh and power-down
 The interval counter and the debt stand still from the cycle before the SRE is
 on a subchannel's ``phy_slot`` until tXS after its SRX, and counting then
 resumes where it stopped, because the device keeps its own count of postponed
-refreshes unchanged while it refreshes itself. No refresh and no RFM is requested in self-refresh.
-Self-refresh is entered only when the debt of every subchannel is below
-``POSTPONE`` and no same-bank round is partly done, so an exit can never take
-the debt past its limit. An owed refresh ends power-down.
+refreshes unchanged while it refreshes itself. No refresh and no RFM is
+requested in self-refresh. Self-refresh is entered only when the debt of every
+subchannel is below ``POSTPONE`` and no same-bank round is partly done, so an
+exit can never take the debt past its limit. An owed refresh ends power-down.
 
 Activation counters
 ~~~~~~~~~~~~~~~~~~~

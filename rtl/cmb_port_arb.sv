@@ -1,7 +1,8 @@
 // Request arbiter of one subchannel. The read and write FIFO heads of every port
 // and the patrol scrubber compete for one queue insertion per cycle. One aged head
 // at a time has the turn and beats every other, and keeps an entry of each queue
-// it needs free for itself until it is granted or its port has no lines left.
+// it needs free for itself until it is granted, and the cap unit keeps a line of
+// its port for it.
 // Other aged heads come next, then the higher QoS, and ties go round-robin from
 // the last winner. Capped ports and heads whose queue is full sit out. The winner
 // is mapped and registered toward the queues.
@@ -26,9 +27,9 @@ module cmb_port_arb
     input  logic          [NumPorts-1:0] port_arb_wr_valid,
     output logic          [NumPorts-1:0] arb_port_wr_ready,
 
-    // Bandwidth caps, registered
-    input logic [NumPorts-1:0] cap_arb_capped,
-    input logic [NumPorts-1:0] cap_arb_spent,
+    // Bandwidth caps, registered, and the port that holds the turn
+    input  logic [NumPorts-1:0] cap_arb_capped,
+    output logic [NumPorts-1:0] arb_cap_turn,
 
     // Patrol scrub requests
     input  cmb_port_req_t dp_arb_scrub_req,
@@ -95,10 +96,10 @@ module cmb_port_arb
   // of each queue it needs for itself. Other heads may take an entry there only
   // while two are free. Otherwise heads that need one entry would take every
   // entry as it frees and a partial write or scrub would never find both. The
-  // turn ends when its head is granted or its port has no lines left in the
-  // window, and then moves on. A port that only the rotation of the last lines
-  // holds off keeps the turn and its entries through the cycles it is capped here,
-  // because it may be allowed here only one cycle in NumSc.
+  // turn ends only when its head is granted, and then moves on. A capped port
+  // keeps it, even with no lines left, because the cap unit holds the port's
+  // last lines for the arbiters whose turn it has. Ending the turn there would
+  // let the port's lines on other subchannels take every window.
   //
   // The turn is taken from flops only, so that the late queue space and the cap
   // stay a few gates from the pick. An aged head was valid and not granted in the
@@ -114,7 +115,6 @@ module cmb_port_arb
   logic [  NumReq-1:0] turn_needs_rd;
   logic [  NumReq-1:0] after_turn;
   logic [NumPorts-1:0] turn_port;
-  logic                turn_spent;
   logic                keep_rd;
   logic                keep_wr;
 
@@ -137,10 +137,11 @@ module cmb_port_arb
     end
     turn_needs_rd[ScrubReq] = 1'b1;
     for (int r = 0; r < NumReq; r++) after_turn[r] = |(turn & ((NumReq'(1) << r) - 1'b1));
-    turn_spent = |(turn_port & cap_arb_spent);
-    keep_rd    = |(turn & turn_needs_rd) && !turn_spent;
-    keep_wr    = |(turn & needs_wr) && !turn_spent;
+    keep_rd = |(turn & turn_needs_rd);
+    keep_wr = |(turn & needs_wr);
   end
+
+  assign arb_cap_turn = turn_port;
 
   // Heads that may go
   logic rd_spare;
@@ -175,11 +176,16 @@ module cmb_port_arb
 
   // Pick
   // Head i beats head j on a higher level, or on an equal level when i comes
-  // first in round-robin order. after_last_q marks the heads after the last
-  // winner, which come first, each group in index order.
-  logic [NumReq-1:0] after_last_q;
-  logic [NumReq-1:0] grant;
-  logic              grant_valid;
+  // first in round-robin order. Ties go round-robin over the ports, and
+  // port_after_q marks the ports after the last winner's, which come first.
+  // The two heads of one port alternate, the direction that did not win last
+  // first, so a capped port allowed one cycle in a window cannot hand every
+  // line to the same head.
+  logic [  NumPorts:0] port_after_q;
+  logic [  NumPorts:0] grant_port;
+  logic [NumPorts-1:0] last_write_q;
+  logic [  NumReq-1:0] grant;
+  logic                grant_valid;
 
   always_comb begin
     grant = eligible;
@@ -187,25 +193,39 @@ module cmb_port_arb
       for (int j = i + 1; j < NumReq; j++) begin
         logic i_first;
         logic i_beats_j;
-        i_first   = after_last_q[i] || !after_last_q[j];
+        if (i / 2 == j / 2) i_first = last_write_q[i/2];
+        else i_first = port_after_q[i/2] || !port_after_q[j/2];
         i_beats_j = (level[i] > level[j]) || ((level[i] == level[j]) && i_first);
         if (eligible[j] && !i_beats_j) grant[i] = 1'b0;
         if (eligible[i] && i_beats_j) grant[j] = 1'b0;
       end
     end
     grant_valid = |eligible;
+    for (int p = 0; p < NumPorts; p++) grant_port[p] = grant[2*p] || grant[2*p+1];
+    grant_port[NumPorts] = grant[ScrubReq];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) after_last_q <= '0;
+    if (!rst_n) port_after_q <= '0;
     else if (grant_valid) begin
-      for (int r = 0; r < NumReq; r++) after_last_q[r] <= |(grant & ((NumReq'(1) << r) - 1'b1));
+      for (int q = 0; q <= NumPorts; q++) begin
+        port_after_q[q] <= |(grant_port & (((NumPorts + 1)'(1) << q) - 1'b1));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_write_q <= '1;
+    else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (grant_port[p]) last_write_q[p] <= grant[2*p+1];
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) turn_after_q <= '0;
-    else if (|(grant & turn) || turn_spent) turn_after_q <= after_turn;
+    else if (|(grant & turn)) turn_after_q <= after_turn;
   end
 
   // Waits
