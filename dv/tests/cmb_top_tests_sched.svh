@@ -4151,6 +4151,7 @@ task automatic own_heads_trial(bit partial, longint unsigned line);
   int unsigned trickle_done;
   int unsigned windows;
   int unsigned most;
+  int unsigned errors_before;
   bit over;
   int from_window[$];
   int to_window[$];
@@ -4198,7 +4199,7 @@ task automatic own_heads_trial(bit partial, longint unsigned line);
   // Lift the caps before the drain, so that a write still waiting completes
   caps[0] = 0;
   program_arbiter(0, 0, caps);
-  drain();
+  drain(20_000);
 
   reads_done = 0;
   foreach (reads[i]) if (reads[i].first_r_time >= 0 && reads[i].first_r_time < run_end) reads_done++;
@@ -4257,12 +4258,14 @@ task automatic own_heads_trial(bit partial, longint unsigned line);
   $display("arb_cap_own_heads, %s: %0d windows from cycle %0d judged, most port 0 lines in one window %0d",
            kind, windows, first, most);
 
-  // Read back with the caps off
+  // Read back with the caps off; the scoreboard judges the bytes
+  errors_before = sb.errors;
   back = line_read(0, line, 8'h2);
   send(0, back);
-  drain();
-  check(back.r_seen == back.beats, $sformatf("%s: read back of line 0x%0h did not complete", kind,
-                                             line));
+  drain(20_000);
+  check(back.r_seen == back.beats && sb.errors == errors_before, $sformatf(
+        "%s: read back of line 0x%0h %s", kind, line, (back.r_seen < back.beats) ?
+        "did not complete" : "returned bytes other than those written"));
 endtask
 
 task automatic test_arb_cap_own_heads();
