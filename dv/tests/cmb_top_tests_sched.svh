@@ -4120,9 +4120,9 @@ endtask
 
 // Port 0, capped at one line per 64-cycle window with aging off and every QoS 0, keeps eight
 // single-line reads open to subchannel 0 and sends one write there, while port 1 sends a read
-// to subchannel 0 every 32 cycles. Port 1 has usually won on subchannel 0 since port 0's last
-// line, so the round-robin over ports alone always puts port 0's read ahead of its write, and
-// only the alternation of a port's read and write heads lets the write in.
+// to subchannel 0 every 32 cycles. Port 1 wins on subchannel 0 between two lines of port 0, so
+// a tie-break that only rotated over ports would put port 0's read ahead of its write every
+// time. Only the alternation of a port's read and write heads lets the write in.
 //
 // Bound on AW to B. The write reaches the head of its FIFO within AgeToHead cycles of its AW
 // handshake. With one line left and no turns, port 0 is allowed on subchannel 0 in every cycle
@@ -4237,6 +4237,7 @@ task automatic own_heads_trial(bit partial, longint unsigned line);
     if (done_at < 0 || done_at >= run_end) continue;
     low = lines_of[i].addr_time + 1;
     if (lines_of[i].write && done_at - AgeGrantToB > low) low = done_at - AgeGrantToB;
+    if (low - 1 < first) continue;
     from_window.push_back(int'((low - 1 - first) / OwnHeadsWindow));
     to_window.push_back(int'((done_at - first) / OwnHeadsWindow));
   end
