@@ -444,8 +444,10 @@ plain polarity.
 | server, two-channel work | 189,823 | 115 | below 250,000 | `make synth-server` |
 | two-channel | 417,131 | 381 | below 500,000 | `make synth-dual` |
 | edge, commit e493ffe | 125,521 | 73 | below 130,000 | `make synth-edge` |
-| edge, current RTL (commit 2ed504e) | 126,795 | 73 | below 130,000 | `make synth-edge` |
-| server, current RTL (commit 2ed504e) | 194,182 | 115 | below 250,000 | `make synth-server` |
+| edge, commit 2ed504e | 126,795 | 73 | below 130,000 | `make synth-edge` |
+| server, commit 2ed504e | 194,182 | 115 | below 250,000 | `make synth-server` |
+| edge, current RTL (commit f27b70e) | 127,173 | 73 | below 130,000 | `make synth-edge` |
+| server, current RTL (commit f27b70e) | 194,970 | 115 | below 250,000 | `make synth-server` |
 
 The two rows of the widened package ran on the commit that widened the port
 index to three bits and the line address to 31 bits for the two-channel build,
@@ -497,8 +499,10 @@ signed off after clock tree synthesis in `make pnr`.
 | edge, two-channel work | +683.4 ps | `paddr[7]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
 | server, two-channel work | +644.8 ps | `paddr[5]` to `pslverr` | -1.9 ps, the same path | `make sta-server` |
 | edge, commit e493ffe | +713.8 ps | `pstrb[1]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
-| edge, current RTL (commit 2ed504e) | +599.8 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
-| server, current RTL (commit 2ed504e) | +624.8 ps | a register flop to `s_axi_arready[0]` | -1.9 ps, the same path | `make sta-server` |
+| edge, commit 2ed504e | +599.8 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
+| server, commit 2ed504e | +624.8 ps | a register flop to `s_axi_arready[0]` | -1.9 ps, the same path | `make sta-server` |
+| edge, current RTL (commit f27b70e) | +682.2 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
+| server, current RTL (commit f27b70e) | +584.9 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-server` |
 | two-channel | +459.6 ps | `s_axi_rready[5]` to the read return's `out_slot_q[3]` in port 5 | -1.9 ps, the same path as the other builds | `make sta-dual` |
 
 The worst internal paths end in the timing engine's counters, with +889.3 ps
@@ -557,6 +561,7 @@ out under these constraints. Figures in ps, slack of the routed design.
 | bandwidth caps (two-channel), first, on commit 1efbc60 | pass | 2,750 of 2,750 | 0 | +329.9 | +413.7 | +28.2 | +15.5 | +1,772.9 / +1,945.0 | +28.2 / +15.5 | 2,583 | 6 min | 1.8 GB |
 | bandwidth caps (two-channel), second, on commit 5c53ce4 (current RTL) | pass | 2,992 of 2,992 | 0 | +330.3 | +414.1 | +51.9 | +23.9 | +1,651.9 / +1,890.4 | +51.9 / +26.2 | 2,825 | 10 min | 1.8 GB |
 | port arbiter (two-channel), first, on commit 1efbc60 | pass | 11,256 of 11,256 | 0 | +1.9 | +202.9 | +54.9 | +17.2 | +1,629.8 / +1,864.3 | +101.7 / +39.6 | 10,098 | 37 min | 4.6 GB |
+| port arbiter (two-channel), second, on commit f27b70e (current RTL) | fail, setup at WC | 10,883 of 10,883 | 0 | -28.9 | +227.8 | +34.3 | +19.7 | +1,588.3 / +1,839.2 | +34.3 / +20.3 | 9,725 | 31 min | 4.4 GB |
 
 The runs below were made with every unit pin at 30% of the period and untimed
 reset pins, and were judged on setup at WC and hold at BC only. Their reports
@@ -868,7 +873,20 @@ Port arbitration, scheduling and the sequencer.
   `dp_arb_scrub_valid` to `arb_port_rd_ready[0]`, through a buffer chain on
   the grant that synthesis builds for its fanout). It was -63.4 ps before the
   cap change and -56.8 ps with the turn kept to its grant alone (commit
-  1efbc60), whose layout passed at +1.9 ps (layout table).
+  1efbc60), whose layout passed at +1.9 ps. The layout of the current RTL,
+  with the two heads of a port alternating, misses setup at WC by 28.9 ps
+  (layout table). It was run once, and is listed as a miss.
+- The turn goes to the first aged head in the order counted from the last
+  turn that ended, so a head earlier in that order that ages later takes the
+  turn from a capped partial write that waits for its port's next line. The
+  write then waits for that head's grant and for its line again. A stricter
+  form of `arb_aged_partial_cap`, which assumed that the write keeps the turn
+  to its grant, failed on the server build (seed 1, one partial write 30
+  cycles past that bound). The committed test keeps its bound with `NumSc` -
+  1 cycles for each grant, under which it passes. Keeping the turn with its
+  head (commit c6b3e23) made `arb_aged_partial` miss its bound by 72 cycles on
+  the edge build (seed 1, a partial write waiting for a read entry through a
+  write batch after a scrub's long turn), and was taken back. Not changed.
 - `arb_aged_partial` counts its bound in turns of the aged heads, each
   waiting for a freed read entry and a freed write entry. It passed on all
   three builds in the `.ci/run` below. An earlier form of it, which counted
