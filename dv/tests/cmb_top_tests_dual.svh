@@ -1589,14 +1589,23 @@ task automatic test_dual_reset_alone();
   // every line read afterwards is written again first.
   durable_block(base, 64);
   dual_traffic_then(base);
-  #0.7;
+  // por_n resets the controller too, but the masters see only rst_n, so they are flushed and
+  // sampled again with it, just after they sampled the ports, as the scoreboard is
+  @(negedge clk);
+  #0.2;
   por_n = 1'b0;
-  @(posedge clk);
-  #0.3;
-  rst_n = 1'b0;
+  #0.05;
+  for (int p = 0; p < int'(NumPorts); p++) begin
+    master[p].flush();
+    master[p].in_reset = 1'b1;
+    master[p].sample();
+  end
   sb.controller_reset(-1, cycle);
   apb.traffic_may_start = 1'b0;
   apb.list_running = 1'b0;
+  @(posedge clk);
+  #0.3;
+  rst_n = 1'b0;
   wait_cycles(2);
   check(dram_reset_n === '0, "a DRAM reset pin high during por_n");
   for (int s = 0; s < DualSc; s++) dimm_param_sc(s, "REF_CHECK", 0);
