@@ -565,13 +565,26 @@ task automatic rbc_random_phase();
     @(posedge clk);
   end
   drain();
+
+  // A write's B comes when its last line is queued, before its WR, so the queues can still hold
+  // lines here. The judged phase estimates the write queue level from B handshakes and WR
+  // commands, so it starts once those WR have gone.
+  wait_cycles(1000);
 endtask
+
+// Every subchannel has judged a read batch after a capped write batch
+function automatic bit rbc_all_judged();
+  for (int s = 0; s < NumSc; s++) if (batch_held[s] + batch_broken[s] == 0) return 1'b0;
+  return 1'b1;
+endfunction
 
 // Reads and writes of one or two lines. The ready-read estimate of the watermark test takes a
 // read as queued ReadyGrace cycles after its AR handshake. So reads win the port arbiter at QoS
 // 15 over writes at QoS 0, each port keeps at most three read bursts open, which leaves room in
 // the read queue, and reads with one ID. Writes are whole lines, so no merge read takes a read
-// entry.
+// entry. The phase runs 8,000 cycles, and on up to 24,000 until every subchannel has judged a
+// read batch, because how often a subchannel's write queue estimate allows a judgement depends
+// on the order in which the bursts of the random phase left it.
 task automatic rbc_judged_phase();
   ready_reset();
   ready_cap = 1;
@@ -582,7 +595,7 @@ task automatic rbc_judged_phase();
   end
   ready_on = 1'b1;
   rbc_on = 1'b1;
-  for (int c = 0; c < 8000; c++) begin
+  for (int c = 0; c < 24000 && !(c >= 8000 && rbc_all_judged()); c++) begin
     for (int p = 0; p < int'(NumPorts); p++) begin
       if (master[p].ar_q.size() == 0 && rbc_open_reads(p) < 3) begin
         cmb_axi_burst b;

@@ -200,9 +200,12 @@ old value, and the next entry must keep the new one. `read_batch_cap_one`
 runs random bursts in close-page mode with `STARVE_CAP` 1, `WQ_HIGH` 4 and
 `WQ_LOW` 2, then reads at QoS 15 against whole-line writes at QoS 0, and
 judges the read batch after each capped write batch with the ready-read
-estimate of `sched_watermark_share`. The ports do not show when a read enters
-its queue, so the longest WR run with a read counted as ready is printed and
-not judged.
+estimate of `sched_watermark_share`. The judged phase starts 1,000 cycles
+after the random phase has drained, once the lines left in the write queues
+have had their WR, because the estimate counts B handshakes against WR
+commands. It runs 8,000 cycles, and on up to 24,000 until every subchannel has
+judged a read batch. The ports do not show when a read enters its queue, so
+the longest WR run with a read counted as ready is printed and not judged.
 
 Every run ends with a statistics line that gives, among the scoreboard's
 counts, the DIMM model's own count of REFab, REFsb, RFMab and RFMsb commands on
@@ -902,10 +905,7 @@ Port arbitration, scheduling and the sequencer.
   1 allows 3 (seed 1, subchannel 1, cycles 3,470 to 3,473, on the RTL before
   and after the checker mend). The ports do not show whether that read had
   entered its queue, so this may be the test's estimate. No checker fired,
-  and the cause was not traced. On the two-channel build, seed 1, the test
-  fails with "scenario not reached": subchannel 3 judged no read batch after a
-  write batch ended at its cap. It is listed in `dv/tests/known_failures.txt`.
-  It passes on the server and edge builds.
+  and the cause was not traced.
 - The sequencer reads `POWER_TIM.PD` and `POWER_TIM.CSSR` in the cycle the
   PDE or SRE is placed. A `POWER_TIM` write accepted one or two cycles before
   that command would then apply its new value, where Timing and occupancy
