@@ -359,20 +359,17 @@ Unless a row says otherwise, these figures come from the run of `.ci/run` on
 a clean clone of commit 4814b65 with an empty HOME (8,012 checks passed, 0
 failed). The release's own figures, where they differ, follow in parentheses.
 
-The last `.ci/run` ran on a clean clone of commit 320d7f1, which has the
-arbiter's turn kept through the cap rotation, the page timers' restart on the
-command list and the placement-loop restructure, with an empty HOME, while a
-unit layout, flat syntheses and gate-level builds shared the machine. It gave
-8,037 checks passed and 0 failed in 3,224 s. The top level ran 213 runs
-without a failure, and 4 known failures: `arb_aged_partial_cap_spread` on all
-three builds, and `read_batch_cap_one` on the two-channel build (Known
-issues). Coverage was 97.3% of 2,336 lines and 93.3% of 1,075 arms on server
-and on edge, and 97.5% of 2,362 lines and 93.3% of 1,082 arms on the
+The last `.ci/run` ran on a clean clone of commit 7744b20, which has the cap
+unit's rotation by windows, the lines it keeps for turns, the arbiter's turn
+kept to its grant and the alternation of a port's two heads, with an empty
+HOME, while a gate-level build shared the machine. It gave 8,047 checks passed
+and 0 failed in 2,419 s. The top level ran 223 runs without a failure and with
+no known failure. Coverage was 97.3% of 2,364 lines and 93.4% of 1,088 arms on
+server and on edge, and 97.6% of 2,390 lines and 93.3% of 1,095 arms on the
 two-channel build, with 40 of 40 cover points. `make formal` passed 10 of 10
-in 382 s. The mutant shares gave ECC 7 killed, registers 4 killed and 2
+in 293 s. The mutant shares gave ECC 7 killed, registers 4 killed and 2
 equivalent, scheduler 5 killed and 1 equivalent, and top level 11 killed, 1
-equivalent and 2 waived. The later commits change only the README and
-`doc/physical.rst`.
+equivalent and 2 waived. The later commits change only the README.
 
 | measurement | figure | make target |
 |---|---|---|
@@ -451,6 +448,7 @@ plain polarity.
 | server, commit 2ed504e | 194,182 | 115 | below 250,000 | `make synth-server` |
 | edge, current RTL (commit f27b70e) | 127,173 | 73 | below 130,000 | `make synth-edge` |
 | server, current RTL (commit f27b70e) | 194,970 | 115 | below 250,000 | `make synth-server` |
+| two-channel, current RTL (commit f27b70e) | 429,778 | 381 | below 500,000 | `make synth-dual` |
 
 The two rows of the widened package ran on the commit that widened the port
 index to three bits and the line address to 31 bits for the two-channel build,
@@ -507,6 +505,7 @@ signed off after clock tree synthesis in `make pnr`.
 | edge, current RTL (commit f27b70e) | +682.2 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
 | server, current RTL (commit f27b70e) | +584.9 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-server` |
 | two-channel | +459.6 ps | `s_axi_rready[5]` to the read return's `out_slot_q[3]` in port 5 | -1.9 ps, the same path as the other builds | `make sta-dual` |
+| two-channel, current RTL (commit f27b70e) | +502.1 ps | `s_axi_rready[7]` to the read return's `out_slot_q[2]` in port 7 | -1.9 ps, the same path as the other builds | `make sta-dual` |
 
 The worst internal paths end in the timing engine's counters, with +889.3 ps
 (server, `rfc_q`) and +946.7 ps (edge, `group_rd_q`). The hold path of
@@ -626,8 +625,10 @@ arbiter, the page timers, the RFM request, the slot registers and the DRAM
 reset request, with the testbench of commit 6c9080f. The edge row of commit
 e493ffe has those repairs, and the edge and server rows of commit 2ed504e also have
 the arbiter's turn kept through the cap rotation, the page timers' restart on the
-command list and the placement-loop restructure. Its RTL is the current one.
-The two-channel netlist was not synthesized again. The cells are those that `make synth-<build>` prints for the
+command list and the placement-loop restructure. The rows of commit f27b70e
+add the cap unit's rotation by windows, the lines it keeps for turns and the
+alternation of a port's two heads in the arbiter. Their RTL is the current
+one, and they ran with the testbench of that commit. The cells are those that `make synth-<build>` prints for the
 netlist, SRAM and register-file macros excluded.
 
 | build | netlist | `make gate-xcheck-<build>`: netlist from X in Icarus, control outputs known after reset | `make gate-smoke-<build>`: netlist against the ASAP7 cell models, `smoke` with the same testbench and reference model |
@@ -638,6 +639,9 @@ netlist, SRAM and register-file macros excluded.
 | edge, commit e493ffe | 125,521 cells, 73 macros | pass, 200 cycles after reset | pass, 684 cycles, no DIMM violation |
 | edge, commit 2ed504e | 126,795 cells, 73 macros | pass, 200 cycles after reset | pass, 684 cycles, no DIMM violation |
 | server, commit 2ed504e | 194,182 cells, 115 macros | pass, 200 cycles after reset | pass, 708 cycles, no DIMM violation |
+| edge, commit f27b70e | 127,173 cells, 73 macros | pass, 200 cycles after reset | pass, 684 cycles, no DIMM violation |
+| server, commit f27b70e | 194,970 cells, 115 macros | pass, 200 cycles after reset | pass, 708 cycles, no DIMM violation |
+| two-channel, commit f27b70e | 429,778 cells, 381 macros | pass, 200 cycles after reset | pass, 759 cycles, no DIMM violation on any subchannel |
 
 The netlists of the release RTL (122,295 and 189,603 cells) had passed both
 checks with the same cycle counts.
