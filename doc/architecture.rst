@@ -138,10 +138,13 @@ aged and its QoS otherwise, and head i beats head j when its level is higher,
 or equal with i ahead of j in the round-robin order. The winner is the head that may go and beats every other
 head that may go. The levels come from registered aged flags and the QoS field
 of the FIFO heads, and the round-robin order from a registered mask of the
-heads after the last winner, so the pick is a 5-bit compare and an AND over
-the heads. The winner's request is selected by an AND-OR of the one-hot grant,
-mapped by ``cmb_addr_map`` and registered toward the queue, all in the grant
-cycle.
+ports after the last winner's port and a registered last direction per port,
+so the pick is a 5-bit compare and an AND over the heads. The winner's number
+is encoded from the one-hot grant and selects its request through a mux tree,
+so each grant bit drives only its ready output and a few flops, and the
+buffers for the select of every request bit hang off the number's bits. The
+request is mapped by ``cmb_addr_map`` and registered toward the queue, all in
+the grant cycle.
 
 Each head has a wait counter that runs while the head is valid and clears when
 it is granted. Its aged flag is registered from the counter's next value, so

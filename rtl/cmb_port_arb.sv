@@ -268,15 +268,26 @@ module cmb_port_arb
   end
 
   // Winner and its address map
-  cmb_port_req_t grant_req;
-  cmb_map_addr_t grant_addr;
-  cmb_line_req_t grant_line_req;
+  // The winner's number selects its request, so each grant bit drives only its
+  // ready output and a few flops, and the select of every request bit hangs off
+  // the number's bits.
+  localparam int unsigned ReqIdxW = $clog2(NumReq);
+
+  logic          [   ReqIdxW-1:0] grant_idx;
+  cmb_port_req_t                  grant_req;
+  cmb_map_addr_t                  grant_addr;
+  cmb_line_req_t                  grant_line_req;
+
+  cmb_port_req_t [2**ReqIdxW-1:0] req_by_idx;
 
   always_comb begin
-    grant_req = '0;
+    grant_idx = '0;
     for (int r = 0; r < NumReq; r++) begin
-      if (grant[r]) grant_req |= req[r];
+      if (grant[r]) grant_idx |= ReqIdxW'(r);
     end
+    req_by_idx = '0;
+    for (int r = 0; r < NumReq; r++) req_by_idx[r] = req[r];
+    grant_req = grant_valid ? req_by_idx[grant_idx] : '0;
   end
 
   cmb_addr_map u_addr_map (
