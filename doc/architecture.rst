@@ -139,12 +139,11 @@ or equal with i ahead of j in the round-robin order. The winner is the head that
 head that may go. The levels come from registered aged flags and the QoS field
 of the FIFO heads, and the round-robin order from a registered mask of the
 ports after the last winner's port and a registered last direction per port,
-so the pick is a 5-bit compare and an AND over the heads. The winner's number
-is encoded from the one-hot grant and selects its request through a mux tree,
-so each grant bit drives only its ready output and a few flops, and the
-buffers for the select of every request bit hang off the number's bits. The
-request is mapped by ``cmb_addr_map`` and registered toward the queue, all in
-the grant cycle.
+so the pick is a 5-bit compare and an AND over the heads. The ready outputs
+are due early in the cycle, so the grant bits are kept off the wide select of
+the winner's request: the grant is encoded into the winner's number, whose
+bits drive a mux tree over the requests. The request is mapped by
+``cmb_addr_map`` and registered toward the queue, all in the grant cycle.
 
 Each head has a wait counter that runs while the head is valid and clears when
 it is granted. Its aged flag is registered from the counter's next value, so

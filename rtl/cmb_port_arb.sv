@@ -3,9 +3,9 @@
 // at a time has the turn and beats every other, and keeps an entry of each queue
 // it needs free for itself until it is granted, and the cap unit keeps a line of
 // its port for it.
-// Other aged heads come next, then the higher QoS, and ties go round-robin from
-// the last winner. Capped ports and heads whose queue is full sit out. The winner
-// is mapped and registered toward the queues.
+// Other aged heads come next, then the higher QoS, and ties go round-robin over
+// the ports from the last winner's. Capped ports and heads whose queue is full
+// sit out. The winner is mapped and registered toward the queues.
 module cmb_port_arb
   import cmb_pkg::*;
 #(
@@ -268,9 +268,10 @@ module cmb_port_arb
   end
 
   // Winner and its address map
-  // The winner's number selects its request, so each grant bit drives only its
-  // ready output and a few flops, and the select of every request bit hangs off
-  // the number's bits.
+  // The request is selected by the winner's number, not by the grant bits, so
+  // that the buffers of the wide select stay off the ready outputs. It is a mux
+  // on the number: compares of the number against each head would be the grant
+  // again to synthesis.
   localparam int unsigned ReqIdxW = $clog2(NumReq);
 
   logic          [   ReqIdxW-1:0] grant_idx;
@@ -285,6 +286,9 @@ module cmb_port_arb
     for (int r = 0; r < NumReq; r++) begin
       if (grant[r]) grant_idx |= ReqIdxW'(r);
     end
+  end
+
+  always_comb begin
     req_by_idx = '0;
     for (int r = 0; r < NumReq; r++) req_by_idx[r] = req[r];
     grant_req = grant_valid ? req_by_idx[grant_idx] : '0;
