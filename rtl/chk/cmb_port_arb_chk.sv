@@ -300,6 +300,49 @@ module cmb_port_arb_chk
         (arb_port_rd_ready[p] == last_write_q[p]));
   end
 
+  // Heads of different ports on an equal level go round-robin over the ports,
+  // the scrubber counted as the port after the last one. The ports after the
+  // last winner's port come first, and port 0 after reset.
+  localparam int unsigned NumSources = NumPorts + 1;
+  localparam int unsigned RankW = $clog2(NumSources);
+
+  logic [NumSources-1:0]            first_port_q;
+  logic [NumSources-1:0]            port_won;
+  logic [NumSources-1:0][RankW-1:0] port_rank;
+
+  always_comb begin
+    int unsigned first;
+    for (int p = 0; p < NumPorts; p++) port_won[p] = arb_port_rd_ready[p] || arb_port_wr_ready[p];
+    port_won[NumPorts] = arb_dp_scrub_ready;
+    first = 0;
+    for (int q = 0; q < NumSources; q++) if (first_port_q[q]) first = q;
+    for (int q = 0; q < NumSources; q++) begin
+      port_rank[q] = RankW'((q + NumSources - first) % NumSources);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) first_port_q <= NumSources'(1);
+    else if (port_won != '0) begin
+      first_port_q <= {port_won[NumSources-2:0], port_won[NumSources-1]};
+    end
+  end
+
+  for (genvar r = 0; r < NumReq; r++) begin : g_tie
+    for (genvar j = 0; j < NumReq; j++) begin : g_other
+      if ((r / 2) != (j / 2)) begin : g_pair
+        logic tied;
+
+        assign tied = eligible[r] && eligible[j] && !turn[r] && !turn[j] &&
+            (aged[r] == aged[j]) && (aged[r] || (qos_all[r] == qos_all[j]));
+
+        a_port_order :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (tied && ready_all[r]) |-> (port_rank[r/2] < port_rank[j/2]));
+      end
+    end
+  end
+
   // Capped ports are never granted, and a port's heads carry its own index
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     a_capped :
