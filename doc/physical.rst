@@ -326,8 +326,10 @@ first layout, is at +503.8 ps before layout.
 
 Under the budgets, the timed resets and the eight-figure check, the
 registers, init and power (on its second run, with a hold repair margin of 20
-ps, ``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the port arbiter, the
-refresh manager and the data path pass. On the placement loop the slot packer
+ps, ``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the port arbiter (with a
+setup repair margin of 100 ps, ``SETUP_SLACK_MARGIN``, because its ready
+outputs are due at 45% of the period), the refresh manager and the data path
+pass. On the placement loop the slot packer
 ends at -21.3 ps and the timing engine at -1.6 ps of setup at WC, on their
 second runs (-41.7 and -135.2 ps on the first). The packer's worst path is
 now a pick field that it only passes on, which the shares 0.08 and 0.09 give

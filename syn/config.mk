@@ -59,6 +59,14 @@ export MACRO_PLACE_HALO = 8 2
 # show, so units repair hold with a margin.
 export HOLD_SLACK_MARGIN = 20
 
+# The arbiter's ready outputs are due at 45% of the period, at the end of its
+# pick. Placement adds pin buffers and wire there that synthesis did not see,
+# and the resizer leaves a path alone while it has any slack, so the arbiter's
+# layout repairs setup with a margin.
+ifeq ($(CMB_UNIT),cmb_port_arb)
+export SETUP_SLACK_MARGIN = 100
+endif
+
 # The two-channel data path has 7,400 pins around a die sized for them at 4% cell use.
 # At the common density its cells sat in one small block, and global routing overflowed
 # where the pin nets met it, so the placer spreads them wider.
