@@ -1658,3 +1658,40 @@ lines; the fault case (worst grant 126 cycles on the server and edge builds
 and 128 on the two-channel build, against never) and the earlier review's
 cases; by reading, the scrubber's turn, reset, traffic disable, and every
 number in the examples of Bandwidth caps.
+
+Review of the winner select
+---------------------------
+
+The arbiter selects the winning request by the winner's number instead of by
+the one-hot grant, so that the select's buffers stay off the ready outputs.
+One reviewer who had no part in it read the arbiter, its checker, rule 4 of
+Port arbitration and the architecture text, and worked the select through for
+two, four and eight ports (five, nine and 17 heads, with the padded entries of
+the number's range, the grant of no head, and X on every head that is not
+granted). It found no fault in the select, and a SAT check of the select
+against the earlier one, with at most one grant bit set, held for all three
+sizes. The arbiter as a whole was then proven equal to its earlier RTL at its
+ports on all three builds, by a miter with k-induction and by eqy (not
+committed). One gap in the checks was found and closed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run
+   * - 1
+     - Rule 4's order between ports is checked nowhere. With the arbiter's
+       round-robin pointer held at reset (a planted fault on a copy), ties
+       always go to the lowest port, and all 24 arbitration runs over the
+       three builds still pass with every assertion quiet.
+     - medium
+     - ``a_port_order`` in the arbiter's checker ranks the ports from the one
+       after the last winner's, from the ready outputs alone, and requires
+       the granted one of two tied heads of different ports to rank first.
+       With the same fault it fires in 13 of the 24 runs.
+     - ``top:arb_cap``, ``top:arb_aging``, ``top:random_mix`` and every other
+       top-level test, through the checker
