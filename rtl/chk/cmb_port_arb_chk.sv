@@ -275,6 +275,21 @@ module cmb_port_arb_chk
     ))'(NumReq));
   end
 
+  // Heads that may go on an equal level, where the round-robin order decides
+  logic [NumReq-1:0][NumReq-1:0] tied;
+  logic [NumPorts:0]             port_won;
+
+  always_comb begin
+    for (int r = 0; r < NumReq; r++) begin
+      for (int j = 0; j < NumReq; j++) begin
+        tied[r][j] = eligible[r] && eligible[j] && !turn[r] && !turn[j] &&
+            (aged[r] == aged[j]) && (aged[r] || (qos_all[r] == qos_all[j]));
+      end
+    end
+    for (int p = 0; p < NumPorts; p++) port_won[p] = arb_port_rd_ready[p] || arb_port_wr_ready[p];
+    port_won[NumPorts] = arb_dp_scrub_ready;
+  end
+
   // The two heads of a port take turns on an equal level, the direction that
   // did not have the port's last grant here first
   logic [NumPorts-1:0] last_write_q;
@@ -283,21 +298,15 @@ module cmb_port_arb_chk
     if (!rst_n) last_write_q <= '1;
     else begin
       for (int p = 0; p < NumPorts; p++) begin
-        if (arb_port_rd_ready[p] || arb_port_wr_ready[p]) last_write_q[p] <= arb_port_wr_ready[p];
+        if (port_won[p]) last_write_q[p] <= arb_port_wr_ready[p];
       end
     end
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_heads
-    logic tied;
-
-    assign tied = eligible[2*p] && eligible[2*p+1] && !turn[2*p] && !turn[2*p+1] &&
-        (aged[2*p] == aged[2*p+1]) && (aged[2*p] || (qos_all[2*p] == qos_all[2*p+1]));
-
     a_heads_alternate :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (tied && (arb_port_rd_ready[p] || arb_port_wr_ready[p])) |->
-        (arb_port_rd_ready[p] == last_write_q[p]));
+        (tied[2*p][2*p+1] && port_won[p]) |-> (arb_port_rd_ready[p] == last_write_q[p]));
   end
 
   // Heads of different ports on an equal level go round-robin over the ports,
@@ -307,13 +316,10 @@ module cmb_port_arb_chk
   localparam int unsigned RankW = $clog2(NumSources);
 
   logic [NumSources-1:0]            first_port_q;
-  logic [NumSources-1:0]            port_won;
   logic [NumSources-1:0][RankW-1:0] port_rank;
 
   always_comb begin
     int unsigned first;
-    for (int p = 0; p < NumPorts; p++) port_won[p] = arb_port_rd_ready[p] || arb_port_wr_ready[p];
-    port_won[NumPorts] = arb_dp_scrub_ready;
     first = 0;
     for (int q = 0; q < NumSources; q++) if (first_port_q[q]) first = q;
     for (int q = 0; q < NumSources; q++) begin
@@ -331,14 +337,9 @@ module cmb_port_arb_chk
   for (genvar r = 0; r < NumReq; r++) begin : g_tie
     for (genvar j = 0; j < NumReq; j++) begin : g_other
       if ((r / 2) != (j / 2)) begin : g_pair
-        logic tied;
-
-        assign tied = eligible[r] && eligible[j] && !turn[r] && !turn[j] &&
-            (aged[r] == aged[j]) && (aged[r] || (qos_all[r] == qos_all[j]));
-
         a_port_order :
         assert property (@(posedge clk) disable iff (!rst_n)
-            (tied && ready_all[r]) |-> (port_rank[r/2] < port_rank[j/2]));
+            (tied[r][j] && ready_all[r]) |-> (port_rank[r/2] < port_rank[j/2]));
       end
     end
   end
