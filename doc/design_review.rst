@@ -1671,8 +1671,9 @@ the number's range, the grant of no head, and X on every head that is not
 granted). It found no fault in the select, and a SAT check of the select
 against the earlier one, with at most one grant bit set, held for all three
 sizes. The arbiter as a whole was then proven equal to its earlier RTL at its
-ports on all three builds, by a miter with k-induction and by eqy (not
-committed). One gap in the checks was found and closed.
+ports on all three builds, by eqy and by a miter with k-induction, and after
+its comments were reworded and the select split into two blocks, again by the
+miter (neither is committed). One gap in the checks was found and closed.
 
 .. list-table::
    :header-rows: 1

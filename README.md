@@ -47,14 +47,15 @@ missed is listed under Known issues.
 
 The two-channel build, the first item of the later work, is in RTL and
 tested at the top level. Its sixteen own tests and every other top-level
-test run on it, and all passed in the `.ci/run` below except the two listed
-as known failures. It meets the
-performance targets over four subchannels in the same tests, with a patrol
-scrub interval of its own. Its first five random tests pass on 20 seeds,
-while `random_rfm` fails on some seeds of every build (see Known issues). Its
-flat netlist meets the cell limit and the clock and passes both gate-level
-checks. The layouts of its data path and AXI port miss after two attempts
-each (see Known issues), so it is not yet part of a release.
+test run on it, and all passed in the `.ci/run` of Measured results, with no
+known failure. It meets the performance targets over four subchannels in the
+same tests, with a patrol scrub interval of its own. Its first five random
+tests pass on 20 seeds, while `random_rfm` fails on some seeds of every build
+(see Known issues). Its flat netlist meets the cell limit and the clock and
+passes both gate-level checks. Its registers, init and power, bandwidth caps,
+patrol scrub and port arbiter pass their layouts, and the layouts of its data
+path and AXI port miss after two attempts each (see Known issues), so it is
+not yet part of a release.
 
 ## Builds
 
@@ -326,50 +327,43 @@ byte for byte at every level, and so were their logs apart from the times.
 | `-O1` | 501 s (1,043 processor-s) | 14.0 | 12.0 s | 31.3 s | 5.3 s |
 | `-O2` | 857 s (2,244 processor-s) | 8.0 | 9.8 s | 24.4 s | 4.0 s |
 
-The last `.ci/run` took 2,435 s (41 minutes) on a clean clone of commit
-4814b65 with an empty HOME, on the 8-core machine with no other work but one
-short simulation, against 2,143 s for release 1.0 (commit dfd4039). The third
-testbench build and the 73 runs of the two-channel build added most of the
-difference. The top-level mutant copies start once the server testbench is
-built, which took them off the end of the run. Its parts, from the table that
-`.ci/run` prints (load is the mean load average while the part ran, start is
-seconds from the start of the run):
+The last `.ci/run` took 4,009 s (67 minutes) on a clean clone of commit
+ec9c347 with an empty HOME, while layouts, the two-channel synthesis,
+gate-level builds and test runs of other checkouts loaded the 8-core machine.
+On a quiet machine it was last timed at 2,435 s (commit 4814b65), against
+2,143 s for release 1.0 (commit dfd4039). The third testbench build and the
+85 runs of the two-channel build take most of the difference. The top-level
+mutant copies start once the server testbench is built. Its parts, from the
+table that `.ci/run` prints (load is the mean load average while the part
+ran, start is seconds from the start of the run):
 
 | part | make target | time | load | start |
 |---|---|---|---|---|
-| top-level testbench builds with coverage, cold object cache | `make -j3 tb-build TB_JOBS=4` | 1,182 s | 6.9 | 0 s |
-| top-level and unit tests | `make -j8 test` | 1,207 s | 14.9 | 1,182 s |
-| unit benches with coverage | `make -j2 coverage-units` | 507 s | 7.9 | 0 s |
-| coverage merge and thresholds | `make -j8 coverage` | 9 s | 9.1 | 2,389 s |
-| lint, three builds | `make -j2 lint` | 94 s | 8.6 | 507 s |
-| elaboration, three builds | `make -j2 elab` | 55 s | 7.2 | 601 s |
-| proofs | `make formal` | 296 s | 4.7 | 656 s |
-| ECC mutants | `make mutants-unit UNIT=ecc JOBS=2` | 82 s | 4.7 | 952 s |
-| register mutants | `make mutants-unit UNIT=regs JOBS=2` | 859 s | 14.8 | 1,034 s |
-| scheduler mutants | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` | 614 s | 8.0 | 0 s |
-| top-level mutants | `make mutants-unit UNIT=top JOBS=3 MUTANT_JOBS=2 MUTANT_TIMEOUT=3600` | 1,424 s | 13.7 | 1,011 s |
+| top-level testbench builds with coverage, cold object cache | `make -j3 tb-build TB_JOBS=4` | 2,309 s | 12.8 | 0 s |
+| top-level and unit tests | `make -j8 test` | 1,685 s | 17.1 | 2,309 s |
+| unit benches with coverage | `make -j2 coverage-units` | 1,142 s | 14.3 | 0 s |
+| coverage merge and thresholds | `make -j8 coverage` | 15 s | 9.9 | 3,994 s |
+| lint, three builds | `make -j2 lint` | 150 s | 11.3 | 1,142 s |
+| elaboration, three builds | `make -j2 elab` | 124 s | 10.4 | 1,292 s |
+| proofs | `make formal` | 394 s | 7.4 | 1,416 s |
+| ECC mutants | `make mutants-unit UNIT=ecc JOBS=2` | 98 s | 12.1 | 1,810 s |
+| register mutants | `make mutants-unit UNIT=regs JOBS=2` | 340 s | 15.3 | 1,908 s |
+| scheduler mutants | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` | 900 s | 14.8 | 0 s |
+| top-level mutants | `make mutants-unit UNIT=top JOBS=3 MUTANT_JOBS=2 MUTANT_TIMEOUT=3600` | 1,913 s | 16.8 | 1,753 s |
 
-The lane of the testbench builds, `make test` and `make coverage` and the lane
-of the top-level mutants both end at about 2,435 s, and the 36 minutes of the
-previous measure are not reached (see Known issues).
+The lane of the testbench builds, `make test` and `make coverage` sets the
+time, and the lane of the top-level mutants ends about six minutes before it.
+The 36 minutes of release 1.0 are not reached (see Known issues).
 
 ## Measured results
 
-Unless a row says otherwise, these figures come from the run of `.ci/run` on
-a clean clone of commit 4814b65 with an empty HOME (8,012 checks passed, 0
-failed). The release's own figures, where they differ, follow in parentheses.
-
-The last `.ci/run` ran on a clean clone of commit 7744b20, which has the cap
-unit's rotation by windows, the lines it keeps for turns, the arbiter's turn
-kept to its grant and the alternation of a port's two heads, with an empty
-HOME, while a gate-level build shared the machine. It gave 8,047 checks passed
-and 0 failed in 2,419 s. The top level ran 223 runs without a failure and with
-no known failure. Coverage was 97.3% of 2,364 lines and 93.4% of 1,088 arms on
-server and on edge, and 97.6% of 2,390 lines and 93.3% of 1,095 arms on the
-two-channel build, with 40 of 40 cover points. `make formal` passed 10 of 10
-in 293 s. The mutant shares gave ECC 7 killed, registers 4 killed and 2
-equivalent, scheduler 5 killed and 1 equivalent, and top level 11 killed, 1
-equivalent and 2 waived. The later commits change only the README.
+Unless a row says otherwise, these figures come from the last run of
+`.ci/run`, on a clean clone of commit ec9c347 with an empty HOME: 8,047
+checks passed and 0 failed in 4,009 s. Its RTL is the current one. The
+later commits change the layout configuration, documents and the arbiter
+checker, whose two round-robin assertions now share one tie term (`make lint`
+and 18 arbitration runs over the three builds passed on it). The
+release's own figures, where they differ, follow in parentheses.
 
 | measurement | figure | make target |
 |---|---|---|
@@ -380,12 +374,12 @@ equivalent and 2 waived. The later commits change only the README.
 | Scheduler testbench (14 server and 12 edge runs) | 26 passed, 0 failed | `make test-sched` |
 | Register test through the C header (DPI-C), three builds | 1,737 passed on server and on edge, 1,887 on the two-channel build, 0 failed (1,601 each) | `make test-regs` |
 | DIMM model self-test | 139 passed, 0 failed | `make test-dimm` |
-| Top-level tests, 57 on server and on edge, 73 on the two-channel build (its 16 own tests and every other test) | 187 passed, 0 failed, 0 known failures | `make test-top` |
-| SymbiYosys proofs, 10 | 10 passed in 296 s: `txn_queue` 2 s, `sched` 23 s, `timing_bank` 46 s, `timing_group` 40 s, `axi_port_rd` (same-ID order over four subchannels, bounded at 12 cycles) 33 s, `refresh_rh_debt` 3 s, `refresh_rh_count` 27 s, `refresh_rh_reset` 23 s, `sched_rfm` (RFM service bound, bounded at 28 cycles) 98 s, `bw_cap` (cap window with four arbiters, k-induction) 1 s | `make formal` |
+| Top-level tests, 69 on server and on edge, 85 on the two-channel build (its 16 own tests and every other test) | 223 passed, 0 failed, 0 known failures | `make test-top` |
+| SymbiYosys proofs, 10 | 10 passed in 394 s: `txn_queue` 1 s, `sched` 24 s, `timing_bank` 58 s, `timing_group` 48 s, `axi_port_rd` (same-ID order over four subchannels, bounded at 12 cycles) 33 s, `refresh_rh_debt` 3 s, `refresh_rh_count` 23 s, `refresh_rh_reset` 23 s, `sched_rfm` (RFM service bound, bounded at 28 cycles) 176 s, `bw_cap` (cap window with four arbiters, k-induction) 5 s | `make formal` |
 | One-line faults of the formal proofs (17 rows), outside CI | 17 caught, in 4 min 55 s on a machine shared with layouts and syntheses | `make formal-mutants` |
 | The port's same-ID proofs outside CI: `axi_port_rd_deep` (bounded at 14 cycles) and `axi_port_rd_induct` (k-induction over the chain invariants, 8 return slots) | 2 passed, 400 s and 14 s | `make formal-deep` |
 | The fault that frees a read slot on its first R beat (mutant m15), against the 12-cycle port proof | caught, a_same_id_order fails at step 9, 20 s | `make formal-mutants FORMAL_MUTANTS=<file with that row alone>` |
-| Coverage of lines and of if, case and `?:` arms, three builds, and the cover points, from the 187 passing top-level runs and the unit benches | lines 97.1% of 2,198 and arms 93.0% of 1,020 on server and on edge, lines 97.4% of 2,224 and arms 92.9% of 1,027 on the two-channel build (need 90%), 40 of 40 cover points (35 common and 5 of the two-channel build), 3 excluded ranges with reasons (97.6% and 93.4%) | `make coverage` |
+| Coverage of lines and of if, case and `?:` arms, three builds, and the cover points, from the 223 passing top-level runs and the unit benches | lines 97.3% of 2,368 and arms 93.4% of 1,090 on server and on edge, lines 97.6% of 2,394 and arms 93.3% of 1,097 on the two-channel build (need 90%), 40 of 40 cover points (35 common and 5 of the two-channel build), 3 excluded ranges with reasons (97.6% and 93.4%) | `make coverage` |
 | Mutants of the ECC testbench's units (7 rows) | 7 killed | `make mutants-unit UNIT=ecc` |
 | Mutants of the register testbench's units (6 rows, with the fifth draw's m45, m46 and m49) | 4 killed, m39 proven equivalent by a sequential miter and m49 by eqy | `make mutants-unit UNIT=regs` |
 | Mutants of the scheduler testbench's units (6 rows) | 5 killed, m19 proven equivalent by eqy (sby strategy) | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` |
@@ -399,21 +393,18 @@ Performance, over 50,000 cycles after warm-up, with the reference timing set,
 same-bank refresh at the fine-granularity interval (650 cycles), patrol scrub
 on at one pass a day and the same AxQOS on every port. The scrub interval is
 53,600 cycles for a 32 GiB channel, which the edge build keeps, and 13,400
-cycles for the 128 GiB of the two-channel build. The server and edge figures
-come from `make test-top` (tests `perf_*` and `watermark_qos`) in the same
-`.ci/run`. The two-channel `perf_*` figures were measured on commit 602b4d8
-with `make $PWD/build/tb/run/dual.<test>.res TB_BUILDS=dual` for each test,
-and its `watermark_qos` figure comes from the `.ci/run`, where the same tests with the server interval had given 91.0%,
-72.1%, 56.9% and 10 cycles. The testbench is built with coverage, which
-changes speed only.
+cycles for the 128 GiB of the two-channel build. The figures of all three
+builds come from `make test-top` (tests `perf_*` and `watermark_qos`) in the
+same `.ci/run`. The testbench is built with coverage, which changes speed
+only.
 
 | measure | target (server and two-channel) | server | edge (of its two-port ceiling) | two-channel, eight ports, of four lines per cycle |
 |---|---|---|---|---|
 | streaming reads, all ports | 90% of peak | 90.5% | 48.4% (96.8%) | 91.0% |
 | uniformly random 64-byte reads | 65% | 72.8% | 48.4% (96.7%) | 72.1% |
-| random 2:1 read-write mix | 55% | 57.4% | 45.5% (90.9%) | 56.5% |
+| random 2:1 read-write mix | 55% | 57.5% | 45.3% (90.6%) | 56.8% |
 | idle page-hit read, AR to first R beat minus RD_LAT | at most 10 cycles | 10 | 10 | 10 |
-| reads under a write stream (`watermark_qos`), read and write bursts per 1,000 cycles | none stated | 170.8 and 404.8 | 155.8 and 305.5 | 163.2 and 1,315.2 |
+| reads under a write stream (`watermark_qos`), read and write bursts per 1,000 cycles | none stated | 170.0 and 399.2 | 158.2 and 306.5 | 168.5 and 1,336.0 |
 
 The 2:1 mix gained from two scheduler changes of this release. Stage one now
 judges the CAS counters and bank waits at the cycle its picks are placed in,
@@ -446,9 +437,12 @@ plain polarity.
 | edge, commit e493ffe | 125,521 | 73 | below 130,000 | `make synth-edge` |
 | edge, commit 2ed504e | 126,795 | 73 | below 130,000 | `make synth-edge` |
 | server, commit 2ed504e | 194,182 | 115 | below 250,000 | `make synth-server` |
-| edge, current RTL (commit f27b70e) | 127,173 | 73 | below 130,000 | `make synth-edge` |
-| server, current RTL (commit f27b70e) | 194,970 | 115 | below 250,000 | `make synth-server` |
-| two-channel, current RTL (commit f27b70e) | 429,778 | 381 | below 500,000 | `make synth-dual` |
+| edge, commit f27b70e | 127,173 | 73 | below 130,000 | `make synth-edge` |
+| server, commit f27b70e | 194,970 | 115 | below 250,000 | `make synth-server` |
+| two-channel, commit f27b70e | 429,778 | 381 | below 500,000 | `make synth-dual` |
+| edge, current RTL (commit 5676292) | 127,403 | 73 | below 130,000 | `make synth-edge` |
+| server, current RTL (commit 5676292) | 194,973 | 115 | below 250,000 | `make synth-server` |
+| two-channel, current RTL (commit 5676292) | 431,881 | 381 | below 500,000 | `make synth-dual` |
 
 The two rows of the widened package ran on the commit that widened the port
 index to three bits and the line address to 31 bits for the two-channel build,
@@ -502,10 +496,13 @@ signed off after clock tree synthesis in `make pnr`.
 | edge, commit e493ffe | +713.8 ps | `pstrb[1]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
 | edge, commit 2ed504e | +599.8 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
 | server, commit 2ed504e | +624.8 ps | a register flop to `s_axi_arready[0]` | -1.9 ps, the same path | `make sta-server` |
-| edge, current RTL (commit f27b70e) | +682.2 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
-| server, current RTL (commit f27b70e) | +584.9 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-server` |
+| edge, commit f27b70e | +682.2 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
+| server, commit f27b70e | +584.9 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-server` |
 | two-channel | +459.6 ps | `s_axi_rready[5]` to the read return's `out_slot_q[3]` in port 5 | -1.9 ps, the same path as the other builds | `make sta-dual` |
-| two-channel, current RTL (commit f27b70e) | +502.1 ps | `s_axi_rready[7]` to the read return's `out_slot_q[2]` in port 7 | -1.9 ps, the same path as the other builds | `make sta-dual` |
+| two-channel, commit f27b70e | +502.1 ps | `s_axi_rready[7]` to the read return's `out_slot_q[2]` in port 7 | -1.9 ps, the same path as the other builds | `make sta-dual` |
+| edge, current RTL (commit 5676292) | +677.1 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
+| server, current RTL (commit 5676292) | +604.3 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-server` |
+| two-channel, current RTL (commit 5676292) | +475.4 ps | `s_axi_rready[1]` to the read return's `out_slot_q[2]` in port 1 | -1.9 ps, the same path as the other builds | `make sta-dual` |
 
 The worst internal paths end in the timing engine's counters, with +889.3 ps
 (server, `rfc_q`) and +946.7 ps (edge, `group_rd_q`). The hold path of
@@ -534,12 +531,13 @@ steps were run again from the same work folder, and so was the data path's,
 once. The edge scheduler's run on 2ed504e stopped in detailed routing, and
 the AXI port was not laid out under these constraints. The port arbiter and
 the bandwidth caps were laid out again, with the two-channel arbiter and
-both builds' caps, for the cap unit's rotation by windows and the lines it
-keeps for turns (commits 1efbc60, 5c53ce4 and c6b3e23 in order). Commit
-c6b3e23 kept the turn with its head against heads earlier in the order that
-aged later, and was taken back because `arb_aged_partial` then failed on the
-edge build, so the current RTL of both units is that of 5c53ce4. The other two-channel units were not laid
-out under these constraints. Figures in ps, slack of the routed design.
+both builds' caps, on commits 1efbc60, 5c53ce4 and c6b3e23 (a turn rule
+that was taken back). The caps' RTL is that of 5c53ce4. The arbiter's
+current RTL, in which the winner's number selects its request, was laid out
+on commit 5676292, first without a setup margin and then with the 100 ps
+setup margin that `syn/config.mk` now gives the arbiter's layout. The other
+two-channel units were not laid out under these constraints. Figures in ps,
+slack of the routed design.
 
 | unit (server unless named), run | result | nets routed | DRC | setup WC | setup BC | hold WC | hold BC | recovery WC / BC | removal WC / BC | cells | run time | peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -556,14 +554,18 @@ out under these constraints. Figures in ps, slack of the routed design.
 | data path, first, detailed route continued from its global route after an out-of-memory kill | pass | 21,804 of 21,804 | 0 | +199.3 | +377.4 | +48.0 | +8.4 | +1,587.9 / +1,824.5 | +130.3 / +45.5 | 18,297 | 75 min | 11.1 GB |
 | queues and scheduler (edge), first, on commit 2ed504e | stopped: global route with no overflow, detailed route killed by the out-of-memory killer in its third pass (about 3,000 violations left, 12.6 GB) while `.ci/run` and the gate-level builds ran; figures after clock tree synthesis (`make pnr-stage`) | 0 of 30,964 | not run | +20.5 | +118.8 | +44.3 | +19.9 | +1,328.8 / +1,693.9 | +44.3 / +43.4 | 30,516 | 19 min to global route | 1.2 GB to global route |
 | port arbiter, third, turn kept to its grant, on commit 1efbc60 | pass | 5,640 of 5,640 | 0 | +85.8 | +225.9 | +47.9 | +22.2 | +1,567.6 / +1,846.0 | +64.8 / +26.5 | 4,904 | 14 min | 2.8 GB |
-| port arbiter, fourth, heads of a port alternating, on commit 5c53ce4 (current RTL) | pass | 5,651 of 5,651 | 0 | +78.9 | +224.9 | +45.0 | +22.0 | +1,603.0 / +1,876.2 | +48.4 / +22.0 | 4,915 | 20 min | 3.0 GB |
+| port arbiter, fourth, heads of a port alternating, on commit 5c53ce4 | pass | 5,651 of 5,651 | 0 | +78.9 | +224.9 | +45.0 | +22.0 | +1,603.0 / +1,876.2 | +48.4 / +22.0 | 4,915 | 20 min | 3.0 GB |
 | port arbiter, fifth, on commit c6b3e23, with a turn rule that was taken back | pass | 5,577 of 5,577 | 0 | +32.2 | +235.6 | +38.7 | +17.4 | +1,576.8 / +1,835.7 | +38.7 / +20.4 | 4,840 | 18 min | 2.7 GB |
 | bandwidth caps, first, on commit 1efbc60 | pass | 981 of 981 | 0 | +354.3 | +424.8 | +42.1 | +17.2 | +1,884.9 / +1,990.9 | +42.1 / +17.2 | 914 | 4 min | 1.6 GB |
 | bandwidth caps, second, on commit 5c53ce4 (current RTL) | pass | 1,027 of 1,027 | 0 | +338.1 | +417.4 | +56.5 | +24.8 | +1,761.4 / +1,939.6 | +61.3 / +26.5 | 960 | 6 min | 1.4 GB |
 | bandwidth caps (two-channel), first, on commit 1efbc60 | pass | 2,750 of 2,750 | 0 | +329.9 | +413.7 | +28.2 | +15.5 | +1,772.9 / +1,945.0 | +28.2 / +15.5 | 2,583 | 6 min | 1.8 GB |
 | bandwidth caps (two-channel), second, on commit 5c53ce4 (current RTL) | pass | 2,992 of 2,992 | 0 | +330.3 | +414.1 | +51.9 | +23.9 | +1,651.9 / +1,890.4 | +51.9 / +26.2 | 2,825 | 10 min | 1.8 GB |
 | port arbiter (two-channel), first, on commit 1efbc60 | pass | 11,256 of 11,256 | 0 | +1.9 | +202.9 | +54.9 | +17.2 | +1,629.8 / +1,864.3 | +101.7 / +39.6 | 10,098 | 37 min | 4.6 GB |
-| port arbiter (two-channel), second, on commit f27b70e (current RTL) | fail, setup at WC | 10,883 of 10,883 | 0 | -28.9 | +227.8 | +34.3 | +19.7 | +1,588.3 / +1,839.2 | +34.3 / +20.3 | 9,725 | 31 min | 4.4 GB |
+| port arbiter (two-channel), second, on commit f27b70e | fail, setup at WC | 10,883 of 10,883 | 0 | -28.9 | +227.8 | +34.3 | +19.7 | +1,588.3 / +1,839.2 | +34.3 / +20.3 | 9,725 | 31 min | 4.4 GB |
+| port arbiter, sixth, winner's request selected by its number, on commit 5676292, no setup margin | pass | 5,963 of 5,963 | 0 | +26.1 | +233.0 | +43.2 | +19.5 | +1,577.8 / +1,837.4 | +57.8 / +21.0 | 5,226 | 18 min | 2.8 GB |
+| port arbiter, seventh, as the sixth with the 100 ps setup margin (current RTL and flow) | pass | 5,977 of 5,977 | 0 | +65.2 | +233.4 | +42.7 | +19.3 | +1,577.9 / +1,836.8 | +57.1 / +20.4 | 5,240 | 25 min | 3.0 GB |
+| port arbiter (two-channel), third, on commit 5676292, no setup margin | pass | 11,311 of 11,311 | 0 | +9.7 | +229.8 | +37.8 | +17.6 | +1,492.5 / +1,796.0 | +37.8 / +17.6 | 10,154 | 37 min | 4.7 GB |
+| port arbiter (two-channel), fourth, as the third with the 100 ps setup margin (current RTL and flow) | pass | 11,347 of 11,347 | 0 | +36.2 | +231.5 | +57.5 | +23.5 | +1,627.9 / +1,879.8 | +57.5 / +27.5 | 10,190 | 48 min | 5.1 GB |
 
 The runs below were made with every unit pin at 30% of the period and untimed
 reset pins, and were judged on setup at WC and hold at BC only. Their reports
@@ -627,8 +629,9 @@ e493ffe has those repairs, and the edge and server rows of commit 2ed504e also h
 the arbiter's turn kept through the cap rotation, the page timers' restart on the
 command list and the placement-loop restructure. The rows of commit f27b70e
 add the cap unit's rotation by windows, the lines it keeps for turns and the
-alternation of a port's two heads in the arbiter. Their RTL is the current
-one, and they ran with the testbench of that commit. The cells are those that `make synth-<build>` prints for the
+alternation of a port's two heads in the arbiter. The rows of commit 5676292,
+the current RTL, add the arbiter's select of the winner's request by its
+number, and they ran with the testbench of that commit. The cells are those that `make synth-<build>` prints for the
 netlist, SRAM and register-file macros excluded.
 
 | build | netlist | `make gate-xcheck-<build>`: netlist from X in Icarus, control outputs known after reset | `make gate-smoke-<build>`: netlist against the ASAP7 cell models, `smoke` with the same testbench and reference model |
@@ -642,6 +645,9 @@ netlist, SRAM and register-file macros excluded.
 | edge, commit f27b70e | 127,173 cells, 73 macros | pass, 200 cycles after reset | pass, 684 cycles, no DIMM violation |
 | server, commit f27b70e | 194,970 cells, 115 macros | pass, 200 cycles after reset | pass, 708 cycles, no DIMM violation |
 | two-channel, commit f27b70e | 429,778 cells, 381 macros | pass, 200 cycles after reset | pass, 759 cycles, no DIMM violation on any subchannel |
+| edge, commit 5676292 | 127,403 cells, 73 macros | pass, 200 cycles after reset | pass, 684 cycles, no DIMM violation |
+| server, commit 5676292 | 194,973 cells, 115 macros | pass, 200 cycles after reset | pass, 708 cycles, no DIMM violation |
+| two-channel, commit 5676292 | 431,881 cells, 381 macros | pass, 200 cycles after reset | pass, 759 cycles, no DIMM violation on any subchannel |
 
 The netlists of the release RTL (122,295 and 189,603 cells) had passed both
 checks with the same cycle counts.
@@ -768,11 +774,13 @@ Misses against the requirements and the unit lines.
 - `make pnr` has not run as one command, which would take about six hours.
   Under the current constraints the registers, init and power, the port
   arbiter, the refresh manager and the data path pass `make pnr-unit` and
-  `make pnr-check`, the slot packer and timing engine miss setup (above), the
-  edge scheduler's detailed route was killed (above), and the AXI port and
-  the units of the two-channel build were not laid out again, for want of time and memory on the shared machine
-  (the AXI port's detailed route took 15.6 GB). Their earlier layouts under
-  the 30% rule are in the layout table.
+  `make pnr-check`, the slot packer and timing engine miss setup (above), and
+  the edge scheduler's detailed route was killed (above). Of the two-channel
+  units, the port arbiter and the bandwidth caps pass under the current
+  constraints. The AXI port and the other two-channel units were not laid out
+  again under them, for want of time and memory on the shared machine (the AXI
+  port's detailed route took 15.6 GB). Their earlier layouts under the 30%
+  rule are in the layout table.
 - The unit lines of the queues with scheduler (40,000 server and 20,000 edge
   per subchannel) and the timing engine (9,000) are missed: the scheduler is
   52,180 (server, before the open-row change) and 26,660 (edge) per
@@ -801,19 +809,15 @@ Misses against the requirements and the unit lines.
   all, well inside the range between seeds (design review, Trace of the
   watermark figures, `make test-seeds TB_BUILDS=server
   SEED_TESTS="watermark_qos sched_watermark_share" SEED_COUNT=10`).
-- `.ci/run` aims at no more than the 36 minutes of release 1.0 and took 41
-  minutes (2,435 s) in its last run, with the two-channel build and this
-  round's six new top-level tests (timing table above). The run of the last
-  landing took 45 minutes (2,685 s) and failed on a mutant row whose line had
-  moved. Starting the top-level mutant copies once the server testbench is
-  built, instead of all three, took about four minutes off, and the new tests
-  added about two minutes to `make test`. The testbench builds and `make
-  test` now set the time together with the top-level mutants. The two-channel
-  list can be split out of CI (`TB_DUAL_SPLIT=1`, `make test-dual-rest`), but
-  that was not measured, because the mutant lane ends at about the same time
-  and would also have to shrink. After these attempts this is listed. The
-  last two runs, made while layouts and syntheses shared the machine, took
-  3,040 s and 3,224 s (Measured results).
+- `.ci/run` aims at no more than the 36 minutes of release 1.0. It took
+  2,435 s when last timed on a quiet machine and 4,009 s in its last run, on
+  a loaded one (see Running). The third testbench build and the 85 runs of
+  the two-channel build take most of the difference. The testbench
+  builds and `make test` set the time together with the top-level mutants,
+  which start once the server testbench is built. The two-channel list can be
+  split out of CI (`TB_DUAL_SPLIT=1`, `make test-dual-rest`), but that was not
+  measured, because the mutant lane ends at about the same time and would also
+  have to shrink.
 
 Row hammer.
 
@@ -875,14 +879,19 @@ Row hammer.
 
 Port arbitration, scheduling and the sequencer.
 
-- Before layout the two-channel arbiter misses its pin budgets by 114.9 ps
-  (`make sta-unit UNIT=cmb_port_arb BUILD_KIND=dual`, from
-  `dp_arb_scrub_valid` to `arb_port_rd_ready[0]`, through a buffer chain on
-  the grant that synthesis builds for its fanout). It was -63.4 ps before the
-  cap change and -56.8 ps with the turn kept to its grant alone (commit
-  1efbc60), whose layout passed at +1.9 ps. The layout of the current RTL,
-  with the two heads of a port alternating, misses setup at WC by 28.9 ps
-  (layout table). It was run once, and is listed as a miss.
+- The server arbiter's layout has +65.2 ps of setup at WC, against +78.9 ps
+  on its RTL before the winner's number selected its request (layout table),
+  although `make sta-unit UNIT=cmb_port_arb` gives it +138.5 ps against
+  +100.9 ps before. Its worst routed path runs from a free count of the read
+  queue (`sched_arb_rd_free`) through the pick to a ready output. Synthesis
+  maps the pick without the late arrival of the free counts, so where they
+  enter it is not set by the RTL. A form of the pick grouped by the queues
+  each head needs, in which the free counts enter last, gave +30.4 ps in `make
+  sta-unit` and was not kept. Without the setup margin of its layout the
+  server arbiter had +26.1 ps. After these attempts the server figure is
+  listed as a miss against the earlier one. The two-channel arbiter passes its layout
+  (+36.2 ps of setup at WC) and gives +41.9 ps in `make sta-unit`,
+  against -114.9 ps before.
 - The turn goes to the first aged head in the order counted from the last
   turn that ended, so a head earlier in that order that ages later takes the
   turn from a capped partial write that waits for its port's next line. The
@@ -937,9 +946,9 @@ Port arbitration, scheduling and the sequencer.
   BUILD_KIND=edge`, was 3,432) against its line of 3,200. The new page timers
   take the edge scheduler from 26,439 to 27,344 cells (`make synth-unit
   UNIT=cmb_sched BUILD_KIND=edge`), and their load on the command list's ACT,
-  RD and WR to 27,686, and the arbiter's turn takes the server
-  arbiter from 4,330 to 4,457 and the two-channel one from 8,493 to 8,990
-  (`make synth-unit UNIT=cmb_port_arb`).
+  RD and WR to 27,686. The port arbiter is 4,715 cells on the server build,
+  3,365 on the edge build and 9,693 on the two-channel build (`make
+  synth-unit UNIT=cmb_port_arb`).
 - The reset structure check of `make elab` and the per-slot registers rely on
   the controller reset reaching every flop within one cycle, so that a flop
   that catches a wrong value at an edge inside the reset's spread is cleared
