@@ -811,13 +811,10 @@ Misses against the requirements and the unit lines.
   SEED_TESTS="watermark_qos sched_watermark_share" SEED_COUNT=10`).
 - `.ci/run` aims at no more than the 36 minutes of release 1.0. It took
   2,435 s when last timed on a quiet machine and 4,009 s in its last run, on
-  a loaded one (see Running). The third testbench build and the 85 runs of
-  the two-channel build take most of the difference. The testbench
-  builds and `make test` set the time together with the top-level mutants,
-  which start once the server testbench is built. The two-channel list can be
-  split out of CI (`TB_DUAL_SPLIT=1`, `make test-dual-rest`), but that was not
-  measured, because the mutant lane ends at about the same time and would also
-  have to shrink.
+  a loaded one (see Running, which gives its parts). The two-channel list
+  can be split out of CI (`TB_DUAL_SPLIT=1`, `make test-dual-rest`), but that
+  was not measured, because the mutant lane ends only minutes earlier and
+  would also have to shrink.
 
 Row hammer.
 
