@@ -111,36 +111,52 @@ budget-check:
 	  --units "$(BUDGET_UNITS)" $(foreach build,server edge dual,$(build)=$(BUILD)/budget/$(build).json)
 
 # Layout of one unit at its size in the build, through the flow's final report
-# (outside CI): make pnr-unit UNIT=cmb_datapath BUILD_KIND=server. The flow runs under
-# PNR_LOCK, so layouts started from one checkout wait for each other, because one
-# detailed router can take 16 GB. Checkouts that share a machine can set one PNR_LOCK.
-PNR_JOBS  ?= 3
-PNR_LOCK  ?= $(BUILD)/pnr.lock
-PNR_UNITS ?= server:cmb_axi_port server:cmb_datapath server:cmb_bank_timing edge:cmb_sched \
-             server:cmb_refresh_rh server:cmb_slot_packer server:cmb_port_arb server:cmb_regs \
-             server:cmb_init_power
+# (outside CI): make pnr-unit UNIT=cmb_datapath BUILD_KIND=server. One detailed router
+# can take 16 GB, so the steps up to global routing run freely and the detailed route
+# and everything after it wait on PNR_LOCK. Layouts started from one checkout share
+# that lock, and checkouts that share a machine can set one PNR_LOCK.
+# make pnr runs PNR_PARALLEL units at once and still routes one at a time, with
+# PNR_ROUTE_JOBS threads from the detailed route on.
+PNR_JOBS       ?= 3
+PNR_ROUTE_JOBS ?= 6
+PNR_PARALLEL   ?= 3
+PNR_LOCK       ?= $(BUILD)/pnr.lock
+PNR_UNITS      ?= server:cmb_axi_port server:cmb_datapath server:cmb_bank_timing edge:cmb_sched \
+                  server:cmb_refresh_rh server:cmb_slot_packer server:cmb_port_arb server:cmb_regs \
+                  server:cmb_init_power
 
-PNR_WORK = $(BUILD)/pnr/$(BUILD_KIND)_$(UNIT)
+PNR_WORK    = $(BUILD)/pnr/$(BUILD_KIND)_$(UNIT)
+PNR_RESULTS = $(PNR_WORK)/results/asap7/$(UNIT_NICK)/base
+PNR_FLOW    = $(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(TOP)/syn/config.mk \
+              CMB_BUILD=$(BUILD_KIND) CMB_TOP=$(TOP) CMB_UNIT=$(UNIT) WORK_HOME=$(PNR_WORK)
 
 .PHONY: pnr pnr-unit pnr-check pnr-stage
 
+# Each unit leaves a pass mark only after its own pnr-check, so the count below
+# fails for a unit whose flow stopped as well as for one that missed a figure
 pnr:
-	@failed=0; for entry in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit BUILD_KIND=$${entry%%:*} UNIT=$${entry#*:} || failed=$$((failed + 1)); \
+	@$(MAKE) --no-print-directory -k -j$(PNR_PARALLEL) $(addprefix pnr-entry.,$(subst :,.,$(PNR_UNITS))); \
+	failed=0; for entry in $(PNR_UNITS); do \
+	  test -f $(BUILD)/pnr/$${entry%%:*}_$${entry#*:}/pass || \
+	    { echo "pnr: $$entry failed"; failed=$$((failed + 1)); }; \
 	done; \
 	echo "pnr: $$failed of $(words $(PNR_UNITS)) units failed"; \
 	[ $$failed -eq 0 ]
+
+pnr-entry.%:
+	@$(MAKE) --no-print-directory pnr-unit BUILD_KIND=$(basename $*) UNIT=$(patsubst .%,%,$(suffix $*))
 
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "pnr-unit: set UNIT=<module>"; exit 1; }
 	@rm -rf $(PNR_WORK)
 	@mkdir -p $(PNR_WORK)
+	/usr/bin/time -v -o $(PNR_WORK)/time_grt.txt \
+	  $(PNR_FLOW) NUM_CORES=$(PNR_JOBS) $(PNR_RESULTS)/5_1_grt.odb > $(PNR_WORK)/flow.log 2>&1
 	/usr/bin/time -v -o $(PNR_WORK)/time.txt flock $(PNR_LOCK) \
-	  $(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(TOP)/syn/config.mk \
-	  CMB_BUILD=$(BUILD_KIND) CMB_TOP=$(TOP) CMB_UNIT=$(UNIT) WORK_HOME=$(PNR_WORK) \
-	  NUM_CORES=$(PNR_JOBS) $(PNR_WORK)/logs/asap7/$(UNIT_NICK)/base/6_report.log \
-	  > $(PNR_WORK)/flow.log 2>&1
+	  $(PNR_FLOW) NUM_CORES=$(PNR_ROUTE_JOBS) $(PNR_WORK)/logs/asap7/$(UNIT_NICK)/base/6_report.log \
+	  >> $(PNR_WORK)/flow.log 2>&1
 	$(MAKE) --no-print-directory pnr-check
+	@touch $(PNR_WORK)/pass
 
 # Figures of a finished unit run, without running it again
 pnr-check:
