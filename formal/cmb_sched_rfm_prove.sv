@@ -173,7 +173,6 @@ module cmb_sched_rfm_prove
 
   // Scheduler, timing engine and packer as the subchannel connects them
   cmb_slot_t       [NumPicks-1:0]                    pick;
-  cmb_slot_t       [NumPicks-1:0]                    query;
   logic            [NumPicks-1:0][SlotsPerCycle-1:0] legal;
   cmb_slot_vec_t                                     phy_slot;
   cmb_bank_ready_t                                   ready;
@@ -226,7 +225,7 @@ module cmb_sched_rfm_prove
       .arb_timing_ins_bank_s1 ({ins_req.bg, ins_req.ba}),
       .arb_timing_ins_valid_s1(ins_valid),
       .timing_sched_ins_row   (timing_ins_row),
-      .pack_timing_query_s3   (query),
+      .sched_timing_pick_s3   (pick),
       .timing_pack_legal_s3   (legal),
       .timing_regs_quiet      (quiet)
   );
@@ -236,7 +235,6 @@ module cmb_sched_rfm_prove
       .rst_n               (rst_n),
       .cfg                 (cfg),
       .sched_pack_pick_s3  (pick),
-      .pack_timing_query_s3(query),
       .timing_pack_legal_s3(legal),
       .pack_issue_s3       (issue),
       .phy_slot_q          (phy_slot)

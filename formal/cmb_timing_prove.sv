@@ -177,7 +177,6 @@ module cmb_timing_prove
     if (maint_cmd inside {CMD_PRE, CMD_PREA, CMD_PRESB}) assume (!pick_held[PICK_PRE]);
   end
 
-  cmb_slot_t       [NumPicks-1:0]                    query;
   logic            [NumPicks-1:0][SlotsPerCycle-1:0] legal;
   cmb_issue_t      [NumPicks-1:0]                    issue;
   cmb_slot_vec_t                                     phy_slot;
@@ -188,7 +187,6 @@ module cmb_timing_prove
       .rst_n               (rst_n),
       .cfg                 (cfg),
       .sched_pack_pick_s3  (pick),
-      .pack_timing_query_s3(query),
       .timing_pack_legal_s3(legal),
       .pack_issue_s3       (issue),
       .phy_slot_q          (phy_slot)
@@ -203,7 +201,7 @@ module cmb_timing_prove
       .arb_timing_ins_bank_s1 ('0),
       .arb_timing_ins_valid_s1(1'b0),
       .timing_sched_ins_row   (),
-      .pack_timing_query_s3 (query),
+      .sched_timing_pick_s3 (pick),
       .timing_pack_legal_s3 (legal),
       .timing_regs_quiet    ()
   );

@@ -127,7 +127,7 @@ PNR_UNITS      ?= server:cmb_axi_port server:cmb_datapath server:cmb_bank_timing
 
 PNR_WORK    = $(BUILD)/pnr/$(BUILD_KIND)_$(UNIT)
 PNR_RESULTS = $(PNR_WORK)/results/asap7/$(UNIT_NICK)/base
-PNR_FLOW    = $(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(TOP)/syn/config.mk \
+PNR_FLOW    = $(MAKE) -j1 -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(TOP)/syn/config.mk \
               CMB_BUILD=$(BUILD_KIND) CMB_TOP=$(TOP) CMB_UNIT=$(UNIT) WORK_HOME=$(PNR_WORK)
 
 .PHONY: pnr pnr-unit pnr-check pnr-stage

@@ -28,7 +28,7 @@ module cmb_bank_timing
     output logic [ RowW-1:0] timing_sched_ins_row,
 
     // Slots where each pick may start, none when it may not go this cycle
-    input  cmb_slot_t [NumPicks-1:0]                    pack_timing_query_s3,
+    input  cmb_slot_t [NumPicks-1:0]                    sched_timing_pick_s3,
     output logic      [NumPicks-1:0][SlotsPerCycle-1:0] timing_pack_legal_s3,
 
     // Every bank closed and no refresh or exit wait running
@@ -252,7 +252,7 @@ module cmb_bank_timing
   endfunction
 
   function automatic cmb_slot_t merge_picks(cmb_slot_t own, logic maint_kind);
-    return own | (pack_timing_query_s3[PICK_MAINT] & {$bits(cmb_slot_t){maint_kind}});
+    return own | (sched_timing_pick_s3[PICK_MAINT] & {$bits(cmb_slot_t){maint_kind}});
   endfunction
 
   logic cas_own;
@@ -262,10 +262,10 @@ module cmb_bank_timing
   logic act_from_maint;
   logic pre_from_maint;
 
-  assign cas_pick       = pack_timing_query_s3[PICK_CAS];
-  assign act_pick       = pack_timing_query_s3[PICK_ACT];
-  assign pre_pick       = pack_timing_query_s3[PICK_PRE];
-  assign maint_pick     = pack_timing_query_s3[PICK_MAINT];
+  assign cas_pick       = sched_timing_pick_s3[PICK_CAS];
+  assign act_pick       = sched_timing_pick_s3[PICK_ACT];
+  assign pre_pick       = sched_timing_pick_s3[PICK_PRE];
+  assign maint_pick     = sched_timing_pick_s3[PICK_MAINT];
   assign cas_own        = is_cas_cmd(cas_pick.cmd);
   assign act_own        = (act_pick.cmd == CMD_ACT);
   assign pre_own        = (pre_pick.cmd == CMD_PRE);
@@ -764,7 +764,7 @@ module cmb_bank_timing
   ) u_query (
       .spans_loaded_q      (spans_loaded_q),
       .awake               (awake),
-      .pack_timing_query_s3(pack_timing_query_s3),
+      .sched_timing_pick_s3(sched_timing_pick_s3),
       .cas_own             (cas_own),
       .act_own             (act_own),
       .pre_own             (pre_own),

@@ -15,7 +15,6 @@ module cmb_slot_packer
     /* verilator lint_on UNUSEDSIGNAL */
 
     input  cmb_slot_t [NumPicks-1:0]                    sched_pack_pick_s3,
-    output cmb_slot_t [NumPicks-1:0]                    pack_timing_query_s3,
     input  logic      [NumPicks-1:0][SlotsPerCycle-1:0] timing_pack_legal_s3,
 
     output cmb_issue_t    [NumPicks-1:0] pack_issue_s3,
@@ -127,8 +126,6 @@ module cmb_slot_packer
       end
     end
   end
-
-  assign pack_timing_query_s3 = sched_pack_pick_s3;
 
   // Sequential placement
   // Each pick sees the slots taken and the picks placed before it, handed down

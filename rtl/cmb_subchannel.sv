@@ -70,7 +70,6 @@ module cmb_subchannel
   logic            [       RowW-1:0]                  timing_sched_ins_row;
   cmb_ref_req_t                                       ref_sched_req;
   cmb_slot_t       [ NumPicks-1:0]                    sched_pack_pick_s3;
-  cmb_slot_t       [ NumPicks-1:0]                    pack_timing_query_s3;
   logic            [ NumPicks-1:0][SlotsPerCycle-1:0] timing_pack_legal_s3;
   cmb_issue_t      [ NumPicks-1:0]                    pack_issue_s3;
 
@@ -149,7 +148,7 @@ module cmb_subchannel
       .arb_timing_ins_bank_s1 (arb_timing_ins_bank_s1),
       .arb_timing_ins_valid_s1(arb_timing_ins_valid_s1),
       .timing_sched_ins_row (timing_sched_ins_row),
-      .pack_timing_query_s3 (pack_timing_query_s3),
+      .sched_timing_pick_s3 (sched_pack_pick_s3),
       .timing_pack_legal_s3 (timing_pack_legal_s3),
       .timing_regs_quiet    (sc_regs_timing_quiet)
   );
@@ -159,7 +158,6 @@ module cmb_subchannel
       .rst_n               (rst_n),
       .cfg                 (cfg),
       .sched_pack_pick_s3  (sched_pack_pick_s3),
-      .pack_timing_query_s3(pack_timing_query_s3),
       .timing_pack_legal_s3(timing_pack_legal_s3),
       .pack_issue_s3       (pack_issue_s3),
       .phy_slot_q          (phy_slot)

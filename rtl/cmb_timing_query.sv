@@ -23,7 +23,7 @@ module cmb_timing_query
 
     // The lookups read the command and bank of each pick only
     /* verilator lint_off UNUSEDSIGNAL */
-    input cmb_slot_t [ NumPicks-1:0] pack_timing_query_s3,
+    input cmb_slot_t [ NumPicks-1:0] sched_timing_pick_s3,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                      cas_own,
     input logic                      act_own,
@@ -74,9 +74,9 @@ module cmb_timing_query
   cmb_slot_t                     maint_pick;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cas_pick   = pack_timing_query_s3[PICK_CAS];
-  assign act_pick   = pack_timing_query_s3[PICK_ACT];
-  assign maint_pick = pack_timing_query_s3[PICK_MAINT];
+  assign cas_pick   = sched_timing_pick_s3[PICK_CAS];
+  assign act_pick   = sched_timing_pick_s3[PICK_ACT];
+  assign maint_pick = sched_timing_pick_s3[PICK_MAINT];
 
   // Shared legal-slot masks
   slot_mask_t sc_act_legal;

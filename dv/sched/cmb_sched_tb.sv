@@ -34,7 +34,6 @@ module cmb_sched_tb;
   cmb_slot_t                            init_sched_cmd;
   logic                                 sched_init_cmd_done;
   cmb_slot_t       [ NumPicks-1:0]      sched_pack_pick_s3;
-  cmb_slot_t       [ NumPicks-1:0]      pack_timing_query_s3;
   logic            [ NumPicks-1:0][SlotsPerCycle-1:0] timing_pack_legal_s3;
   cmb_issue_t      [ NumPicks-1:0]      pack_issue_s3;
   cmb_slot_vec_t                        phy_slot;
@@ -85,7 +84,7 @@ module cmb_sched_tb;
       .arb_timing_ins_bank_s1 ({arb_ins_req_s1.bg, arb_ins_req_s1.ba}),
       .arb_timing_ins_valid_s1(arb_ins_valid_s1),
       .timing_sched_ins_row   (timing_sched_ins_row),
-      .pack_timing_query_s3   (pack_timing_query_s3),
+      .sched_timing_pick_s3   (sched_pack_pick_s3),
       .timing_pack_legal_s3   (timing_pack_legal_s3),
       .timing_regs_quiet      ()
   );
@@ -95,7 +94,6 @@ module cmb_sched_tb;
       .rst_n                  (rst_n),
       .cfg                    (cfg),
       .sched_pack_pick_s3     (sched_pack_pick_s3),
-      .pack_timing_query_s3   (pack_timing_query_s3),
       .timing_pack_legal_s3   (timing_pack_legal_s3),
       .pack_issue_s3          (pack_issue_s3),
       .phy_slot_q             (phy_slot)
