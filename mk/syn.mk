@@ -95,8 +95,8 @@ port-delays-dual:
 	  $(STA) -no_init -no_splash -exit syn/port_delays.tcl
 
 # Pin budgets of the laid-out units against the nets between them in every build
-# (outside CI). The two-channel build also lays out the caps and the scrubber.
-BUDGET_UNITS = $(sort $(foreach entry,$(PNR_UNITS),$(lastword $(subst :, ,$(entry)))) cmb_bw_cap cmb_scrub)
+# (outside CI)
+BUDGET_UNITS = $(sort $(foreach entry,$(PNR_UNITS),$(lastword $(subst :, ,$(entry)))))
 
 .PHONY: budget-check
 
@@ -121,9 +121,12 @@ PNR_JOBS       ?= 3
 PNR_ROUTE_JOBS ?= 6
 PNR_PARALLEL   ?= 3
 PNR_LOCK       ?= $(BUILD)/pnr.lock
-PNR_UNITS      ?= server:cmb_axi_port server:cmb_datapath server:cmb_bank_timing edge:cmb_sched \
-                  server:cmb_refresh_rh server:cmb_slot_packer server:cmb_port_arb server:cmb_regs \
-                  server:cmb_init_power
+PNR_UNITS      ?= server:cmb_axi_port dual:cmb_axi_port server:cmb_datapath edge:cmb_datapath \
+                  dual:cmb_datapath edge:cmb_sched server:cmb_bank_timing dual:cmb_regs server:cmb_regs \
+                  edge:cmb_regs dual:cmb_port_arb server:cmb_port_arb edge:cmb_port_arb \
+                  server:cmb_refresh_rh server:cmb_slot_packer dual:cmb_init_power server:cmb_init_power \
+                  dual:cmb_bw_cap server:cmb_bw_cap edge:cmb_bw_cap dual:cmb_scrub server:cmb_scrub \
+                  server:cmb_reset_sync
 
 PNR_WORK    = $(BUILD)/pnr/$(BUILD_KIND)_$(UNIT)
 PNR_RESULTS = $(PNR_WORK)/results/asap7/$(UNIT_NICK)/base
