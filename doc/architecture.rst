@@ -355,7 +355,9 @@ drives the engine's bank lookups, the packer places the four picks one after
 the other, and the placed bits and slots go back to the engine, the queues and
 the refresh manager. We keep the lookups short, and every unit that takes the
 placed commands works out its update from the picks alone and uses the placed
-bit and slot only at the end. Legality stays exact throughout.
+bit and slot only at the end. Legality stays exact throughout. The
+engine takes the picks from the scheduler's own net, not through the packer,
+so the packer adds no wire or buffer ahead of the lookups.
 
 * The CAS lookup selects one bit per bank. A bank may take a CAS in this cycle
   when it is open, no command covered it in the previous cycle, and the

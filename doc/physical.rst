@@ -13,17 +13,26 @@ between units). The SRAM and
 register-file macros (fakeram7_64x256, fakeregfile_32x46 and
 fakeregfile_64x64) are given to the flow as extra LEF and Liberty files.
 
-Both builds are far past the 40,000 cells or so that the flow routes in
-reasonable time and memory (the server build is 189,603 cells in ``make
-synth-server`` and the edge build 122,295 in ``make synth-edge``), so we lay
-the design out unit by unit. ``make pnr-unit UNIT=<module>`` takes one unit from its instance in the
-elaborated build, with the parameters of that instance, and runs it through
-synthesis, floorplan, placement, clock tree, routing and the final report.
-``make pnr`` runs the list of units one after the other and fails if any of
-them fails. Layouts started from one checkout also wait for each other on a
-lock in its build folder (``PNR_LOCK``), because a detailed router can take
-16 GB. Two checkouts with their own build folders do not wait for each other
-unless both set ``PNR_LOCK`` to the same file.
+All three builds are far past the 40,000 cells or so that the flow routes in
+reasonable time and memory (``make synth`` gives about 195,000 cells for the
+server build, 127,000 for the edge build and 432,000 for the two-channel
+build), so we lay the design out unit by unit. ``make pnr-unit
+UNIT=<module> BUILD_KIND=<build>`` takes one unit from its first instance in
+the elaborated build, with the parameters of that instance, and runs it
+through synthesis, floorplan, placement, clock tree, routing and the final
+report. ``make pnr`` first runs ``make budget-check`` (see Pin budgets between
+units) and then lays out every entry of ``PNR_UNITS`` (see Units), and it
+fails if the budget check or any unit fails.
+
+A detailed router can take 16 GB, so each layout runs freely up to global
+routing and then takes a lock (``PNR_LOCK``, in the build folder by default)
+for its detailed route and the steps after it. The units whose detailed
+routes have taken 11 GB or more (the AXI ports, the data paths and the
+scheduler, ``PNR_EXCLUSIVE``) hold it alone, and the others, which have taken
+under 6 GB, share it with each other. ``make pnr`` runs three units at a time
+(``PNR_PARALLEL``) with three threads each (``PNR_JOBS``) and gives the
+detailed route six (``PNR_ROUTE_JOBS``). Two checkouts on one machine wait for
+each other only if both set ``PNR_LOCK`` to the same file.
 
 Constraints of a unit alone
 ---------------------------
@@ -68,12 +77,12 @@ and the remaining time is spread over the segments. Paths through a unit
 matter most here. The arbiter's grant goes from the port FIFO heads
 (``port_arb_rd_req``) and the queues' free counts to ``arb_port_rd_ready`` and
 to the timing engine in the same cycle, so the heads and the counts get early
-shares. The tightest is the placement loop: the scheduler's picks
-(``sched_pack_pick_s3``) pass through the packer to the timing engine
-(``pack_timing_query_s3``), whose legality answer (``timing_pack_legal_s3``)
-goes back to the packer, which places the picks and reports them
-(``pack_issue_s3``) to the scheduler, the timing engine and the refresh
-manager, all in one cycle. Before layout this loop takes about 2,550 ps of
+shares. The tightest is the placement loop: the scheduler's picks go to the
+packer (``sched_pack_pick_s3``) and to the timing engine
+(``sched_timing_pick_s3``, the same net), whose legality answer
+(``timing_pack_legal_s3``) goes to the packer, which places the picks and
+reports them (``pack_issue_s3``) to the scheduler, the timing engine and the
+refresh manager, all in one cycle. Before layout this loop takes about 2,550 ps of
 the 3,000 along its worst bits, and by pin name alone it does not fit at all,
 because the late fields of a pick (its valid and auto-precharge bits) are not
 the ones the timing engine reads. Its rows are therefore per field, with
@@ -81,7 +90,8 @@ the ones the timing engine reads. Its rows are therefore per field, with
 pick get 0.08 of the period, the legality answer 0.37 and the placed valid
 bits 0.71.
 
-The reset pins of a unit carry the outputs of the block's synchronizers,
+The reset pins of a unit carry the outputs of the block's synchronizers
+(``cmb_reset_sync``, whose output ``rst_sync_n`` has a row of its own),
 which are synchronous to ``clk``, so each unit times ``rst_n`` and ``por_n``
 like data inputs (share 0.30, minimum 0), and its layout checks recovery and
 removal on every flop they reach. The false path from the reset pins is kept
@@ -92,14 +102,13 @@ whose delay means nothing. ``make sta-unit`` keeps them on, as the layouts do.
 
 ``make budget-check`` (outside CI) checks the table against the design. It
 elaborates each of the three builds with Yosys, with the units of
-``PNR_UNITS`` and the caps and scrubber (``cmb_bw_cap``, ``cmb_scrub``) as
-black boxes, walks every net into a unit pin bit by bit through the top-level
+``PNR_UNITS`` as black boxes, walks every net into a unit pin bit by bit through the top-level
 glue (the idle AND and the return valid of each port), and applies the same
 delays as the SDC. It fails when a net between two units has output max plus
 input max below the period or an input minimum above the driver's output
 minimum, when a unit pin driven or read by a block pin is looser than the
-block rule, when a pin driven by a top-level flop (the cycle parity and the
-reset synchronizers) has no row, when a net cannot be placed, and when a row
+block rule, when a pin driven by a top-level flop (the cycle parity) has no
+row, when a net cannot be placed, and when a row
 matches no pin. With the old 30% rule on every unit pin it reports 424
 failures in the server build, each a pair of instance pins (for example
 ``port_arb_rd_req`` from port 0 to the arbiter of subchannel 0, with 900 +
@@ -208,37 +217,42 @@ still has its timing on record.
 Units
 -----
 
-The list in ``PNR_UNITS`` (``mk/syn.mk``) holds the largest units first. Each
-is laid out at the size of its instance in the named build.
+``PNR_UNITS`` (``mk/syn.mk``) lists every unit of the three builds once for
+each set of parameters it has, the largest first, as build and module. The
+instances that are left out differ from a listed one only in their index
+(a port or subchannel number), except the schedulers of the server and
+two-channel builds, which are laid out at the edge build's reduced size.
 
-====================  ======  =========================================================
-Unit                  Build   Parameters and reason
-====================  ======  =========================================================
-``cmb_axi_port``      server  One port, both splitters and its macros. All four server
-                              ports (and both edge ports) are the same module.
-``cmb_datapath``      server  One subchannel. The two subchannels are the same module.
-``cmb_bank_timing``   server  One subchannel. It has the same size in both builds.
-``cmb_sched``         edge    16 read and 16 write entries (about 20,000 cells). The
-                              server build's 32 + 32 entries are about 54,000 cells,
-                              past what the flow routes in a session.
-``cmb_refresh_rh``    server  One subchannel.
-``cmb_slot_packer``   server  One subchannel.
-``cmb_port_arb``      server  Four ports, the larger of the two builds.
-``cmb_regs``          server  Registers, error log and interrupts.
-``cmb_init_power``    server  Command-list sequencer and power control.
-====================  ======  =========================================================
+====================  ===============================  ====================================================
+Unit                  Builds laid out                  Parameters and notes
+====================  ===============================  ====================================================
+``cmb_axi_port``      server, two-channel              One port, both splitters and its macros. The edge
+                                                       build's ports have the server parameters. The
+                                                       two-channel port serves four subchannels.
+``cmb_datapath``      server, edge, two-channel        One subchannel, for four, two and eight ports. The
+                                                       edge data path has the x8 single symbol code.
+``cmb_sched``         edge                             16 read and 16 write entries, about 27,000 cells.
+                                                       The server and two-channel schedulers (32 + 32
+                                                       entries, 4 and 8 ports) are past 40,000 cells and
+                                                       are laid out at this reduced size.
+``cmb_bank_timing``   server                           No parameters, the same in every build.
+``cmb_refresh_rh``    server                           No parameters.
+``cmb_slot_packer``   server                           No parameters.
+``cmb_port_arb``      server, edge, two-channel        Four, two and eight ports, with the address mapper.
+``cmb_regs``          server, edge, two-channel        Registers, error log and interrupts.
+``cmb_init_power``    server, two-channel              Command-list sequencer and power control. The edge
+                                                       build has the server parameters.
+``cmb_bw_cap``        server, edge, two-channel        Bandwidth caps of four, two and eight ports.
+``cmb_scrub``         server, two-channel              Patrol scrub of two and four subchannels.
+``cmb_reset_sync``    server                           Two flops, the same in every build.
+====================  ===============================  ====================================================
 
-Every other instance in either build is a copy of one of these units, except
-the bandwidth caps, the scrubber and the reset synchronizers, which are under
-1% of the cells. The address mapper is laid out inside the arbiter. Paths
-between units are covered by the pin budgets. Note that the queues are laid out at
-the edge depth only. The server queues have the same structure at twice the
-entries, so their selection trees are one level deeper and their timing is
-known only from ``make sta-server`` before placement.
-
-A whole edge subchannel (``cmb_subchannel``) has fewer pins per cell, but it
-holds the queues, the timing engine, the data path, the refresh manager and
-the packer of one subchannel, well past 40,000 cells, so it was not tried.
+Note that the queues are laid out at the edge depth only. The server queues
+have the same structure at twice the entries, so their selection trees are one
+level deeper and their timing is known only from ``make sta-server`` before
+placement. The top level's own logic (the cycle parity flop, the AND of the
+two resets, the idle AND and each port's return valid) is in no unit layout.
+The pin budgets cover the paths through it.
 
 Gate-level checks
 -----------------

@@ -111,16 +111,19 @@ budget-check:
 	  --units "$(BUDGET_UNITS)" $(foreach build,server edge dual,$(build)=$(BUILD)/budget/$(build).json)
 
 # Layout of one unit at its size in the build, through the flow's final report
-# (outside CI): make pnr-unit UNIT=cmb_datapath BUILD_KIND=server. One detailed router
-# can take 16 GB, so the steps up to global routing run freely and the detailed route
-# and everything after it wait on PNR_LOCK. Layouts started from one checkout share
-# that lock, and checkouts that share a machine can set one PNR_LOCK.
-# make pnr runs PNR_PARALLEL units at once and still routes one at a time, with
+# (outside CI): make pnr-unit UNIT=cmb_datapath BUILD_KIND=server. The detailed routers
+# of the units in PNR_EXCLUSIVE have taken 11 to 16 GB, and the others under 6 GB, so the
+# steps up to global routing run freely, and from the detailed route on a unit holds
+# PNR_LOCK, alone for those units and shared with the other small ones otherwise.
+# Layouts started from one checkout share that lock, and checkouts that share a
+# machine can set one PNR_LOCK. make pnr runs PNR_PARALLEL units at once, with
 # PNR_ROUTE_JOBS threads from the detailed route on.
 PNR_JOBS       ?= 3
 PNR_ROUTE_JOBS ?= 6
 PNR_PARALLEL   ?= 3
 PNR_LOCK       ?= $(BUILD)/pnr.lock
+PNR_EXCLUSIVE  ?= server:cmb_axi_port dual:cmb_axi_port server:cmb_datapath edge:cmb_datapath \
+                  dual:cmb_datapath edge:cmb_sched
 PNR_UNITS      ?= server:cmb_axi_port dual:cmb_axi_port server:cmb_datapath edge:cmb_datapath \
                   dual:cmb_datapath edge:cmb_sched server:cmb_bank_timing dual:cmb_regs server:cmb_regs \
                   edge:cmb_regs dual:cmb_port_arb server:cmb_port_arb edge:cmb_port_arb \
@@ -135,9 +138,11 @@ PNR_FLOW    = $(MAKE) -j1 -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG
 
 .PHONY: pnr pnr-unit pnr-check pnr-stage
 
-# Each unit leaves a pass mark only after its own pnr-check, so the count below
-# fails for a unit whose flow stopped as well as for one that missed a figure
-pnr:
+# The units' layouts hold for the block only while their pin budgets add up, so the
+# budget check comes first. Each unit leaves a pass mark only after its own pnr-check,
+# so the count fails for a unit whose flow stopped as well as for one that missed a
+# figure.
+pnr: budget-check
 	@$(MAKE) --no-print-directory -k -j$(PNR_PARALLEL) $(addprefix pnr-entry.,$(subst :,.,$(PNR_UNITS))); \
 	failed=0; for entry in $(PNR_UNITS); do \
 	  test -f $(BUILD)/pnr/$${entry%%:*}_$${entry#*:}/pass || \
@@ -155,7 +160,8 @@ pnr-unit:
 	@mkdir -p $(PNR_WORK)
 	/usr/bin/time -v -o $(PNR_WORK)/time_grt.txt \
 	  $(PNR_FLOW) NUM_CORES=$(PNR_JOBS) $(PNR_RESULTS)/5_1_grt.odb > $(PNR_WORK)/flow.log 2>&1
-	/usr/bin/time -v -o $(PNR_WORK)/time.txt flock $(PNR_LOCK) \
+	/usr/bin/time -v -o $(PNR_WORK)/time.txt \
+	  flock $(if $(filter $(BUILD_KIND):$(UNIT),$(PNR_EXCLUSIVE)),--exclusive,--shared) $(PNR_LOCK) \
 	  $(PNR_FLOW) NUM_CORES=$(PNR_ROUTE_JOBS) $(PNR_WORK)/logs/asap7/$(UNIT_NICK)/base/6_report.log \
 	  >> $(PNR_WORK)/flow.log 2>&1
 	$(MAKE) --no-print-directory pnr-check

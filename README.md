@@ -107,9 +107,9 @@ make synth-<build>-units      # hierarchical synthesis, the per-unit table (outs
 make sta-<build>              # static timing of the flat netlist at 333 MHz (outside CI)
 make synth-unit UNIT=<module> [BUILD_KIND=edge|dual]   # one unit alone, as the flow does it
 make test-seeds               # random top-level tests on 20 seeds, all three builds (outside CI)
-make pnr                      # unit-by-unit layout with the stock flow (outside CI)
-make pnr-unit UNIT=<module> [BUILD_KIND=edge]     # one unit's layout and its report check
-make pnr-check UNIT=<module> [BUILD_KIND=edge]    # the eight slack figures, routing and DRC of a finished run
+make pnr                      # budget check, then every unit of the three builds laid out with the stock flow (outside CI)
+make pnr-unit UNIT=<module> [BUILD_KIND=edge|dual]     # one unit's layout and its report check
+make pnr-check UNIT=<module> [BUILD_KIND=edge|dual]    # the eight slack figures, routing and DRC of a finished run
 make budget-check             # every net between laid-out units: pin budgets add up to the period
 make gate-xcheck-<build>      # flat netlist from X in Icarus: control outputs known after reset
 make gate-smoke-<build>       # flat netlist against the ASAP7 cell models, smoke test
