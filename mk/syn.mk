@@ -96,7 +96,7 @@ port-delays-dual:
 
 # Pin budgets of the laid-out units against the nets between them in every build
 # (outside CI)
-BUDGET_UNITS = $(sort $(foreach entry,$(PNR_UNITS),$(lastword $(subst :, ,$(entry)))))
+BUDGET_UNITS = $(sort $(foreach entry,$(PNR_ALL_UNITS),$(lastword $(subst :, ,$(entry)))))
 
 .PHONY: budget-check
 
@@ -124,12 +124,13 @@ PNR_PARALLEL   ?= 3
 PNR_LOCK       ?= $(BUILD)/pnr.lock
 PNR_EXCLUSIVE  ?= server:cmb_axi_port dual:cmb_axi_port server:cmb_datapath edge:cmb_datapath \
                   dual:cmb_datapath edge:cmb_sched
-PNR_UNITS      ?= server:cmb_axi_port dual:cmb_axi_port server:cmb_datapath edge:cmb_datapath \
+PNR_ALL_UNITS   = server:cmb_axi_port dual:cmb_axi_port server:cmb_datapath edge:cmb_datapath \
                   dual:cmb_datapath edge:cmb_sched server:cmb_bank_timing dual:cmb_regs server:cmb_regs \
                   edge:cmb_regs dual:cmb_port_arb server:cmb_port_arb edge:cmb_port_arb \
                   server:cmb_refresh_rh server:cmb_slot_packer dual:cmb_init_power server:cmb_init_power \
                   dual:cmb_bw_cap server:cmb_bw_cap edge:cmb_bw_cap dual:cmb_scrub server:cmb_scrub \
                   server:cmb_reset_sync
+PNR_UNITS      ?= $(PNR_ALL_UNITS)
 
 PNR_WORK    = $(BUILD)/pnr/$(BUILD_KIND)_$(UNIT)
 PNR_RESULTS = $(PNR_WORK)/results/asap7/$(UNIT_NICK)/base
