@@ -67,6 +67,17 @@ ifeq ($(CMB_UNIT),cmb_port_arb)
 export SETUP_SLACK_MARGIN = 100
 endif
 
+# The AXI port writes the lines returned by the data paths into its return-bank macros
+# straight from its pins, whose minimum delay is 0, so about 1,200 macro inputs need hold
+# buffers after clock tree synthesis. The flow's own repair stops at 20% of the instances
+# in new buffers with 1,000 of them still failing, so the port runs that repair itself
+# (syn/cts_repair.tcl) with room for twice as many.
+ifeq ($(CMB_UNIT),cmb_axi_port)
+export SKIP_CTS_REPAIR_TIMING    = 1
+export POST_CTS_TCL              = $(CMB_TOP)/syn/cts_repair.tcl
+export CMB_REPAIR_BUFFER_PERCENT = 40
+endif
+
 # The two-channel data path has 7,400 pins around a die sized for them at 4% cell use.
 # At the common density its cells sat in one small block, and global routing overflowed
 # where the pin nets met it, so the placer spreads them wider.
