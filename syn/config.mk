@@ -70,8 +70,8 @@ endif
 # The AXI port writes the lines returned by the data paths into its return-bank macros
 # straight from its pins, whose minimum delay is 0, so about 1,200 macro inputs need hold
 # buffers after clock tree synthesis. The flow's own repair stops at 20% of the instances
-# in new buffers with 1,000 of them still failing, so the port runs that repair itself
-# (syn/cts_repair.tcl) with room for twice as many.
+# in new buffers with the worst input still 47 ps short, so the port runs that repair
+# itself (syn/cts_repair.tcl) with room for twice as many.
 ifeq ($(CMB_UNIT),cmb_axi_port)
 export SKIP_CTS_REPAIR_TIMING    = 1
 export POST_CTS_TCL              = $(CMB_TOP)/syn/cts_repair.tcl
