@@ -94,7 +94,9 @@ The reset pins of a unit carry the outputs of the block's synchronizers
 (``cmb_reset_sync``, whose output ``rst_sync_n`` has a row of its own),
 which are synchronous to ``clk``, so each unit times ``rst_n`` and ``por_n``
 like data inputs (share 0.30, minimum 0), and its layout checks recovery and
-removal on every flop they reach. The false path from the reset pins is kept
+removal on every flop they reach. The synchronizers' own inputs are the
+block's resets (``por_n``, and the AND of ``rst_n`` and ``por_n``), and the
+synchronizer's layout times its input by the same row. The false path from the reset pins is kept
 for the whole block only. Before placement, ``make sta`` on the flat netlist
 turns recovery and removal off (``syn/sta_load.tcl``), because each
 synchronizer there drives thousands of reset pins through one unbuffered net
@@ -103,7 +105,7 @@ whose delay means nothing. ``make sta-unit`` keeps them on, as the layouts do.
 ``make budget-check`` (outside CI) checks the table against the design. It
 elaborates each of the three builds with Yosys, with the units of
 ``PNR_UNITS`` as black boxes, walks every net into a unit pin bit by bit through the top-level
-glue (the idle AND and the return valid of each port), and applies the same
+glue (the reset AND, the idle ANDs and the return valid of each port), and applies the same
 delays as the SDC. It fails when a net between two units has output max plus
 input max below the period or an input minimum above the driver's output
 minimum, when a unit pin driven or read by a block pin is looser than the
@@ -251,7 +253,7 @@ Note that the queues are laid out at the edge depth only. The server queues
 have the same structure at twice the entries, so their selection trees are one
 level deeper and their timing is known only from ``make sta-server`` before
 placement. The top level's own logic (the cycle parity flop, the AND of the
-two resets, the idle AND and each port's return valid) is in no unit layout.
+two resets, the idle ANDs and each port's return valid) is in no unit layout.
 The pin budgets cover the paths through it.
 
 Gate-level checks

@@ -115,7 +115,7 @@ budget-check:
 # of the units in PNR_EXCLUSIVE have taken 11 to 16 GB, and the others under 6 GB, so the
 # steps up to global routing run freely, and from the detailed route on a unit holds
 # PNR_LOCK, alone for those units and shared with the other small ones otherwise.
-# Layouts started from one checkout share that lock, and checkouts that share a
+# Layouts with one build folder share that lock, and checkouts or build folders on one
 # machine can set one PNR_LOCK. make pnr runs PNR_PARALLEL units at once, with
 # PNR_ROUTE_JOBS threads from the detailed route on.
 PNR_JOBS       ?= 3
@@ -144,8 +144,8 @@ PNR_FLOW    = $(MAKE) -j1 -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG
 # so the count fails for a unit whose flow stopped as well as for one that missed a
 # figure.
 pnr: budget-check
-	@$(MAKE) --no-print-directory -k -j$(PNR_PARALLEL) $(addprefix pnr-entry.,$(subst :,.,$(PNR_UNITS))); \
-	failed=0; for entry in $(PNR_UNITS); do \
+	-@$(MAKE) --no-print-directory -k -j$(or $(PNR_PARALLEL),1) $(addprefix pnr-entry.,$(subst :,.,$(PNR_UNITS)))
+	@failed=0; for entry in $(PNR_UNITS); do \
 	  test -f $(BUILD)/pnr/$${entry%%:*}_$${entry#*:}/pass || \
 	    { echo "pnr: $$entry failed"; failed=$$((failed + 1)); }; \
 	done; \
