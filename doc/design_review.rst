@@ -1696,3 +1696,75 @@ miter (neither is committed). One gap in the checks was found and closed.
        With the same fault it fires in 13 of the 24 runs.
      - ``top:arb_cap``, ``top:arb_aging``, ``top:random_mix`` and every other
        top-level test, through the checker
+
+Review of the pick net and the unit list of make pnr
+----------------------------------------------------
+
+The timing engine takes the scheduler's picks from the scheduler's own net
+instead of through the packer, ``make pnr`` runs its units side by side with
+only the detailed routes under a lock, and its list holds every unit of the
+three builds once per set of parameters. One reviewer who had no part in it
+read the change against the requirements, the architecture and the physical
+design documents, and ran ``make lint``, ``make elab``, ``make test-sched`` and
+``make budget-check``. It drove the ``make pnr`` recipe with a stand-in flow
+through a stop before global routing, a failed global route, a detailed route
+killed by a signal, a missed figure, a failed budget check and a ``-j8``
+call, and ``make pnr`` failed in each with at most one detailed route under
+the lock at a time. It found the engine's input equal to what it saw before
+in every cycle, every instance of the three builds covered by the list but
+for its index or the reduced-size scheduler, and the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run
+   * - 1
+     - ``make pnr PNR_UNITS=edge:cmb_sched`` fails before any layout, because
+       the budget check black-boxes only the units of the shorter list and
+       cannot walk the rest.
+     - medium
+     - The budget check takes the whole list (``PNR_ALL_UNITS``) whatever
+       ``PNR_UNITS`` holds.
+     - ``make pnr PNR_UNITS=edge:cmb_datapath``, whose budget check passed on
+       all three builds
+   * - 2
+     - Three layouts at once, the largest first, could put a 16 GB detailed
+       route beside two others on a 24 GB machine. An empty
+       ``PNR_PARALLEL`` gave make no job limit.
+     - medium
+     - The units whose detailed routes have taken 11 GB or more hold the lock
+       alone (``PNR_EXCLUSIVE``), the others share it with each other, and an
+       empty ``PNR_PARALLEL`` runs one unit at a time.
+     - The ``make pnr`` runs of the layout table in the README
+   * - 3
+     - ``make -n pnr`` ran the pass count, because it shared a recipe line
+       with the sub-make, and reported a pass from the marks of an earlier run.
+     - low
+     - The count has a recipe line of its own.
+     - ``make -n pnr`` prints the count without running it
+   * - 4
+     - The documents still described the packer's pass-through as the current
+       design.
+     - low
+     - The layout section of ``doc/physical.rst`` and the known issues were
+       rewritten from the new runs.
+     - Reading
+   * - 5
+     - The budget row of ``rst_n`` also matches the synchronizer's own input,
+       which carries the block's asynchronous reset, while the documents said
+       every unit's reset pins carry synchronized resets.
+     - low
+     - The row over-constrains two flops and nothing else. The budget table and
+       ``doc/physical.rst`` now say so.
+     - ``make budget-check``, and the synchronizer's layout
+   * - 6
+     - A comment said layouts from one checkout share the lock, which holds
+       only for one build folder.
+     - low
+     - The comment names the build folder.
+     - Reading
