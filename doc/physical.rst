@@ -298,338 +298,30 @@ cycle after the release, on these outputs:
 Results
 -------
 
-Before layout, ``make synth-unit`` and ``make sta-unit`` with the budgets
-give the following worst setup slack at WC (ideal clock, no wires, recovery
-included), on the RTL before the repairs of the port arbiter, the page timer,
-the RFM request and the slot registers. The three units of the placement loop
-are left with 9 to 21 ps. The earlier layouts, made with the block rule on
-every pin, ended 110 to 370 ps below what ``make sta-unit`` gives their
-netlists under that rule (the timing engine +388.7 ps before layout and +71.1
-ps after, the packer +129.7 ps and +16.3 ps, the arbiter +146.4 ps and +17.6
-ps), so the loop units were expected to fail setup in layout until the loop's
-RTL changes.
+The README's layout table gives, for every entry of ``PNR_UNITS``, the stage
+its run reached, the routed nets, the detailed router's violations, the eight
+slack figures of ``make pnr-check``, the cells, the run time and the peak
+memory, and the commit it ran on. Its gate-level table gives the checks of the
+flat netlists.
 
-====================  ============  ======  ==========  ==========================================================
-Unit                  Build         Cells   Setup WC    Worst path
-====================  ============  ======  ==========  ==========================================================
-``cmb_slot_packer``   server         2,400   +8.6 ps    ``sched_pack_pick_s3[108]`` to ``pack_timing_query_s3[108]``
-``cmb_bank_timing``   server        11,169  +13.5 ps    ``pre_hit_q[18]`` to ``timing_pack_legal_s3[24]``
-``cmb_sched``         edge          26,439  +21.3 ps    ``pack_issue_s3[31]`` to the write queue's ``queue_sched_count``
-``cmb_port_arb``      server         4,330  +141.5 ps   ``dp_arb_scrub_valid`` to ``arb_port_wr_ready[2]``
-``cmb_regs``          server         5,465  +141.6 ps   a register flop to ``regs_cfg[226]``
-``cmb_init_power``    server         1,040  +188.1 ps   ``regs_init_sr_exit`` to ``init_regs_refused``
-``cmb_scrub``         two-channel    1,585  +201.6 ps   ``cfg[320]`` to ``scrub_arb_valid[0]``
-``cmb_axi_port``      server        10,113  +295.4 ps   a write FIFO read pointer to ``port_arb_wr_req[101]``
-``cmb_axi_port``      two-channel   13,906  +295.4 ps   a write FIFO read pointer to ``port_arb_wr_req[107]``
-``cmb_datapath``      server        10,868  +373.3 ps   ``dp_sched_mbuf_ready[0]`` flop to its pin
-``cmb_refresh_rh``    server         3,432  +391.4 ps   ``cfg[218]`` to ``ref_sched_req[35]``
-``cmb_bw_cap``        two-channel    1,663  +410.8 ps   ``cap_arb_capped[0]`` flop to its pin
-====================  ============  ======  ==========  ==========================================================
+Before layout, ``make synth-unit`` and ``make sta-unit`` give the two units of
+the placement loop that run into the packer's answer +46.8 ps (the packer,
+from ``timing_pack_legal_s3[10]`` to the maintenance pick's placed valid bit,
+``pack_issue_s3[127]``) and +0.9 ps (the timing engine, from the maintenance
+pick's slot number, ``pack_issue_s3[97]``, to its read-to-read counts in
+``group_rd_q``), at WC with an ideal clock. Before layout the worst hold slack
+of every unit is -25.8 ps (removal at a reset pin) or -50.0 ps (a pin
+straight into a macro), because the minimum input delay is 0 and the clock
+is ideal. The layout repairs hold after clock tree synthesis.
 
-The cell counts exclude macros. Before layout the worst hold slack of every
-unit is -25.8 ps (removal at a reset pin) or -50.0 ps (a pin straight into a
-macro), because the minimum input delay is now 0 and the clock is ideal. The
-layout repairs hold after clock tree synthesis.
-
-On the current RTL the per-slot registers and the speculated placements take
-the slot packer to 3,217 cells and +8.6 ps (the pick fields it passes through,
-``sched_pack_pick_s3[108]`` to ``pack_timing_query_s3[108]``), and the
-registered bank-wait zero flags take the timing engine to 11,865 cells and
--11.7 ps (``pack_timing_query_s3[116]`` to ``timing_pack_legal_s3[6]``,
-through buffers that synthesis inserted and layout rebuilds). The timing
-engine's path from its bank waits to the legality answer, which failed its
-first layout, is at +503.8 ps before layout.
-
-Under the budgets, the timed resets and the eight-figure check, the
-registers, init and power (on its second run, with a hold repair margin of 20
-ps, ``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the port arbiter (with a
-setup repair margin of 100 ps, ``SETUP_SLACK_MARGIN``, because its ready
-outputs are due at 45% of the period), the refresh manager and the data path
-pass. On the placement loop the slot packer
-ends at -21.3 ps and the timing engine at -1.6 ps of setup at WC, on their
-second runs (-41.7 and -135.2 ps on the first). The packer's worst path is
-now a pick field that it only passes on, which the shares 0.08 and 0.09 give
-30 ps, and the timing engine's the query that comes back as the legality
-answer, so the loop as split over the three units is about 23 ps short after
-layout. The README's layout table gives all eight figures of each run. The
-edge scheduler passes every figure after clock tree synthesis, but its
-detailed route was killed for memory, and the AXI port has not been laid out
-under these constraints.
-
-The runs below were made earlier, with the block rule on every unit pin and
-untimed reset pins, and were judged on setup at WC and hold at BC only. All
-nine units went through the whole flow: the AXI port, the queues and
-scheduler, the data path, the timing engine, the refresh manager, the slot
-packer, the port arbiter, the registers and the init and power sequencer.
-Each had every net routed, no violation left by the detailed router and
-positive setup slack at WC and hold slack at BC. Their reports have no
-recovery or removal figures, so none of them passes ``make pnr-check`` now.
-``make pnr`` itself, which runs the whole list one unit after the other in
-about six hours, has not been run as one command. Its units were run with
-``make pnr-unit``, which is the step ``make pnr`` repeats for each of them.
-
-The table gives every run of ``make pnr-unit`` so far, the stage it reached
-and its figures from the ``make pnr-check`` of that time. For a run that reached the final
-report, slack is taken from ``6_corners.rpt`` with parasitics extracted from
-the routed wires. For a run that stopped earlier, it comes from ``make
-pnr-stage`` on the database after clock tree synthesis, with placement
-parasitics. Cells exclude tap and filler cells. Run time and memory are the
-sum of the finished steps and the largest of them, on a machine shared with
-other jobs (a load of about 30 on 8 cores during the earlier runs, and 9 to 20
-during the third run of the data path and the runs after it).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit (build), run
-     - Reached
-     - Routed nets
-     - DRC
-     - Setup WC
-     - Hold BC
-     - Cells
-     - Macros
-     - Utilization
-     - Run time
-     - Peak memory
-   * - ``cmb_axi_port`` (server), first
-     - clock tree
-     - 0 of 17,284
-     - not run
-     - +233.6 ps
-     - +0.1 ps
-     - 14,104
-     - 21
-     - 25.9%
-     - 20 min
-     - 0.7 GB
-   * - ``cmb_datapath`` (server), second
-     - global route
-     - 0 of 19,601
-     - not run
-     - +618.8 ps
-     - +0.2 ps
-     - 16,101
-     - 10
-     - 9.9%
-     - 50 min
-     - 1.3 GB
-   * - ``cmb_datapath`` (server), third
-     - final report
-     - 19,399 of 19,399
-     - 0
-     - +654.6 ps
-     - +6.9 ps
-     - 15,900
-     - 10
-     - 9.9%
-     - 83 min
-     - 11.5 GB
-   * - ``cmb_bank_timing`` (server), first
-     - final report
-     - 12,379 of 12,379
-     - 0
-     - +71.1 ps
-     - +37.3 ps
-     - 12,152
-     - 1
-     - 25.9%
-     - 29 min
-     - 6.0 GB
-   * - ``cmb_sched`` (edge), first
-     - global route, detailed route stopped in its second pass
-     - 0 of 29,275
-     - 13,008 after the first pass
-     - +414.5 ps
-     - +35.8 ps
-     - 28,827
-     - 4
-     - 25.9%
-     - 22 min
-     - 1.1 GB
-   * - ``cmb_sched`` (edge), second
-     - final report
-     - 29,275 of 29,275
-     - 0
-     - +403.1 ps
-     - +34.0 ps
-     - 28,827
-     - 4
-     - 25.9%
-     - 126 min
-     - 11.3 GB
-   * - ``cmb_refresh_rh`` (server), first
-     - final report
-     - 3,910 of 3,910
-     - 0
-     - +333.0 ps
-     - +33.6 ps
-     - 3,843
-     - 0
-     - 25.7%
-     - 14 min
-     - 3.5 GB
-   * - ``cmb_slot_packer`` (server), first
-     - final report
-     - 3,271 of 3,271
-     - 0
-     - +16.3 ps
-     - +81.2 ps
-     - 3,061
-     - 0
-     - 10.5%
-     - 13 min
-     - 2.5 GB
-   * - ``cmb_port_arb`` (server), first
-     - final report
-     - 5,688 of 5,688
-     - 0
-     - +17.6 ps
-     - +44.1 ps
-     - 4,970
-     - 0
-     - 18.1%
-     - 19 min
-     - 3.5 GB
-   * - ``cmb_regs`` (server), first
-     - final report
-     - 6,731 of 6,731
-     - 0
-     - +388.1 ps
-     - +37.1 ps
-     - 6,554
-     - 0
-     - 27.2%
-     - 23 min
-     - 3.2 GB
-   * - ``cmb_init_power`` (server), first
-     - final report
-     - 1,614 of 1,614
-     - 0
-     - +1,057.3 ps
-     - +23.0 ps
-     - 1,443
-     - 1
-     - 25.9%
-     - 7 min
-     - 1.6 GB
-   * - ``cmb_axi_port`` (server), third
-     - global route, detailed route killed in its first pass
-     - 0 of 20,487
-     - 1,915 at 60% of the first pass
-     - +274.7 ps
-     - -0.2 ps
-     - 17,313
-     - 21
-     - 26.6%
-     - 49 min
-     - 12.4 GB
-   * - ``cmb_axi_port`` (server), third, detailed route continued
-     - detailed route killed in its third pass
-     - 0 of 20,487
-     - 4,057 after the first pass, 730 after the second
-     - +274.7 ps
-     - -0.2 ps
-     - 17,313
-     - 21
-     - 26.6%
-     - 55 min
-     - 14.0 GB
-   * - ``cmb_axi_port`` (server), third, detailed route continued again
-     - final report
-     - 20,492 of 20,492
-     - 0
-     - +268.7 ps
-     - +36.4 ps
-     - 17,318
-     - 21
-     - 26.6%
-     - 38 min
-     - 15.6 GB
-
-The third run of the data path was made on commit 8122060, the timing engine
-on 9b516dd, and the other units on the release RTL. The data path's RTL is
-the same in both commits and in the release. The timing engine differs from
-the release in one function of its readiness, the bank-wait slot fixed after
-its run, which its layout has not seen. The slot packer and the port arbiter
-have the least setup slack of the units (+16.3 ps and +17.6 ps at WC).
-
-The first run of the AXI port had its die from its cells (188 um, its 3,325
-pins need 137 um) and its pins on two layer pairs. Its global routing still
-overflowed in about 3,000 places after five extra iterations, nearly all
-horizontal and all beside the two write-buffer macros, whose pin edges the
-placer had put 4 um apart. It was stopped there. Its second run, the first
-with the 8 um macro halo, was stopped during clock tree synthesis to free the
-machine and left no figures. The third run, with the same halo, converged in
-global routing with no overflow. Its detailed router was killed by the
-out-of-memory killer at 70% of its first pass and 12.9 GB, while testbench
-builds and a gate-level simulation shared the machine. We then
-ran the flow's remaining steps again on the same work folder, from the global
-route database. That router went from 4,057 violations after the first pass
-to 730 after the second, about as the data path's did, and was killed again
-in the third pass at 14.3 GB while ``.ci/run`` ran beside it. The last
-attempt ran the same steps again from the same database with the machine to
-itself and eight threads instead of three. Its router went from 4,057
-violations to none in eight iterations and 11 minutes, at up to 16.0 GB, and
-the unit passes with +268.7 ps of setup slack at WC and +36.4 ps of hold
-slack at BC. Its run time of 38 minutes is the sum of the steps up to global
-routing from the third run and of the later steps from this one.
-
-The second run of the data path had its die from its 5,000 pins (209 um) and
-the 8 um halo. Its global routing converged with no overflow after 12 extra
-iterations, which the first layout of this unit did not reach at 25%
-utilization. Its detailed routing was killed by the out-of-memory killer after
-54 minutes at 9.9 GB, while other jobs used the rest of the machine's memory.
-The third run had the same settings and the memory to itself during detailed
-routing. Its router went from 3,245 violations to none in seven iterations, 43
-minutes and 11.5 GB. Its worst setup path at WC runs from the line decoder's
-word register to the return port (``dp_port_ret``). Its worst hold path at BC
-goes from the read pointer of the tag FIFO into that FIFO's register-file
-macro.
-
-The timing engine's die is set by its cells (78 um, where its 1,229 pins need
-51 um). Its worst setup path at WC goes straight through the unit, from the
-packer's query (``pack_timing_query_s3``) to the legality answer
-(``timing_pack_legal_s3``), with the port budget at both ends, and has 71.1 ps
-to spare. Its router went from 3,614 violations to none in seven iterations
-and 18 minutes.
-
-The queues and scheduler of one edge subchannel have their die from their
-cells (124 um, where the 1,388 pins need 57 um). Global routing converged with
-no overflow in 8 minutes. In the first run the detailed router's first pass
-left 13,008 violations, mostly end-of-line keep-out on M2, four times those of
-the data path, and the run was ended in the second pass for the landing. The
-second run had the same settings. Its router took nine iterations and 64
-minutes (13,008, 3,904, 3,284, 218, 34, 5, 4, 4 and 0 violations) at up to
-11.6 GB. The run was held for about 18 minutes at the start of detailed
-routing, while the AXI port's router had the memory, and its run time of 126
-minutes includes that wait.
-
-No unit has needed an RTL change.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Check (make target)
-     - Server
-     - Edge
-     - Two-channel
-   * - ``make gate-xcheck-<build>``
-     - pass, 200 cycles after reset, in 59 s and 2.6 GB
-     - pass, 200 cycles after reset, in 36 s and 1.7 GB
-     - pass, 200 cycles after reset, in 143 s and 5.6 GB
-   * - ``make gate-smoke-<build>``
-     - pass, 708 cycles with no DIMM violation, 15 min with the build (4.1 GB)
-     - pass, 684 cycles with no DIMM violation, 15 min with the build (2.7 GB)
-     - pass, 759 cycles with no DIMM violation, 41 min with the build (8.9 GB)
-
-The checks ran on the flat netlists of commit fd56d71, 189,823 cells and 115
-macros (server, ``make synth-server``), 123,389 cells and 73 macros (edge,
-``make synth-edge``) and 417,131 cells and 381 macros (two-channel, ``make
-synth-dual``), with the testbench of commit 6c9080f. The times are wall clock
-on the machine shared with two layouts, a synthesis and the testbench builds
-of other work. Most of the two-channel build time (26 of 41 minutes) is
-Verilator's own conversion of the netlist, which runs on one thread. The netlists
-of the release RTL (189,603 and 122,295 cells, testbench of commit
-2558e33), of the start of this release (194,090 and 127,385 cells) and of
-9b516dd (189,672 and 122,842 cells) passed both checks as well.
+A few units need settings beyond the common ones, each in the unit part of
+``syn/config.mk`` with its reason. Every unit repairs hold after clock tree
+synthesis with a margin of 20 ps (``HOLD_SLACK_MARGIN``), because routed wires
+took the last few picoseconds from the timing engine and the sequencer. The
+port arbiter repairs setup with a margin of 100 ps (``SETUP_SLACK_MARGIN``),
+because its ready outputs are due at 45% of the period. The AXI port writes
+its return-bank macros straight from its pins, and their hold repair takes
+about 7,600 buffers in the server build, more than the flow's own repair
+allows, so the port runs that repair itself (``syn/cts_repair.tcl``). The
+two-channel data path spreads its 7,400 pins five tracks apart and places at
+a lower density.
