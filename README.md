@@ -440,9 +440,12 @@ plain polarity.
 | edge, commit f27b70e | 127,173 | 73 | below 130,000 | `make synth-edge` |
 | server, commit f27b70e | 194,970 | 115 | below 250,000 | `make synth-server` |
 | two-channel, commit f27b70e | 429,778 | 381 | below 500,000 | `make synth-dual` |
-| edge, current RTL (commit 5676292) | 127,403 | 73 | below 130,000 | `make synth-edge` |
-| server, current RTL (commit 5676292) | 194,973 | 115 | below 250,000 | `make synth-server` |
-| two-channel, current RTL (commit 5676292) | 431,881 | 381 | below 500,000 | `make synth-dual` |
+| edge, commit 5676292 | 127,403 | 73 | below 130,000 | `make synth-edge` |
+| server, commit 5676292 | 194,973 | 115 | below 250,000 | `make synth-server` |
+| two-channel, commit 5676292 | 431,881 | 381 | below 500,000 | `make synth-dual` |
+| edge, current RTL (commit 903a33e) | 126,786 | 73 | below 130,000 | `make synth-edge` |
+| server, current RTL (commit 903a33e) | 195,193 | 115 | below 250,000 | `make synth-server` |
+| two-channel, current RTL (commit 903a33e) | 431,940 | 381 | below 500,000 | `make synth-dual` |
 
 The two rows of the widened package ran on the commit that widened the port
 index to three bits and the line address to 31 bits for the two-channel build,
@@ -500,9 +503,12 @@ signed off after clock tree synthesis in `make pnr`.
 | server, commit f27b70e | +584.9 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-server` |
 | two-channel | +459.6 ps | `s_axi_rready[5]` to the read return's `out_slot_q[3]` in port 5 | -1.9 ps, the same path as the other builds | `make sta-dual` |
 | two-channel, commit f27b70e | +502.1 ps | `s_axi_rready[7]` to the read return's `out_slot_q[2]` in port 7 | -1.9 ps, the same path as the other builds | `make sta-dual` |
-| edge, current RTL (commit 5676292) | +677.1 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
-| server, current RTL (commit 5676292) | +604.3 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-server` |
-| two-channel, current RTL (commit 5676292) | +475.4 ps | `s_axi_rready[1]` to the read return's `out_slot_q[2]` in port 1 | -1.9 ps, the same path as the other builds | `make sta-dual` |
+| edge, commit 5676292 | +677.1 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
+| server, commit 5676292 | +604.3 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-server` |
+| two-channel, commit 5676292 | +475.4 ps | `s_axi_rready[1]` to the read return's `out_slot_q[2]` in port 1 | -1.9 ps, the same path as the other builds | `make sta-dual` |
+| edge, current RTL (commit 903a33e) | +654.9 ps | `paddr[2]` to `pslverr` | -1.9 ps, the same path | `make sta-edge` |
+| server, current RTL (commit 903a33e) | +630.8 ps | `paddr[0]` to `pslverr` | -1.9 ps, the same path | `make sta-server` |
+| two-channel, current RTL (commit 903a33e) | +491.9 ps | `s_axi_rready[4]` to the read return's `out_slot_q[1]` in port 4 | -1.9 ps, the same path as the other builds | `make sta-dual` |
 
 The worst internal paths end in the timing engine's counters, with +889.3 ps
 (server, `rfc_q`) and +946.7 ps (edge, `group_rd_q`). The hold path of
@@ -629,9 +635,12 @@ e493ffe has those repairs, and the edge and server rows of commit 2ed504e also h
 the arbiter's turn kept through the cap rotation, the page timers' restart on the
 command list and the placement-loop restructure. The rows of commit f27b70e
 add the cap unit's rotation by windows, the lines it keeps for turns and the
-alternation of a port's two heads in the arbiter. The rows of commit 5676292,
-the current RTL, add the arbiter's select of the winner's request by its
-number, and they ran with the testbench of that commit. The cells are those that `make synth-<build>` prints for the
+alternation of a port's two heads in the arbiter. The rows of commit 5676292
+add the arbiter's select of the winner's request by its number, and they ran
+with the testbench of that commit. The rows of commit 903a33e, the current
+RTL, add the timing engine's picks taken straight from the scheduler's net,
+and ran with its testbench. `make gate-smoke-dual` was not run on that
+netlist, for want of time and memory beside the layouts. The cells are those that `make synth-<build>` prints for the
 netlist, SRAM and register-file macros excluded.
 
 | build | netlist | `make gate-xcheck-<build>`: netlist from X in Icarus, control outputs known after reset | `make gate-smoke-<build>`: netlist against the ASAP7 cell models, `smoke` with the same testbench and reference model |
@@ -648,6 +657,9 @@ netlist, SRAM and register-file macros excluded.
 | edge, commit 5676292 | 127,403 cells, 73 macros | pass, 200 cycles after reset | pass, 684 cycles, no DIMM violation |
 | server, commit 5676292 | 194,973 cells, 115 macros | pass, 200 cycles after reset | pass, 708 cycles, no DIMM violation |
 | two-channel, commit 5676292 | 431,881 cells, 381 macros | pass, 200 cycles after reset | pass, 759 cycles, no DIMM violation on any subchannel |
+| edge, commit 903a33e | 126,786 cells, 73 macros | pass, 200 cycles after reset | pass, 684 cycles, no DIMM violation |
+| server, commit 903a33e | 195,193 cells, 115 macros | pass, 200 cycles after reset | pass, 708 cycles, no DIMM violation |
+| two-channel, commit 903a33e | 431,940 cells, 381 macros | pass, 200 cycles after reset | not run |
 
 The netlists of the release RTL (122,295 and 189,603 cells) had passed both
 checks with the same cycle counts.
