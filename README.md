@@ -327,9 +327,9 @@ byte for byte at every level, and so were their logs apart from the times.
 | `-O1` | 501 s (1,043 processor-s) | 14.0 | 12.0 s | 31.3 s | 5.3 s |
 | `-O2` | 857 s (2,244 processor-s) | 8.0 | 9.8 s | 24.4 s | 4.0 s |
 
-The last `.ci/run` took 4,009 s (67 minutes) on a clean clone of commit
-ec9c347 with an empty HOME, while layouts, the two-channel synthesis,
-gate-level builds and test runs of other checkouts loaded the 8-core machine.
+The last `.ci/run` took 4,830 s (81 minutes) on a clean clone of commit
+607345b with an empty HOME, while the early steps of four unit layouts (up to
+global routing) loaded the 8-core machine.
 On a quiet machine it was last timed at 2,435 s (commit 4814b65), against
 2,143 s for release 1.0 (commit dfd4039). The third testbench build and the
 85 runs of the two-channel build take most of the difference. The top-level
@@ -339,30 +339,28 @@ ran, start is seconds from the start of the run):
 
 | part | make target | time | load | start |
 |---|---|---|---|---|
-| top-level testbench builds with coverage, cold object cache | `make -j3 tb-build TB_JOBS=4` | 2,309 s | 12.8 | 0 s |
-| top-level and unit tests | `make -j8 test` | 1,685 s | 17.1 | 2,309 s |
-| unit benches with coverage | `make -j2 coverage-units` | 1,142 s | 14.3 | 0 s |
-| coverage merge and thresholds | `make -j8 coverage` | 15 s | 9.9 | 3,994 s |
-| lint, three builds | `make -j2 lint` | 150 s | 11.3 | 1,142 s |
-| elaboration, three builds | `make -j2 elab` | 124 s | 10.4 | 1,292 s |
-| proofs | `make formal` | 394 s | 7.4 | 1,416 s |
-| ECC mutants | `make mutants-unit UNIT=ecc JOBS=2` | 98 s | 12.1 | 1,810 s |
-| register mutants | `make mutants-unit UNIT=regs JOBS=2` | 340 s | 15.3 | 1,908 s |
-| scheduler mutants | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` | 900 s | 14.8 | 0 s |
-| top-level mutants | `make mutants-unit UNIT=top JOBS=3 MUTANT_JOBS=2 MUTANT_TIMEOUT=3600` | 1,913 s | 16.8 | 1,753 s |
+| top-level testbench builds with coverage, cold object cache | `make -j3 tb-build TB_JOBS=4` | 2,842 s | 14.5 | 0 s |
+| top-level and unit tests | `make -j8 test` | 1,970 s | 15.4 | 2,842 s |
+| unit benches with coverage | `make -j2 coverage-units` | 1,499 s | 16.1 | 0 s |
+| coverage merge and thresholds | `make -j8 coverage` | 17 s | 5.1 | 4,812 s |
+| lint, three builds | `make -j2 lint` | 145 s | 12.6 | 1,499 s |
+| elaboration, three builds | `make -j2 elab` | 138 s | 10.8 | 1,644 s |
+| proofs | `make formal` | 504 s | 9.3 | 1,782 s |
+| ECC mutants | `make mutants-unit UNIT=ecc JOBS=2` | 115 s | 11.2 | 2,286 s |
+| register mutants | `make mutants-unit UNIT=regs JOBS=2` | 441 s | 17.8 | 2,401 s |
+| scheduler mutants | `make mutants-unit UNIT=sched JOBS=2 MUTANT_UNIT_OPT=-O0` | 1,087 s | 16.6 | 0 s |
+| top-level mutants | `make mutants-unit UNIT=top JOBS=3 MUTANT_JOBS=2 MUTANT_TIMEOUT=3600` | 2,443 s | 15.8 | 2,300 s |
 
 The lane of the testbench builds, `make test` and `make coverage` sets the
-time, and the lane of the top-level mutants ends about six minutes before it.
+time, and the lane of the top-level mutants ends about 1,300 s before it.
 The 36 minutes of release 1.0 are not reached (see Known issues).
 
 ## Measured results
 
 Unless a row says otherwise, these figures come from the last run of
-`.ci/run`, on a clean clone of commit ec9c347 with an empty HOME: 8,047
-checks passed and 0 failed in 4,009 s. Its RTL is the current one. The
-later commits change the layout configuration, documents and the arbiter
-checker, whose two round-robin assertions now share one tie term (`make lint`
-and 18 arbitration runs over the three builds passed on it). The
+`.ci/run`, on a clean clone of commit 607345b with an empty HOME: 8,047
+checks passed and 0 failed in 4,830 s. Its RTL and tests are the current
+ones. The later commits change the layout settings and documents only. The
 release's own figures, where they differ, follow in parentheses.
 
 | measurement | figure | make target |
@@ -375,7 +373,7 @@ release's own figures, where they differ, follow in parentheses.
 | Register test through the C header (DPI-C), three builds | 1,737 passed on server and on edge, 1,887 on the two-channel build, 0 failed (1,601 each) | `make test-regs` |
 | DIMM model self-test | 139 passed, 0 failed | `make test-dimm` |
 | Top-level tests, 69 on server and on edge, 85 on the two-channel build (its 16 own tests and every other test) | 223 passed, 0 failed, 0 known failures | `make test-top` |
-| SymbiYosys proofs, 10 | 10 passed in 394 s: `txn_queue` 1 s, `sched` 24 s, `timing_bank` 58 s, `timing_group` 48 s, `axi_port_rd` (same-ID order over four subchannels, bounded at 12 cycles) 33 s, `refresh_rh_debt` 3 s, `refresh_rh_count` 23 s, `refresh_rh_reset` 23 s, `sched_rfm` (RFM service bound, bounded at 28 cycles) 176 s, `bw_cap` (cap window with four arbiters, k-induction) 5 s | `make formal` |
+| SymbiYosys proofs, 10 | 10 passed in 504 s: `txn_queue` 2 s, `sched` 19 s, `timing_bank` 86 s, `timing_group` 91 s, `axi_port_rd` (same-ID order over four subchannels, bounded at 12 cycles) 47 s, `refresh_rh_debt` 5 s, `refresh_rh_count` 41 s, `refresh_rh_reset` 35 s, `sched_rfm` (RFM service bound, bounded at 28 cycles) 176 s, `bw_cap` (cap window with four arbiters, k-induction) 2 s | `make formal` |
 | One-line faults of the formal proofs (17 rows), outside CI | 17 caught, in 4 min 55 s on a machine shared with layouts and syntheses | `make formal-mutants` |
 | The port's same-ID proofs outside CI: `axi_port_rd_deep` (bounded at 14 cycles) and `axi_port_rd_induct` (k-induction over the chain invariants, 8 return slots) | 2 passed, 400 s and 14 s | `make formal-deep` |
 | The fault that frees a read slot on its first R beat (mutant m15), against the 12-cycle port proof | caught, a_same_id_order fails at step 9, 20 s | `make formal-mutants FORMAL_MUTANTS=<file with that row alone>` |
@@ -822,7 +820,7 @@ Misses against the requirements and the unit lines.
   watermark figures, `make test-seeds TB_BUILDS=server
   SEED_TESTS="watermark_qos sched_watermark_share" SEED_COUNT=10`).
 - `.ci/run` aims at no more than the 36 minutes of release 1.0. It took
-  2,435 s when last timed on a quiet machine and 4,009 s in its last run, on
+  2,435 s when last timed on a quiet machine and 4,830 s in its last run, on
   a loaded one (see Running, which gives its parts). The two-channel list
   can be split out of CI (`TB_DUAL_SPLIT=1`, `make test-dual-rest`), but that
   was not measured, because the mutant lane ends only minutes earlier and
